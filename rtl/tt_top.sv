@@ -1,0 +1,510 @@
+// Top level of the track trigger processor for one sector stack.
+module tt_top
+  import tt_pkg::*;
+#(
+    parameter int unsigned LAYERS = 6,
+    parameter int unsigned SEGS_PER_LINK = 64,
+    parameter int unsigned EVENTS = 16,
+    localparam int unsigned LINKS = 2 * LAYERS
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Front-end links
+    input  logic [LINKS-1:0]            link_valid_i,
+    input  logic [LINKS-1:0][     31:0] link_data_i,
+    input  logic [LINKS-1:0]            link_parity_i,
+    // Trigger sequence
+    input  logic                        pretrigger_i,
+    input  logic [        EVNUM_W-1:0]  pretrigger_evnum_i,
+    input  logic                        l1a_i,
+    input  logic                        l1r_i,
+    input  logic [        EVNUM_W-1:0]  l1_evnum_i,
+    input  logic                        l2a_i,
+    input  logic                        l2r_i,
+    input  logic [        EVNUM_W-1:0]  l2_evnum_i,
+    output logic                        busy_o,
+    // Trigger contribution
+    output logic                        contrib_valid_o,
+    output logic [         WORD_W-1:0]  contrib_data_o,
+    // Sector merger stream
+    output logic                        merger_tvalid_o,
+    input  logic                        merger_tready_i,
+    output logic [         WORD_W-1:0]  merger_tdata_o,
+    output logic                        merger_tlast_o,
+    // DAQ readout stream
+    output logic                        daq_tvalid_o,
+    input  logic                        daq_tready_i,
+    output logic [         WORD_W-1:0]  daq_tdata_o,
+    output logic                        daq_tlast_o,
+    // APB4 configuration
+    input  logic                        psel_i,
+    input  logic                        penable_i,
+    input  logic                        pwrite_i,
+    input  logic [               15:0]  paddr_i,
+    input  logic [               31:0]  pwdata_i,
+    input  logic [                3:0]  pstrb_i,
+    input  logic [                2:0]  pprot_i,
+    output logic [               31:0]  prdata_o,
+    output logic                        pready_o,
+    output logic                        pslverr_o
+);
+
+  localparam tt_build_t BUILD = '{
+      layers: LAYERS,
+      channels: MAX_CHANNELS,
+      segs_per_link: SEGS_PER_LINK,
+      events: EVENTS,
+      min_layers: 4
+  };
+  localparam int unsigned CHANNELS = MAX_CHANNELS;
+  localparam int unsigned SLOTS = tt_cand_slots(BUILD);
+  localparam int unsigned DEPTH = tt_stream_depth(BUILD);
+
+  // RESET
+  logic rst_sync_n;
+
+  tt_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_sync_n)
+  );
+
+  // CONFIGURATION
+  tt_evcfg_t [1:0] evcfg;
+  logic active_bank;
+  logic bank_copy;
+  logic bank_acquire;
+  logic bank_acquire_bank;
+  logic bank_release;
+  logic bank_release_bank;
+  tt_ctrl_t ctrl;
+  tt_tbl_req_t tbl_req;
+  tt_tbl_rsp_t tbl_rsp;
+  tt_event_count_t event_count;
+  tt_event_count_t seq_count;
+  tt_link_count_t [MAX_LINKS-1:0] link_count;
+  logic [SLOT_W:0] slots_free;
+  logic [QIDX_W:0] queue_free;
+
+  tt_cfg #(
+      .BUILD    (BUILD),
+      .tbl_req_t(tt_tbl_req_t),
+      .tbl_rsp_t(tt_tbl_rsp_t)
+  ) u_cfg (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .psel_i             (psel_i),
+      .penable_i          (penable_i),
+      .pwrite_i           (pwrite_i),
+      .paddr_i            (paddr_i),
+      .pwdata_i           (pwdata_i),
+      .pstrb_i            (pstrb_i),
+      .pprot_i            (pprot_i),
+      .prdata_o           (prdata_o),
+      .pready_o           (pready_o),
+      .pslverr_o          (pslverr_o),
+      .evcfg_o            (evcfg),
+      .active_bank_o      (active_bank),
+      .bank_copy_o        (bank_copy),
+      .bank_acquire_i     (bank_acquire),
+      .bank_acquire_bank_i(bank_acquire_bank),
+      .bank_release_i     (bank_release),
+      .bank_release_bank_i(bank_release_bank),
+      .ctrl_o             (ctrl),
+      .tbl_req_o          (tbl_req),
+      .tbl_rsp_i          (tbl_rsp),
+      .busy_i             (busy_o),
+      .slots_free_i       (slots_free),
+      .queue_free_i       (queue_free),
+      .event_count_i      (event_count),
+      .link_count_i       (link_count)
+  );
+
+  // EVENT SEQUENCER
+  tt_time_t now;
+  logic slot_avail;
+  logic [SLOT_W-1:0] slot_next;
+  logic alloc_valid;
+  tt_meb_alloc_t alloc;
+  logic ev_open;
+  tt_tag_t ev_tag;
+  logic [LINKS-1:0] close_valid;
+  tt_close_t [LINKS-1:0] close;
+  logic fe_start;
+  logic fe_be_bank;
+  logic fe_cfg_bank;
+  logic fe_done;
+  logic [1:0] be_cfg_bank;
+  logic be_release;
+  logic be_release_bank;
+  logic dec_req_valid;
+  tt_dec_req_t dec_req;
+  logic dec_req_ready;
+  logic dec_done;
+  logic [QIDX_W-1:0] dec_done_qidx;
+  logic meb_cmd_valid;
+  tt_meb_cmd_t meb_cmd;
+  logic meb_cmd_ready;
+
+  tt_event_seq #(
+      .BUILD(BUILD)
+  ) u_event_seq (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .pretrigger_i       (pretrigger_i),
+      .pretrigger_evnum_i (pretrigger_evnum_i),
+      .l1a_i              (l1a_i),
+      .l1r_i              (l1r_i),
+      .l1_evnum_i         (l1_evnum_i),
+      .l2a_i              (l2a_i),
+      .l2r_i              (l2r_i),
+      .l2_evnum_i         (l2_evnum_i),
+      .busy_o             (busy_o),
+      .now_o              (now),
+      .ctrl_i             (ctrl),
+      .active_bank_i      (active_bank),
+      .evcfg_i            (evcfg),
+      .bank_acquire_o     (bank_acquire),
+      .bank_acquire_bank_o(bank_acquire_bank),
+      .bank_release_o     (bank_release),
+      .bank_release_bank_o(bank_release_bank),
+      .slot_avail_i       (slot_avail),
+      .slot_next_i        (slot_next),
+      .slots_free_i       (slots_free),
+      .alloc_valid_o      (alloc_valid),
+      .alloc_o            (alloc),
+      .queue_free_o       (queue_free),
+      .ev_open_o          (ev_open),
+      .ev_tag_o           (ev_tag),
+      .close_valid_i      (close_valid),
+      .close_i            (close),
+      .fe_start_o         (fe_start),
+      .fe_be_bank_o       (fe_be_bank),
+      .fe_cfg_bank_o      (fe_cfg_bank),
+      .fe_done_i          (fe_done),
+      .be_cfg_bank_o      (be_cfg_bank),
+      .be_release_i       (be_release),
+      .be_release_bank_i  (be_release_bank),
+      .dec_req_valid_o    (dec_req_valid),
+      .dec_req_o          (dec_req),
+      .dec_req_ready_i    (dec_req_ready),
+      .dec_done_i         (dec_done),
+      .dec_done_qidx_i    (dec_done_qidx),
+      .meb_cmd_valid_o    (meb_cmd_valid),
+      .meb_cmd_o          (meb_cmd),
+      .meb_cmd_ready_i    (meb_cmd_ready),
+      .event_count_o      (seq_count)
+  );
+
+  // LINK INPUTS
+  logic [LINKS-1:0] raw_valid;
+  tt_raw_wr_t [LINKS-1:0] raw;
+  logic [LINKS-1:0] proj_valid;
+  tt_proj_t [LINKS-1:0] proj;
+  tt_store_rd_t [LINKS-1:0][CHANNELS-1:0] store_rd;
+  tt_stored_seg_t [LINKS-1:0][CHANNELS-1:0] store_rd_data;
+  tt_store_rd_t [CHANNELS-1:0][LAYERS-1:0] fit_seg_rd;
+  tt_stored_seg_t [CHANNELS-1:0][LINKS-1:0] fit_seg_rd_data;
+
+  for (genvar link = 0; link < LINKS; link++) begin : g_link
+    tt_link_input #(
+        .BUILD(BUILD),
+        .LINK (link)
+    ) u_link_input (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_sync_n),
+        .link_valid_i   (link_valid_i[link]),
+        .link_data_i    (link_data_i[link]),
+        .link_parity_i  (link_parity_i[link]),
+        .ev_open_i      (ev_open),
+        .ev_tag_i       (ev_tag),
+        .evcfg_i        (evcfg),
+        .now_i          (now),
+        .close_valid_o  (close_valid[link]),
+        .close_o        (close[link]),
+        .raw_valid_o    (raw_valid[link]),
+        .raw_o          (raw[link]),
+        .proj_valid_o   (proj_valid[link]),
+        .proj_o         (proj[link]),
+        .store_rd_i     (store_rd[link]),
+        .store_rd_data_o(store_rd_data[link]),
+        .count_o        (link_count[link])
+    );
+
+    // Fit pipeline p reads layer link/2 through port p
+    for (genvar pipe = 0; pipe < CHANNELS; pipe++) begin : g_port
+      assign store_rd[link][pipe] = fit_seg_rd[pipe][link/2];
+      assign fit_seg_rd_data[pipe][link] = store_rd_data[link][pipe];
+    end
+  end
+
+  for (genvar link = LINKS; link < MAX_LINKS; link++) begin : g_no_link
+    assign link_count[link] = '0;
+  end
+
+  // Z-CHANNEL SELECTORS
+  tt_entry_t [LAYERS-1:0][CHANNELS-1:0][DEPTH-1:0] layer_stream;
+  logic [LAYERS-1:0][CHANNELS-1:0][COUNT_W:0] layer_count;
+  tt_entry_t [CHANNELS-1:0][LAYERS-1:0][DEPTH-1:0] channel_stream;
+  logic [CHANNELS-1:0][LAYERS-1:0][COUNT_W:0] channel_count;
+  logic [CHANNELS-1:0] walk_done;
+  logic [CHANNELS-1:0] walk_pending;
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer
+    tt_zsel #(
+        .BUILD(BUILD),
+        .LAYER(layer)
+    ) u_zsel (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_sync_n),
+        .proj_valid_i (proj_valid[2*layer+1:2*layer]),
+        .proj_i       (proj[2*layer+1:2*layer]),
+        .evcfg_i      (evcfg),
+        .fe_cfg_bank_i(fe_cfg_bank),
+        .clear_i      (fe_done),
+        .stream_o     (layer_stream[layer]),
+        .count_o      (layer_count[layer])
+    );
+
+    for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
+      assign channel_stream[channel][layer] = layer_stream[layer][channel];
+      assign channel_count[channel][layer]  = layer_count[layer][channel];
+    end
+  end
+
+  // TRACK FINDERS
+  logic [CHANNELS-1:0] cand_valid;
+  tt_cand_t [CHANNELS-1:0] cand;
+  logic [CHANNELS-1:0] cand_ready;
+  logic [CHANNELS-1:0] cand_done;
+  logic [CHANNELS-1:0] cand_done_bank;
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_finder
+    tt_finder #(
+        .BUILD  (BUILD),
+        .CHANNEL(channel)
+    ) u_finder (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_sync_n),
+        .start_i          (fe_start),
+        .be_bank_i        (fe_be_bank),
+        .cfg_bank_i       (fe_cfg_bank),
+        .evcfg_i          (evcfg),
+        .stream_i         (channel_stream[channel]),
+        .count_i          (channel_count[channel]),
+        .walk_done_o      (walk_done[channel]),
+        .cand_valid_o     (cand_valid[channel]),
+        .cand_o           (cand[channel]),
+        .cand_ready_i     (cand_ready[channel]),
+        .event_done_o     (cand_done[channel]),
+        .event_done_bank_o(cand_done_bank[channel])
+    );
+  end
+
+  // The front end is free once every finder has ended its walk
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      walk_pending <= '0;
+    end else if (fe_start) begin
+      walk_pending <= '1;
+    end else begin
+      walk_pending <= walk_pending & ~walk_done;
+    end
+  end
+
+  assign fe_done = |walk_pending && ((walk_pending & ~walk_done) == '0);
+
+  // DUPLICATE REMOVER
+  logic [CHANNELS-1:0] fit_valid;
+  tt_fit_req_t [CHANNELS-1:0] fit_req;
+  logic [1:0][SLOTS-1:0] live;
+  logic [1:0][SLOTS-1:0][GEN_W-1:0] gen;
+  logic [1:0] survivors_final;
+
+  tt_dedup #(
+      .BUILD(BUILD)
+  ) u_dedup (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .ev_open_i        (ev_open),
+      .ev_tag_i         (ev_tag),
+      .cand_valid_i     (cand_valid),
+      .cand_i           (cand),
+      .cand_ready_o     (cand_ready),
+      .event_done_i     (cand_done),
+      .event_done_bank_i(cand_done_bank),
+      .fit_valid_o      (fit_valid),
+      .fit_req_o        (fit_req),
+      .live_o           (live),
+      .gen_o            (gen),
+      .final_o          (survivors_final)
+  );
+
+  // FIT PIPELINES
+  logic [CHANNELS-1:0] coef_rd_bank;
+  logic [CHANNELS-1:0][MAX_LAYERS-1:0] coef_rd_mask;
+  tt_coef_t [CHANNELS-1:0] coef;
+  logic [CHANNELS-1:0] tilt_rd_bank;
+  logic [CHANNELS-1:0][LAYERS-1:0][PADROW_W-1:0] tilt_rd_padrow;
+  logic [CHANNELS-1:0][LAYERS-1:0][COEF_W-1:0] tilt;
+  logic [CHANNELS-1:0] res_valid;
+  tt_fit_res_t [CHANNELS-1:0] res;
+
+  tt_fit_tables #(
+      .BUILD    (BUILD),
+      .tbl_req_t(tt_tbl_req_t),
+      .tbl_rsp_t(tt_tbl_rsp_t)
+  ) u_fit_tables (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_sync_n),
+      .tbl_req_i       (tbl_req),
+      .tbl_rsp_o       (tbl_rsp),
+      .active_bank_i   (active_bank),
+      .bank_copy_i     (bank_copy),
+      .coef_rd_bank_i  (coef_rd_bank),
+      .coef_rd_mask_i  (coef_rd_mask),
+      .coef_o          (coef),
+      .tilt_rd_bank_i  (tilt_rd_bank),
+      .tilt_rd_padrow_i(tilt_rd_padrow),
+      .tilt_o          (tilt)
+  );
+
+  for (genvar pipe = 0; pipe < CHANNELS; pipe++) begin : g_fit
+    tt_fit #(
+        .BUILD(BUILD)
+    ) u_fit (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_sync_n),
+        .fit_valid_i     (fit_valid[pipe]),
+        .fit_req_i       (fit_req[pipe]),
+        .be_cfg_bank_i   (be_cfg_bank),
+        .seg_rd_o        (fit_seg_rd[pipe]),
+        .seg_rd_data_i   (fit_seg_rd_data[pipe]),
+        .coef_rd_bank_o  (coef_rd_bank[pipe]),
+        .coef_rd_mask_o  (coef_rd_mask[pipe]),
+        .coef_i          (coef[pipe]),
+        .tilt_rd_bank_o  (tilt_rd_bank[pipe]),
+        .tilt_rd_padrow_o(tilt_rd_padrow[pipe]),
+        .tilt_i          (tilt[pipe]),
+        .res_valid_o     (res_valid[pipe]),
+        .res_o           (res[pipe])
+    );
+  end
+
+  // TRIGGER DECISION
+  tt_contrib_t contrib;
+  logic fmt_valid;
+  tt_fmt_req_t fmt;
+  logic fmt_ready;
+  logic rec_rd_bank;
+  logic [CSLOT_W-1:0] rec_rd_slot;
+  tt_record_t rec_rd;
+  logic late;
+  logic trigger;
+
+  tt_decision #(
+      .BUILD(BUILD)
+  ) u_decision (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .ev_open_i      (ev_open),
+      .ev_tag_i       (ev_tag),
+      .dec_req_valid_i(dec_req_valid),
+      .dec_req_i      (dec_req),
+      .dec_req_ready_o(dec_req_ready),
+      .res_valid_i    (res_valid),
+      .res_i          (res),
+      .live_i         (live),
+      .gen_i          (gen),
+      .final_i        (survivors_final),
+      .evcfg_i        (evcfg),
+      .now_i          (now),
+      .contrib_valid_o(contrib_valid_o),
+      .contrib_o      (contrib),
+      .dec_done_o     (dec_done),
+      .dec_done_qidx_o(dec_done_qidx),
+      .fmt_valid_o    (fmt_valid),
+      .fmt_o          (fmt),
+      .fmt_ready_i    (fmt_ready),
+      .rec_rd_bank_i  (rec_rd_bank),
+      .rec_rd_slot_i  (rec_rd_slot),
+      .rec_rd_o       (rec_rd),
+      .late_o         (late),
+      .trigger_o      (trigger)
+  );
+
+  assign contrib_data_o = contrib;
+
+  // OUTPUT FORMATTER
+  logic trk_wr_valid;
+  tt_trk_wr_t trk_wr;
+  logic trk_done_valid;
+  tt_trk_done_t trk_done;
+  logic merger_drop;
+
+  tt_outfmt #(
+      .BUILD(BUILD)
+  ) u_outfmt (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .fmt_valid_i      (fmt_valid),
+      .fmt_i            (fmt),
+      .fmt_ready_o      (fmt_ready),
+      .live_i           (live),
+      .rec_rd_bank_o    (rec_rd_bank),
+      .rec_rd_slot_o    (rec_rd_slot),
+      .rec_rd_i         (rec_rd),
+      .merger_tvalid_o  (merger_tvalid_o),
+      .merger_tready_i  (merger_tready_i),
+      .merger_tdata_o   (merger_tdata_o),
+      .merger_tlast_o   (merger_tlast_o),
+      .trk_wr_valid_o   (trk_wr_valid),
+      .trk_wr_o         (trk_wr),
+      .trk_done_valid_o (trk_done_valid),
+      .trk_done_o       (trk_done),
+      .be_release_o     (be_release),
+      .be_release_bank_o(be_release_bank),
+      .merger_drop_o    (merger_drop)
+  );
+
+  // MULTIEVENT BUFFER
+  logic readout;
+
+  tt_meb #(
+      .BUILD(BUILD)
+  ) u_meb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_sync_n),
+      .slot_avail_o    (slot_avail),
+      .slot_next_o     (slot_next),
+      .slots_free_o    (slots_free),
+      .alloc_valid_i   (alloc_valid),
+      .alloc_i         (alloc),
+      .raw_valid_i     (raw_valid),
+      .raw_i           (raw),
+      .close_valid_i   (close_valid),
+      .close_i         (close),
+      .trk_wr_valid_i  (trk_wr_valid),
+      .trk_wr_i        (trk_wr),
+      .trk_done_valid_i(trk_done_valid),
+      .trk_done_i      (trk_done),
+      .cmd_valid_i     (meb_cmd_valid),
+      .cmd_i           (meb_cmd),
+      .cmd_ready_o     (meb_cmd_ready),
+      .daq_tvalid_o    (daq_tvalid_o),
+      .daq_tready_i    (daq_tready_i),
+      .daq_tdata_o     (daq_tdata_o),
+      .daq_tlast_o     (daq_tlast_o),
+      .readout_o       (readout)
+  );
+
+  // COUNTERS
+  always_comb begin
+    event_count             = seq_count;
+    event_count.late        = late;
+    event_count.trigger     = trigger;
+    event_count.merger_drop = merger_drop;
+    event_count.readout     = readout;
+  end
+
+endmodule
