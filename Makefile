@@ -1,0 +1,95 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+PYTHON ?= python3
+TOP := tt_top
+
+# Shipped builds of the top, as name:PARAMETER=value,... with the default first
+BUILDS := default:LAYERS=6,SEGS_PER_LINK=64,EVENTS=16 \
+          small:LAYERS=4,SEGS_PER_LINK=16,EVENTS=4 \
+          large:LAYERS=8,SEGS_PER_LINK=128,EVENTS=32
+
+# SOURCES
+# Synthesis reads RTL_LIST alone and takes the macros from their Liberty views.
+# The simulation models of the macros are added for every other tool.
+RTL_LIST := rtl/tt_default.f
+MODEL_LIST := rtl/common/macros/models.f
+WAIVERS := rtl/lint_waivers.vlt
+
+# Until the file list exists, the package comes first and every other file in rtl/ follows.
+RTL_FILES := $(if $(wildcard $(RTL_LIST)),\
+  $(shell sed -e 's|//.*||' -e 's|\#.*||' $(RTL_LIST)),\
+  $(wildcard rtl/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard rtl/*.sv rtl/common/*.sv)))
+RTL_ARGS := $(if $(wildcard $(RTL_LIST)),-f $(RTL_LIST),$(RTL_FILES))
+MODEL_FILES := $(shell sed -e 's|//.*||' -e 's|\#.*||' $(MODEL_LIST))
+
+# Without the top, each module of rtl/ is checked alone at its default parameters.
+HAVE_TOP := $(wildcard rtl/$(TOP).sv)
+MODULES := $(basename $(notdir $(filter-out %_pkg.sv,$(filter %.sv,$(RTL_FILES)))))
+
+comma := ,
+build_name = $(word 1,$(subst :, ,$(1)))
+build_params = $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
+DEFAULT_BUILD := $(firstword $(BUILDS))
+
+# Commands that lint, test and elab need; the tools include adds its own
+REQUIRED_COMMANDS := $(PYTHON) verilator verilator_coverage slang
+
+.PHONY: all lint test elab coverage formal mutants model synth pnr clean check-tools
+
+all: lint test elab
+
+# LINT
+# lint-module-NAME checks one module alone at its default parameters.
+lint-module-%:
+	@echo "lint module $*"
+	verilator --lint-only --quiet -Wall --top-module $* $(WAIVERS) $(RTL_ARGS) -f $(MODEL_LIST)
+	slang -q -Werror --top $* $(RTL_ARGS) -f $(MODEL_LIST)
+
+ifneq ($(HAVE_TOP),)
+lint: $(foreach b,$(BUILDS),lint-$(call build_name,$(b)))
+
+define lint_build
+.PHONY: lint-$(call build_name,$(1))
+lint-$(call build_name,$(1)):
+	@echo "lint $(call build_name,$(1)): $(call build_params,$(1))"
+	verilator --lint-only --quiet -Wall --top-module $(TOP) $(addprefix -G,$(call build_params,$(1))) \
+	  $(WAIVERS) $(RTL_ARGS) -f $(MODEL_LIST)
+	slang -q -Werror --top $(TOP) $(addprefix -G,$(call build_params,$(1))) $(RTL_ARGS) -f $(MODEL_LIST)
+endef
+$(foreach b,$(BUILDS),$(eval $(call lint_build,$(b))))
+
+else
+lint: $(addprefix lint-module-,$(MODULES))
+	@test -n "$(MODULES)" || { echo "lint: no RTL found" >&2; exit 1; }
+	@echo "lint: rtl/$(TOP).sv is not there yet, so each module was checked alone"
+endif
+
+# SIMULATION
+# TEST_ARGS passes options to the runner, for example TEST_ARGS='--filter fifo'.
+test:
+	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
+
+coverage:
+	rm -rf build/cov
+	$(PYTHON) dv/run_tests.py --coverage $(TEST_ARGS)
+	verilator_coverage --write build/cov/merged.dat build/cov/*.dat
+	verilator_coverage --annotate build/cov/annotated --write-info build/cov/coverage.info \
+	  build/cov/merged.dat
+	verilator_coverage --report summary build/cov/merged.dat
+
+# NOT BUILT YET
+formal mutants model:
+	@echo "make $@: not implemented" >&2
+	@exit 1
+
+clean:
+	rm -rf build
+
+check-tools:
+	@for tool in $(REQUIRED_COMMANDS); do \
+	  command -v $$tool >/dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; done
+
+# Synthesis, layout, the second simulator and the elaboration checks
+include tools/tools.mk
