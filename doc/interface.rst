@@ -101,7 +101,9 @@ Every word and marker on a link belongs to the oldest event that the link has no
 closes an event at the marker, when its inactivity timer expires (``TIMEOUT`` cycles without a word of
 this event, counted from when the event became the link's oldest open event or from its last word),
 or when its event limit expires (``EVENT_LIMIT`` cycles from when the event became the link's oldest
-open event, whatever arrives). Both timers are disabled when set to zero. Words arriving while a link
+open event, whatever arrives). Both timers are disabled when set to zero. A marker in the expiry
+cycle closes the event without the timeout flag, and a word in the expiry cycle of the event limit
+still belongs to the event. Words arriving while a link
 has no open event are dropped and counted. The input of an event is closed when every link enabled in
 the event's configuration has closed it. A link disabled in the event's configuration still closes the
 event at its marker or timers, so that later words are attributed correctly, but its words are
@@ -175,8 +177,9 @@ the commit write in which the shadow is unlocked, without waiting for a pretrigg
 the next cycle on use the new active bank. A pretrigger in the same cycle as the swap takes the bank
 that was active before the swap.
 
-A bank is locked while any event tagged with it is in flight, from its pretrigger until its input has
-closed and its contribution word has left. After a swap the old active bank, now the shadow, stays
+A bank is locked while any event tagged with it is in flight, from its pretrigger until every link,
+enabled or not, has closed the event and its contribution word has left. Banks are released in event
+order. After a swap the old active bank, now the shadow, stays
 locked until its events have drained. Then the new active bank is copied into it in one cycle, so the
 shadow again equals the committed configuration and software edits accumulate. An APB write to a
 banked register or table waits with ``PREADY`` low while the shadow is locked, while the copy is
@@ -343,10 +346,12 @@ zero and ignore writes.
 
 Event counters, at ``0x0040 + 4n``: n = 0 pretriggers, 1 not processed, 2 overflow (no slot), 3 lost
 L1, 4 lost L2, 5 stray L1, 6 stray L2, 7 late, 8 triggers, 9 merger drops, 10 readouts,
-11 ``CNT_QUEUE_FULL``.
+11 ``CNT_QUEUE_FULL``. The pretrigger counter counts every pretrigger, dropped ones included.
 
 Link counters, at ``0x0100 + 32j + 4n``: n = 0 words received, 1 parity errors, 2 framing errors,
-3 stray words (no open event), 4 capacity drops, 5 timeouts.
+3 stray words and markers (no open event), 4 capacity drops, 5 timeouts. The word counter counts
+every word that is not a marker, stray and disabled-link words included. The parity counter counts
+every word or marker with bad parity. A marker is recognised by its y field even with a parity error.
 
 Where requests meet
 -------------------
@@ -360,6 +365,8 @@ APB write to a banked register in the swap or copy cycle  waits, completes after
 APB write while the shadow is locked or commit pending    waits with ``PREADY`` low
 L1 or L2 strobe before the contribution word              recorded, decision still sent
 pretrigger and L1/L2 strobes in one cycle                 the pretrigger is entered first, then strobes match
+L1 accept and L2 strobe of one event in one cycle         both match the state before the cycle, so the L2 is stray
+pretrigger and a link word in one cycle                   the word can belong to the new event
 two channels' candidates claim one segment in one cycle   outcome is the rank rule, independent of arrival
 track records within an event                             order is free, on both streams
 buffer write and readout on one SRAM bank                 the write goes first, the read waits one cycle

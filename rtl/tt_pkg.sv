@@ -328,6 +328,7 @@ package tt_pkg;
     logic  trigger;
     logic  merger_drop;
     logic  readout;
+    logic  queue_full;  // pretrigger dropped on a full event queue
   } tt_event_count_t;
 
   typedef struct packed {

@@ -1,0 +1,682 @@
+// Event sequencer: strobes, event queue, processed decision, busy and event close.
+module tt_event_seq
+  import tt_pkg::*;
+#(
+    parameter  tt_build_t   BUILD = TT_BUILD_DEFAULT,
+    localparam int unsigned LINKS = tt_links(BUILD)
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // Trigger sequence
+    input  logic                          pretrigger_i,
+    input  logic            [EVNUM_W-1:0] pretrigger_evnum_i,
+    input  logic                          l1a_i,
+    input  logic                          l1r_i,
+    input  logic            [EVNUM_W-1:0] l1_evnum_i,
+    input  logic                          l2a_i,
+    input  logic                          l2r_i,
+    input  logic            [EVNUM_W-1:0] l2_evnum_i,
+    output logic                          busy_o,
+    output tt_time_t                      now_o,
+    // Configuration
+    input  tt_ctrl_t                      ctrl_i,
+    input  logic                          active_bank_i,
+    input  tt_evcfg_t       [        1:0] evcfg_i,
+    output logic                          bank_acquire_o,
+    output logic                          bank_acquire_bank_o,
+    output logic                          bank_release_o,
+    output logic                          bank_release_bank_o,
+    // Buffer slots
+    input  logic                          slot_avail_i,
+    input  logic            [ SLOT_W-1:0] slot_next_i,
+    input  logic            [   SLOT_W:0] slots_free_i,
+    output logic                          alloc_valid_o,
+    output tt_meb_alloc_t                 alloc_o,
+    output logic            [   QIDX_W:0] queue_free_o,
+    // Event open broadcast
+    output logic                          ev_open_o,
+    output tt_tag_t                       ev_tag_o,
+    // Link closes
+    input  logic            [  LINKS-1:0] close_valid_i,
+    input  tt_close_t       [  LINKS-1:0] close_i,
+    // Front end
+    output logic                          fe_start_o,
+    output logic                          fe_be_bank_o,
+    output logic                          fe_cfg_bank_o,
+    input  logic                          fe_done_i,
+    // Back end
+    output logic            [        1:0] be_cfg_bank_o,
+    input  logic                          be_release_i,
+    input  logic                          be_release_bank_i,
+    // Decision requests in event order
+    output logic                          dec_req_valid_o,
+    output tt_dec_req_t                   dec_req_o,
+    input  logic                          dec_req_ready_i,
+    input  logic                          dec_done_i,
+    input  logic            [ QIDX_W-1:0] dec_done_qidx_i,
+    // Buffer commands
+    output logic                          meb_cmd_valid_o,
+    output tt_meb_cmd_t                   meb_cmd_o,
+    input  logic                          meb_cmd_ready_i,
+    // Counters
+    output tt_event_count_t               event_count_o
+);
+
+  localparam int unsigned DEPTH = tt_queue_depth(BUILD);
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
+  localparam logic [QIDX_W:0] FULL = (QIDX_W + 1)'(DEPTH);
+  localparam int unsigned CMD_DEPTH = 4;
+
+  typedef enum logic [1:0] {
+    TRIG_WAIT_L1,
+    TRIG_WAIT_L2,
+    TRIG_ACCEPTED,
+    TRIG_REJECTED
+  } tt_trig_state_e;
+
+  typedef logic [DEPTH-1:0] tt_entry_mask_t;
+
+  // Oldest requesting entry, counting from the head around the ring
+  function automatic tt_entry_mask_t oldest(tt_entry_mask_t request, logic [PTR_W-1:0] first);
+    tt_entry_mask_t from_first;
+    tt_entry_mask_t pick;
+    from_first = ~((DEPTH'(1) << first) - 1'b1);
+    pick = (request & from_first) != '0 ? request & from_first : request;
+    return pick & (~pick + 1'b1);
+  endfunction
+
+  // Entries between the head and a one-hot position, excluding the position
+  function automatic tt_entry_mask_t older(tt_entry_mask_t position, logic [PTR_W-1:0] first);
+    tt_entry_mask_t from_first;
+    tt_entry_mask_t below;
+    from_first = ~((DEPTH'(1) << first) - 1'b1);
+    below = position - 1'b1;
+    return (position & from_first) != '0 ? below & from_first : below | from_first;
+  endfunction
+
+  function automatic logic [PTR_W-1:0] encode(tt_entry_mask_t onehot);
+    logic [PTR_W-1:0] index;
+    index = '0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      if (onehot[entry]) index |= PTR_W'(entry);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] pointer);
+    return pointer == LAST ? '0 : pointer + 1'b1;
+  endfunction
+
+  // CYCLE COUNTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_o <= '0;
+    end else begin
+      now_o <= now_o + 1'b1;
+    end
+  end
+
+  // INPUT REGISTER
+  logic               pre_valid_q;
+  logic [EVNUM_W-1:0] pre_evnum_q;
+  logic               pre_bank;
+  logic [CFGID_W-1:0] pre_cfg_id;
+  logic               l1_valid_q;
+  logic               l1_accept_q;
+  logic               l1_both_q;
+  logic [EVNUM_W-1:0] l1_evnum_q;
+  logic               l2_valid_q;
+  logic               l2_accept_q;
+  logic               l2_both_q;
+  logic [EVNUM_W-1:0] l2_evnum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_valid_q <= 1'b0;
+      l1_valid_q  <= 1'b0;
+      l2_valid_q  <= 1'b0;
+    end else begin
+      pre_valid_q <= pretrigger_i;
+      l1_valid_q  <= l1a_i || l1r_i;
+      l2_valid_q  <= l2a_i || l2r_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pre_evnum_q  <= pretrigger_evnum_i;
+    l1_accept_q  <= l1a_i;
+    l1_both_q    <= l1a_i && l1r_i;
+    l1_evnum_q   <= l1_evnum_i;
+    l2_accept_q  <= l2a_i;
+    l2_both_q    <= l2a_i && l2r_i;
+    l2_evnum_q   <= l2_evnum_i;
+  end
+
+  // QUEUE STATE
+  logic           [    PTR_W-1:0] head_q;
+  logic           [    PTR_W-1:0] tail_q;
+  logic           [     QIDX_W:0] count_q;
+  tt_entry_mask_t                 valid_q;
+  tt_trig_state_e                 trig_q        [DEPTH];
+  logic           [    LINKS-1:0] closed_q      [DEPTH];
+  tt_entry_mask_t                 requested_q;
+  tt_entry_mask_t                 dec_done_q;
+  tt_entry_mask_t                 released_q;
+  tt_entry_mask_t                 cmd_pending_q;
+  tt_meb_op_e                     cmd_op_q      [DEPTH];
+
+  logic           [  EVNUM_W-1:0] evnum_q       [DEPTH];
+  logic           [  CFGID_W-1:0] cfg_id_q      [DEPTH];
+  tt_entry_mask_t                 processed_q;
+  tt_entry_mask_t                 be_bank_q;
+  tt_entry_mask_t                 cfg_bank_q;
+  tt_entry_mask_t                 slot_valid_q;
+  logic           [   SLOT_W-1:0] slot_q        [DEPTH];
+  tt_entry_mask_t                 link_error_q;
+  tt_entry_mask_t                 timeout_q;
+  tt_time_t                       last_time_q   [DEPTH];
+  logic           [SUMMARY_W-1:0] summary_q     [DEPTH];
+
+  logic           [    LINKS-1:0] enabled       [DEPTH];
+  tt_entry_mask_t                 input_closed;
+  tt_entry_mask_t                 all_closed;
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    assign enabled[entry] = evcfg_i[cfg_bank_q[entry]].link_enable[LINKS-1:0];
+    assign input_closed[entry] = valid_q[entry] && (closed_q[entry] | ~enabled[entry]) == '1;
+    assign all_closed[entry] = valid_q[entry] && closed_q[entry] == '1;
+  end
+
+  // PROCESSED DECISION
+  logic             fe_active_q;
+  logic             fe_started_q;
+  logic [PTR_W-1:0] fe_qidx_q;
+  logic [      1:0] bank_busy_q;
+  logic             full;
+  logic             open_event;
+  logic             processed;
+  logic             be_bank;
+
+  // The bank is sampled in the cycle of its acquire, so the register file never copies into a
+  // bank whose new event has not been counted yet.
+  assign pre_bank   = active_bank_i;
+  assign pre_cfg_id = evcfg_i[active_bank_i].cfg_id;
+
+  assign full       = count_q == FULL;
+  assign open_event = pre_valid_q && !full;
+  assign processed  = !fe_active_q && bank_busy_q != 2'b11;
+  assign be_bank    = bank_busy_q[0];
+
+  always_comb begin
+    ev_open_o           = open_event;
+    ev_tag_o            = '0;
+    ev_tag_o.qidx       = QIDX_W'(tail_q);
+    ev_tag_o.processed  = processed;
+    ev_tag_o.be_bank    = processed && be_bank;
+    ev_tag_o.cfg_bank   = pre_bank;
+    ev_tag_o.slot_valid = slot_avail_i;
+    ev_tag_o.slot       = slot_next_i;
+  end
+
+  always_comb begin
+    alloc_valid_o     = open_event && slot_avail_i;
+    alloc_o           = '0;
+    alloc_o.slot      = slot_next_i;
+    alloc_o.evnum     = pre_evnum_q;
+    alloc_o.cfg_id    = pre_cfg_id;
+    alloc_o.processed = processed;
+  end
+
+  assign bank_acquire_o      = open_event;
+  assign bank_acquire_bank_o = pre_bank;
+
+  // STROBE COMPARE
+  // The event numbers are compared a cycle ahead of the match. The entry written in that cycle is
+  // compared against the incoming pretrigger, so a strobe sees a pretrigger of its own cycle.
+  tt_entry_mask_t l1_equal;
+  tt_entry_mask_t l2_equal;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      if (open_event && tail_q == PTR_W'(entry)) begin
+        l1_equal[entry] = pre_evnum_q == l1_evnum_q;
+        l2_equal[entry] = pre_evnum_q == l2_evnum_q;
+      end else begin
+        l1_equal[entry] = evnum_q[entry] == l1_evnum_q;
+        l2_equal[entry] = evnum_q[entry] == l2_evnum_q;
+      end
+    end
+  end
+
+  logic           l1_match_valid_q;
+  logic           l1_match_accept_q;
+  logic           l1_match_both_q;
+  tt_entry_mask_t l1_equal_q;
+  logic           l2_match_valid_q;
+  logic           l2_match_accept_q;
+  logic           l2_match_both_q;
+  tt_entry_mask_t l2_equal_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_match_valid_q <= 1'b0;
+      l2_match_valid_q <= 1'b0;
+    end else begin
+      l1_match_valid_q <= l1_valid_q;
+      l2_match_valid_q <= l2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    l1_match_accept_q <= l1_accept_q;
+    l1_match_both_q   <= l1_both_q;
+    l1_equal_q        <= l1_equal;
+    l2_match_accept_q <= l2_accept_q;
+    l2_match_both_q   <= l2_both_q;
+    l2_equal_q        <= l2_equal;
+  end
+
+  // STROBE MATCH
+  // L1 and L2 strobes of one cycle both match against the states at the start of the cycle, so an
+  // L2 in the cycle of its own L1 accept is stray.
+  tt_entry_mask_t wait_l1;
+  tt_entry_mask_t wait_l2;
+  tt_entry_mask_t l1_hit;
+  tt_entry_mask_t l2_hit;
+  tt_entry_mask_t l1_lost;
+  tt_entry_mask_t l2_lost;
+  logic           l1_apply;
+  logic           l2_apply;
+  logic           l1_stray;
+  logic           l2_stray;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      wait_l1[entry] = valid_q[entry] && trig_q[entry] == TRIG_WAIT_L1;
+      wait_l2[entry] = valid_q[entry] && trig_q[entry] == TRIG_WAIT_L2;
+    end
+  end
+
+  assign l1_apply = l1_match_valid_q && !l1_match_both_q && (l1_equal_q & wait_l1) != '0;
+  assign l2_apply = l2_match_valid_q && !l2_match_both_q && (l2_equal_q & wait_l2) != '0;
+  assign l1_stray = l1_match_valid_q && !l1_apply;
+  assign l2_stray = l2_match_valid_q && !l2_apply;
+  assign l1_hit   = l1_apply ? oldest(l1_equal_q & wait_l1, head_q) : '0;
+  assign l2_hit   = l2_apply ? oldest(l2_equal_q & wait_l2, head_q) : '0;
+  assign l1_lost  = l1_apply ? older(l1_hit, head_q) & wait_l1 : '0;
+  assign l2_lost  = l2_apply ? older(l2_hit, head_q) & wait_l2 : '0;
+
+  // BUFFER COMMANDS
+  tt_entry_mask_t                           cmd_pick;
+  logic           [              PTR_W-1:0] cmd_index;
+  logic                                     cmd_push;
+  logic           [$clog2(CMD_DEPTH+1)-1:0] cmd_count;
+  logic                                     cmd_ready;
+  tt_meb_cmd_t                              cmd;
+
+  assign cmd_pick  = oldest(cmd_pending_q, head_q);
+  assign cmd_index = encode(cmd_pick);
+  assign cmd_push  = cmd_pending_q != '0;
+
+  always_comb begin
+    cmd            = '0;
+    cmd.op         = cmd_op_q[cmd_index];
+    cmd.slot_valid = slot_valid_q[cmd_index];
+    cmd.slot       = slot_q[cmd_index];
+    cmd.evnum      = evnum_q[cmd_index];
+    cmd.cfg_id     = cfg_id_q[cmd_index];
+    cmd.processed  = processed_q[cmd_index];
+  end
+
+  tt_fifo #(
+      .T    (tt_meb_cmd_t),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(cmd_push),
+      .push_ready_o(cmd_ready),
+      .push_data_i (cmd),
+      .pop_valid_o (meb_cmd_valid_o),
+      .pop_ready_i (meb_cmd_ready_i),
+      .pop_data_o  (meb_cmd_o),
+      .count_o     (cmd_count)
+  );
+
+  // DECISION REQUESTS
+  logic [PTR_W-1:0] dec_ptr_q;
+  logic             dec_take;
+
+  assign dec_req_valid_o = input_closed[dec_ptr_q] && !requested_q[dec_ptr_q];
+  assign dec_take        = dec_req_valid_o && dec_req_ready_i;
+
+  always_comb begin
+    dec_req_o            = '0;
+    dec_req_o.qidx       = QIDX_W'(dec_ptr_q);
+    dec_req_o.evnum      = evnum_q[dec_ptr_q];
+    dec_req_o.cfg_id     = cfg_id_q[dec_ptr_q];
+    dec_req_o.cfg_bank   = cfg_bank_q[dec_ptr_q];
+    dec_req_o.processed  = processed_q[dec_ptr_q];
+    dec_req_o.be_bank    = be_bank_q[dec_ptr_q];
+    dec_req_o.slot_valid = slot_valid_q[dec_ptr_q];
+    dec_req_o.slot       = slot_q[dec_ptr_q];
+    dec_req_o.link_error = link_error_q[dec_ptr_q];
+    dec_req_o.timeout    = timeout_q[dec_ptr_q];
+    dec_req_o.last_time  = last_time_q[dec_ptr_q];
+    dec_req_o.summary    = summary_q[dec_ptr_q];
+  end
+
+  // CONFIGURATION RELEASE
+  // A bank is given back in event order once the contribution word has left and every link,
+  // enabled or not, has closed the event. A disabled link still reads its enable bit and timers
+  // from the bank until it closes.
+  logic [PTR_W-1:0] release_ptr_q;
+  logic             release_now;
+
+  assign release_now = all_closed[release_ptr_q] && dec_done_q[release_ptr_q]
+      && !released_q[release_ptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_release_o      <= 1'b0;
+      bank_release_bank_o <= 1'b0;
+    end else begin
+      bank_release_o      <= release_now;
+      bank_release_bank_o <= cfg_bank_q[release_ptr_q];
+    end
+  end
+
+  // RETIRE
+  // Entries leave in queue order, which keeps the tag of every entry its age position.
+  logic retire;
+
+  assign retire = valid_q[head_q] && released_q[head_q] && !cmd_pending_q[head_q]
+      && (trig_q[head_q] == TRIG_ACCEPTED || trig_q[head_q] == TRIG_REJECTED);
+
+  // QUEUE UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q        <= '0;
+      tail_q        <= '0;
+      count_q       <= '0;
+      dec_ptr_q     <= '0;
+      release_ptr_q <= '0;
+    end else begin
+      if (open_event) begin
+        tail_q <= next_ptr(tail_q);
+      end
+      if (retire) begin
+        head_q <= next_ptr(head_q);
+      end
+      if (open_event && !retire) begin
+        count_q <= count_q + 1'b1;
+      end else if (retire && !open_event) begin
+        count_q <= count_q - 1'b1;
+      end
+      if (dec_take) begin
+        dec_ptr_q <= next_ptr(dec_ptr_q);
+      end
+      if (release_now) begin
+        release_ptr_q <= next_ptr(release_ptr_q);
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_update
+    localparam logic [QIDX_W-1:0] QIDX = QIDX_W'(entry);
+    localparam logic [PTR_W-1:0] INDEX = PTR_W'(entry);
+    logic opened;
+    logic retired;
+    logic rejected;
+    logic l2_accepted;
+    logic [LINKS-1:0] closing;
+    logic [SUMMARY_W-1:0] summary_set;
+    logic error_set;
+    logic timeout_set;
+    logic time_set;
+    tt_time_t time_value;
+
+    assign opened = open_event && tail_q == INDEX;
+    assign retired = retire && head_q == INDEX;
+    assign rejected = (l1_hit[entry] && !l1_match_accept_q) || l1_lost[entry]
+        || (l2_hit[entry] && !l2_match_accept_q) || l2_lost[entry];
+    assign l2_accepted = l2_hit[entry] && l2_match_accept_q;
+
+    // Closes of this entry, folded over the links
+    always_comb begin
+      summary_set = '0;
+      error_set   = 1'b0;
+      timeout_set = 1'b0;
+      time_set    = 1'b0;
+      time_value  = last_time_q[entry];
+      for (int unsigned link = 0; link < LINKS; link++) begin
+        closing[link] = close_valid_i[link] && close_i[link].qidx == QIDX;
+        if (closing[link] && enabled[entry][link]) begin
+          summary_set[3*link+2] = close_i[link].err.timeout;
+          summary_set[3*link+1] = close_i[link].err.framing || close_i[link].err.capacity;
+          summary_set[3*link] = close_i[link].err.parity;
+          error_set = error_set || close_i[link].err.framing || close_i[link].err.capacity
+              || close_i[link].err.parity;
+          timeout_set = timeout_set || close_i[link].err.timeout;
+          time_set = 1'b1;
+          time_value = close_i[link].last_time;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[entry]       <= 1'b0;
+        trig_q[entry]        <= TRIG_WAIT_L1;
+        closed_q[entry]      <= '0;
+        requested_q[entry]   <= 1'b0;
+        dec_done_q[entry]    <= 1'b0;
+        released_q[entry]    <= 1'b0;
+        cmd_pending_q[entry] <= 1'b0;
+        cmd_op_q[entry]      <= MEB_FREE;
+      end else if (opened) begin
+        valid_q[entry]       <= 1'b1;
+        trig_q[entry]        <= TRIG_WAIT_L1;
+        closed_q[entry]      <= '0;
+        requested_q[entry]   <= 1'b0;
+        dec_done_q[entry]    <= 1'b0;
+        released_q[entry]    <= 1'b0;
+        cmd_pending_q[entry] <= 1'b0;
+      end else if (retired) begin
+        valid_q[entry] <= 1'b0;
+      end else begin
+        closed_q[entry] <= closed_q[entry] | closing;
+        if (dec_take && dec_ptr_q == INDEX) begin
+          requested_q[entry] <= 1'b1;
+        end
+        if (dec_done_i && dec_done_qidx_i == QIDX) begin
+          dec_done_q[entry] <= 1'b1;
+        end
+        if (release_now && release_ptr_q == INDEX) begin
+          released_q[entry] <= 1'b1;
+        end
+        if (l1_hit[entry] && l1_match_accept_q) begin
+          trig_q[entry] <= TRIG_WAIT_L2;
+        end else if (l2_accepted) begin
+          trig_q[entry] <= TRIG_ACCEPTED;
+        end else if (rejected) begin
+          trig_q[entry] <= TRIG_REJECTED;
+        end
+        if (l2_accepted || (rejected && slot_valid_q[entry])) begin
+          cmd_pending_q[entry] <= 1'b1;
+          cmd_op_q[entry]      <= l2_accepted ? MEB_READOUT : MEB_FREE;
+        end else if (cmd_push && cmd_ready && cmd_pick[entry]) begin
+          cmd_pending_q[entry] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (opened) begin
+        evnum_q[entry]      <= pre_evnum_q;
+        cfg_id_q[entry]     <= pre_cfg_id;
+        processed_q[entry]  <= processed;
+        be_bank_q[entry]    <= processed && be_bank;
+        cfg_bank_q[entry]   <= pre_bank;
+        slot_valid_q[entry] <= slot_avail_i;
+        slot_q[entry]       <= slot_next_i;
+        link_error_q[entry] <= 1'b0;
+        timeout_q[entry]    <= 1'b0;
+        last_time_q[entry]  <= now_o - 1'b1;
+        summary_q[entry]    <= '0;
+      end else begin
+        link_error_q[entry] <= link_error_q[entry] || error_set;
+        timeout_q[entry]    <= timeout_q[entry] || timeout_set;
+        summary_q[entry]    <= summary_q[entry] | summary_set;
+        if (time_set) begin
+          last_time_q[entry] <= time_value;
+        end
+      end
+    end
+  end
+
+  // FRONT END AND BACK-END BANKS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fe_active_q   <= 1'b0;
+      fe_started_q  <= 1'b0;
+      fe_qidx_q     <= '0;
+      fe_be_bank_o  <= 1'b0;
+      fe_cfg_bank_o <= 1'b0;
+      fe_start_o    <= 1'b0;
+      bank_busy_q   <= '0;
+      be_cfg_bank_o <= '0;
+    end else begin
+      fe_start_o <= fe_active_q && !fe_started_q && input_closed[fe_qidx_q];
+      if (open_event && processed) begin
+        fe_active_q            <= 1'b1;
+        fe_started_q           <= 1'b0;
+        fe_qidx_q              <= tail_q;
+        fe_be_bank_o           <= be_bank;
+        fe_cfg_bank_o          <= pre_bank;
+        be_cfg_bank_o[be_bank] <= pre_bank;
+      end else if (fe_done_i) begin
+        fe_active_q <= 1'b0;
+      end else if (fe_active_q && input_closed[fe_qidx_q]) begin
+        fe_started_q <= 1'b1;
+      end
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        if (open_event && processed && be_bank == bank[0]) begin
+          bank_busy_q[bank] <= 1'b1;
+        end else if (be_release_i && be_release_bank_i == bank[0]) begin
+          bank_busy_q[bank] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // BUSY
+  logic [QIDX_W:0] count_next;
+  logic            fe_active_next;
+  logic [     1:0] bank_busy_next;
+
+  always_comb begin
+    count_next = count_q;
+    if (open_event && !retire) begin
+      count_next = count_q + 1'b1;
+    end else if (retire && !open_event) begin
+      count_next = count_q - 1'b1;
+    end
+    fe_active_next = (open_event && processed) || (fe_active_q && !fe_done_i);
+    bank_busy_next = bank_busy_q;
+    if (be_release_i) begin
+      bank_busy_next[be_release_bank_i] = 1'b0;
+    end
+    if (open_event && processed) begin
+      bank_busy_next[be_bank] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_o <= 1'b1;
+    end else begin
+      busy_o <= fe_active_next || bank_busy_next == 2'b11
+          || slots_free_i < (SLOT_W + 1)'(ctrl_i.slot_thresh)
+          || FULL - count_next < (QIDX_W + 1)'(ctrl_i.queue_thresh);
+    end
+  end
+
+  assign queue_free_o = FULL - count_q;
+
+  // COUNTERS
+  // Lost events are counted one cycle after the match to keep the population count off the match path.
+  tt_entry_mask_t l1_lost_q;
+  tt_entry_mask_t l2_lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_lost_q     <= '0;
+      l2_lost_q     <= '0;
+      event_count_o <= '0;
+    end else begin
+      l1_lost_q                   <= l1_lost;
+      l2_lost_q                   <= l2_lost;
+      event_count_o               <= '0;
+      event_count_o.pretrigger    <= pre_valid_q;
+      event_count_o.queue_full    <= pre_valid_q && full;
+      event_count_o.not_processed <= open_event && !processed;
+      event_count_o.overflow      <= open_event && !slot_avail_i;
+      event_count_o.lost_l1       <= (QIDX_W + 1)'($countones(l1_lost_q));
+      event_count_o.lost_l2       <= (QIDX_W + 1)'($countones(l2_lost_q));
+      event_count_o.stray_l1      <= l1_stray;
+      event_count_o.stray_l2      <= l2_stray;
+    end
+  end
+
+  // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= FULL)
+  else $error("event queue count above depth");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) == int'(count_q))
+  else $error("event queue count disagrees with the valid entries");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> ev_open_o)
+  else $error("slot allocated without an event");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_req_valid_o && !dec_req_ready_i |=> dec_req_valid_o && $stable(
+      dec_req_o
+  ))
+  else $error("decision request changed while waiting");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_done_i |-> valid_q[PTR_W'(dec_done_qidx_i)] && requested_q[PTR_W'(dec_done_qidx_i)]
+      && !dec_done_q[PTR_W'(dec_done_qidx_i)])
+  else $error("decision done for an entry without an open request");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fe_done_i |-> fe_active_q && fe_started_q)
+  else $error("front end done without a started event");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fe_start_o |-> fe_active_q)
+  else $error("front-end start without an active event");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) be_release_i |-> bank_busy_q[be_release_bank_i])
+  else $error("release of a free back-end bank");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (l1_hit & l2_hit) == '0)
+  else $error("one entry matched at both levels");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) meb_cmd_valid_o == (cmd_count != '0))
+  else $error("command FIFO valid disagrees with its count");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cmd_pending_q & ~valid_q) == '0)
+  else $error("buffer command pending on a free entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fe_start_o |=> !fe_start_o)
+  else $error("front-end start longer than one cycle");
+
+  for (genvar link = 0; link < LINKS; link++) begin : g_close_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        close_valid_i[link] |-> valid_q[PTR_W'(close_i[link].qidx)]
+        && !closed_q[PTR_W'(close_i[link].qidx)][link])
+    else $error("link %0d closed an entry that is not open on it", link);
+  end
+
+endmodule

@@ -1,0 +1,414 @@
+// Link input: framing, parity, masking, segment store and projection for one front-end link.
+module tt_link_input
+  import tt_pkg::*;
+#(
+    parameter tt_build_t   BUILD = TT_BUILD_DEFAULT,
+    parameter int unsigned LINK  = 0
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    // Front-end link
+    input  logic                              link_valid_i,
+    input  logic           [            31:0] link_data_i,
+    input  logic                              link_parity_i,
+    // Events
+    input  logic                              ev_open_i,
+    input  tt_tag_t                           ev_tag_i,
+    input  tt_evcfg_t      [             1:0] evcfg_i,
+    input  tt_time_t                          now_i,
+    output logic                              close_valid_o,
+    output tt_close_t                         close_o,
+    // Raw words to the multievent buffer
+    output logic                              raw_valid_o,
+    output tt_raw_wr_t                        raw_o,
+    // Projected segments to the z-channel selector
+    output logic                              proj_valid_o,
+    output tt_proj_t                          proj_o,
+    // Segment store read ports, one per fit pipeline, data one cycle after the address
+    input  tt_store_rd_t   [MAX_CHANNELS-1:0] store_rd_i,
+    output tt_stored_seg_t [MAX_CHANNELS-1:0] store_rd_data_o,
+    // Counters
+    output tt_link_count_t                    count_o
+);
+
+  localparam int unsigned SEGS = BUILD.segs_per_link;
+  localparam int unsigned LAYER = LINK / 2;
+  localparam logic HALF = LINK % 2 == 1;
+  localparam int unsigned QUEUE_DEPTH = tt_queue_depth(BUILD);
+  localparam int unsigned RECEIVED_W = 16;  // width of the marker count field
+  localparam int unsigned YPROD_W = CONST_W + DEFL_W;
+  localparam int unsigned APROD_W = CONST_W + Y_W;
+  localparam logic [COUNT_W-1:0] CAPACITY = COUNT_W'(SEGS);
+  // Words are attributed two cycles after the port. The tag of a pretrigger sampled with the word
+  // is broadcast one cycle later, so it is in the open-event queue by then.
+  localparam tt_time_t INPUT_DELAY = 2;
+
+  // INPUT REGISTER
+  logic        in_valid_q;
+  logic [31:0] in_data_q;
+  logic        in_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= link_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_data_q   <= link_data_i;
+    in_parity_q <= link_parity_i;
+  end
+
+  // PARITY AND MARKER
+  logic        check_valid_q;
+  logic [31:0] check_data_q;
+  logic        check_parity_error_q;
+  logic        check_marker_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= in_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    check_data_q         <= in_data_q;
+    check_parity_error_q <= ~^{in_parity_q, in_data_q};
+    check_marker_q       <= in_data_q[Y_W-1:0] == MARKER_Y;
+  end
+
+  // OPEN EVENTS
+  // Tags wait here in pretrigger order. The head is the oldest event this link has not closed.
+  logic                                  queue_ready;
+  logic                                  head_valid;
+  tt_tag_t                               head;
+  logic                                  close_now;
+  logic      [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  /* verilator lint_off UNUSEDSIGNAL */  // only a few fields of the event configuration concern a link
+  tt_evcfg_t                             head_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tt_fifo #(
+      .T    (tt_tag_t),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_open_events (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(ev_open_i),
+      .push_ready_o(queue_ready),
+      .push_data_i (ev_tag_i),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (close_now),
+      .pop_data_o  (head),
+      .count_o     (queue_count)
+  );
+
+  assign head_cfg = evcfg_i[head.cfg_bank];
+
+  // ATTRIBUTION
+  logic     [RECEIVED_W-1:0] received_q;  // words of the head event, saturating
+  logic     [   COUNT_W-1:0] accepted_q;  // next segment index
+  logic                      parity_seen_q;
+  logic                      capacity_seen_q;
+  logic     [   TIMER_W-1:0] idle_q;
+  logic     [   TIMER_W-1:0] age_q;
+
+  logic                      enabled;
+  logic                      word;
+  logic                      marker;
+  logic                      take_word;
+  logic                      accept;
+  logic                      over_capacity;
+  logic                      idle_expired;
+  logic                      age_expired;
+  logic                      framing_error;
+  tt_time_t                  stamp;
+  logic     [   COUNT_W-1:0] accepted_next;
+  logic                      parity_next;
+  logic                      capacity_next;
+
+  assign enabled = head_cfg.link_enable[LINK];
+  assign word = check_valid_q && !check_marker_q;
+  assign marker = check_valid_q && check_marker_q;
+  assign take_word = head_valid && word;
+  assign over_capacity = accepted_q == CAPACITY;
+  assign accept = take_word && enabled && !over_capacity;
+  assign stamp = now_i - INPUT_DELAY;
+
+  // A marker in an expiry cycle wins and closes without the timeout flag. A word in the cycle the
+  // event limit expires is still taken by the event.
+  assign idle_expired = head_cfg.timeout != '0 && idle_q == head_cfg.timeout && !word;
+  assign age_expired = head_cfg.event_limit != '0 && age_q == head_cfg.event_limit;
+  assign close_now = head_valid && (marker || idle_expired || age_expired);
+  assign framing_error = marker && check_data_q[31:16] != received_q;
+
+  assign accepted_next = accept ? accepted_q + 1'b1 : accepted_q;
+  assign parity_next = parity_seen_q || (take_word && check_parity_error_q);
+  assign capacity_next = capacity_seen_q || (take_word && enabled && over_capacity);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      received_q      <= '0;
+      accepted_q      <= '0;
+      parity_seen_q   <= 1'b0;
+      capacity_seen_q <= 1'b0;
+      idle_q          <= '0;
+      age_q           <= '0;
+    end else if (!head_valid || close_now) begin
+      received_q      <= '0;
+      accepted_q      <= '0;
+      parity_seen_q   <= 1'b0;
+      capacity_seen_q <= 1'b0;
+      idle_q          <= '0;
+      age_q           <= '0;
+    end else begin
+      if (take_word && received_q != '1) begin
+        received_q <= received_q + 1'b1;
+      end
+      accepted_q      <= accepted_next;
+      parity_seen_q   <= parity_next;
+      capacity_seen_q <= capacity_next;
+      if (take_word) begin
+        idle_q <= TIMER_W'(1);
+      end else if (idle_q != '1) begin
+        idle_q <= idle_q + 1'b1;
+      end
+      if (age_q != '1) begin
+        age_q <= age_q + 1'b1;
+      end
+    end
+  end
+
+  // RAW WORDS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_valid_o <= 1'b0;
+    end else begin
+      raw_valid_o <= accept && head.slot_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    raw_o.slot  <= head.slot;
+    raw_o.index <= accepted_q[INDEX_W-1:0];
+    raw_o.word  <= check_data_q;
+  end
+
+  // SEGMENT STORE
+  tt_seg_t                                segment;
+  logic                                   store_write_q;
+  logic                                   store_bank_q;
+  logic           [INDEX_W-1:0]           store_index_q;
+  tt_stored_seg_t                         store_data_q;
+  tt_stored_seg_t [        1:0][SEGS-1:0] store_q;
+
+  assign segment = tt_seg_t'(check_data_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_write_q <= 1'b0;
+    end else begin
+      store_write_q <= accept && head.processed;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    store_bank_q        <= head.be_bank;
+    store_index_q       <= accepted_q[INDEX_W-1:0];
+    store_data_q.y      <= segment.y;
+    store_data_q.padrow <= segment.padrow;
+    store_data_q.pid    <= segment.pid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store_write_q) begin
+      store_q[store_bank_q][store_index_q] <= store_data_q;
+    end
+  end
+
+  // An AND-OR select keeps reads of unused indices at zero when SEGS is not a power of two.
+  for (genvar port = 0; port < MAX_CHANNELS; port++) begin : g_read
+    tt_stored_seg_t read_data;
+
+    always_comb begin
+      read_data = '0;
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        for (int unsigned index = 0; index < SEGS; index++) begin
+          if (store_rd_i[port].be_bank == bank[0] && store_rd_i[port].index == INDEX_W'(index)) begin
+            read_data |= store_q[bank][index];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      store_rd_data_o[port] <= read_data;
+    end
+  end
+
+  // PROJECTION
+  // Parity-error words keep their index but are left out of tracking.
+  logic                       mult_valid_q;
+  logic signed [     Y_W-1:0] mult_y_q;
+  logic signed [  DEFL_W-1:0] mult_defl_q;
+  logic        [PADROW_W-1:0] mult_padrow_q;
+  logic        [ INDEX_W-1:0] mult_index_q;
+  logic signed [ CONST_W-1:0] mult_yproj_c_q;
+  logic signed [ CONST_W-1:0] mult_alpha_c_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mult_valid_q <= 1'b0;
+    end else begin
+      mult_valid_q <= accept && head.processed && !check_parity_error_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mult_y_q       <= segment.y;
+    mult_defl_q    <= segment.defl;
+    mult_padrow_q  <= segment.padrow;
+    mult_index_q   <= accepted_q[INDEX_W-1:0];
+    mult_yproj_c_q <= head_cfg.yproj_c[LAYER];
+    mult_alpha_c_q <= head_cfg.alpha_c[LAYER];
+  end
+
+  logic                       sum_valid_q;
+  logic signed [     Y_W-1:0] sum_y_q;
+  logic signed [  DEFL_W-1:0] sum_defl_q;
+  logic        [PADROW_W-1:0] sum_padrow_q;
+  logic        [ INDEX_W-1:0] sum_index_q;
+  logic signed [ YPROD_W-1:0] sum_yproj_prod_q;
+  logic signed [ APROD_W-1:0] sum_alpha_prod_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= mult_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_y_q          <= mult_y_q;
+    sum_defl_q       <= mult_defl_q;
+    sum_padrow_q     <= mult_padrow_q;
+    sum_index_q      <= mult_index_q;
+    sum_yproj_prod_q <= mult_yproj_c_q * mult_defl_q;
+    sum_alpha_prod_q <= mult_alpha_c_q * mult_y_q;
+  end
+
+  logic signed [  YPROD_W:0] yproj_round;
+  logic signed [  APROD_W:0] alpha_round;
+  logic signed [YPROJ_W-1:0] yproj_sum;
+  logic signed [ALPHA_W+2:0] alpha_sum;
+  logic signed [ALPHA_W-1:0] alpha_sat;
+
+  assign yproj_round = YPROD_W'(sum_yproj_prod_q) + (YPROD_W + 1)'(32);
+  assign alpha_round = APROD_W'(sum_alpha_prod_q) + (APROD_W + 1)'(2048);
+  assign yproj_sum   = YPROJ_W'(yproj_round >>> 6) + YPROJ_W'(sum_y_q);
+  assign alpha_sum   = (ALPHA_W + 3)'(alpha_round >>> 12) + (ALPHA_W + 3)'(sum_defl_q);
+
+  always_comb begin
+    if (alpha_sum > (ALPHA_W + 3)'(2047)) begin
+      alpha_sat = ALPHA_W'(2047);
+    end else if (alpha_sum < -(ALPHA_W + 3)'(2048)) begin
+      alpha_sat = ALPHA_W'(-2048);
+    end else begin
+      alpha_sat = alpha_sum[ALPHA_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      proj_valid_o <= 1'b0;
+    end else begin
+      proj_valid_o <= sum_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    proj_o.yproj  <= yproj_sum;
+    proj_o.alpha  <= alpha_sat;
+    proj_o.half   <= HALF;
+    proj_o.index  <= sum_index_q;
+    proj_o.padrow <= sum_padrow_q;
+  end
+
+  // CLOSE
+  // The close travels with the projection pipeline so that it never overtakes the last word.
+  tt_close_t       close;
+  logic      [2:0] close_valid_q;
+  tt_close_t [1:0] close_q;
+
+  always_comb begin
+    close              = '0;
+    close.qidx         = head.qidx;
+    close.slot_valid   = head.slot_valid;
+    close.slot         = head.slot;
+    close.count        = accepted_next;
+    close.err.timeout  = !marker;
+    close.err.framing  = framing_error;
+    close.err.parity   = parity_next;
+    close.err.capacity = capacity_next;
+    close.last_time    = stamp;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_valid_q <= '0;
+    end else begin
+      close_valid_q <= {close_valid_q[1:0], close_now};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    close_q <= {close_q[0], close};
+    close_o <= close_q[1];
+  end
+
+  assign close_valid_o = close_valid_q[2];
+
+  // COUNTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_o <= '0;
+    end else begin
+      count_o.words    <= word;
+      count_o.parity   <= check_valid_q && check_parity_error_q;
+      count_o.framing  <= close_now && framing_error;
+      count_o.stray    <= check_valid_q && !head_valid;
+      count_o.capacity <= take_word && enabled && over_capacity;
+      count_o.timeout  <= close_now && !marker;
+    end
+  end
+
+  // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_open_i |-> queue_ready)
+  else $error("link %0d: open-event queue overflow", LINK);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid == (queue_count != '0))
+  else $error("link %0d: head valid disagrees with the queue count", LINK);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accepted_q <= CAPACITY)
+  else $error("link %0d: segment index past capacity", LINK);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) raw_valid_o |-> int'(raw_o.index) < SEGS)
+  else $error("link %0d: raw word index out of range", LINK);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) proj_valid_o |-> int'(proj_o.index) < SEGS)
+  else $error("link %0d: projected index out of range", LINK);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid_o |-> int'(close_o.count) <= SEGS)
+  else $error("link %0d: close count above capacity", LINK);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {close_valid_o, raw_valid_o, proj_valid_o}
+  ))
+  else $error("link %0d: unknown valid", LINK);
+
+endmodule
