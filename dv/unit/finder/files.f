@@ -1,0 +1,7 @@
+rtl/lint_waivers.vlt
+rtl/tt_pkg.sv
+rtl/common/tt_fifo.sv
+rtl/tt_finder_lane.sv
+rtl/tt_finder.sv
+dv/unit/finder/tb_finder_env.sv
+dv/unit/finder/tb_finder.sv

@@ -1,0 +1,4 @@
+rtl/lint_waivers.vlt
+rtl/tt_pkg.sv
+rtl/tt_zsel.sv
+dv/unit/zsel/tb_zsel.sv

@@ -1,0 +1,253 @@
+// Track finder of one z-channel: reference lanes walking the sorted layer streams.
+module tt_finder
+  import tt_pkg::*;
+#(
+    parameter  tt_build_t   BUILD   = TT_BUILD_DEFAULT,
+    parameter  int unsigned CHANNEL = 0,
+    localparam int unsigned LAYERS  = BUILD.layers,
+    localparam int unsigned DEPTH   = tt_stream_depth(BUILD)
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              start_i,
+    input  logic                              be_bank_i,
+    input  logic                              cfg_bank_i,
+    input  tt_evcfg_t [       1:0]            evcfg_i,
+    input  tt_entry_t [LAYERS-1:0][DEPTH-1:0] stream_i,
+    input  logic      [LAYERS-1:0][COUNT_W:0] count_i,
+    output logic                              walk_done_o,
+    output logic                              cand_valid_o,
+    output tt_cand_t                          cand_o,
+    input  logic                              cand_ready_i,
+    output logic                              event_done_o,
+    output logic                              event_done_bank_o
+);
+
+  localparam int unsigned LANES = tt_lanes(BUILD);
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  // EVENT CONTROL
+  // A start that arrives while candidates of the previous event are still queued is held back, so
+  // the queues never mix two events and event_done_o stays exact.
+  logic                            event_q;  // from launch until event_done_o
+  logic                            walking_q;  // from launch until walk_done_o
+  logic                            start_pending_q;
+  logic                            launch;
+  logic                            queues_empty;
+  logic                            be_bank_q;
+  logic                            pending_bank_q;
+  logic [LAYERS-1:0][WINDOW_W-1:0] dy_q;
+  logic [LAYERS-1:0][WINDOW_W-1:0] da_q;
+  logic [LAYERS-1:0][WINDOW_W-1:0] pending_dy_q;
+  logic [LAYERS-1:0][WINDOW_W-1:0] pending_da_q;
+  logic                            launch_bank;
+  logic [LAYERS-1:0][WINDOW_W-1:0] launch_dy;
+  logic [LAYERS-1:0][WINDOW_W-1:0] launch_da;
+  logic [LAYERS-1:0][WINDOW_W-1:0] dy;
+  logic [LAYERS-1:0][WINDOW_W-1:0] da;
+  logic [ LANES-1:0]               lane_busy;
+
+  assign launch            = (start_i || start_pending_q) && !event_q;
+  assign walk_done_o       = walking_q && lane_busy == '0;
+  assign event_done_o      = event_q && !walking_q && queues_empty;
+  assign event_done_bank_o = be_bank_q;
+
+  // Settings of the event to launch, straight from the ports in the start cycle
+  assign launch_bank       = start_i ? be_bank_i : pending_bank_q;
+  assign launch_dy         = start_i ? evcfg_i[cfg_bank_i].dy[LAYERS-1:0] : pending_dy_q;
+  assign launch_da         = start_i ? evcfg_i[cfg_bank_i].da[LAYERS-1:0] : pending_da_q;
+  assign dy                = launch ? launch_dy : dy_q;
+  assign da                = launch ? launch_da : da_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q         <= 1'b0;
+      walking_q       <= 1'b0;
+      start_pending_q <= 1'b0;
+      be_bank_q       <= 1'b0;
+      pending_bank_q  <= 1'b0;
+      dy_q            <= '0;
+      da_q            <= '0;
+      pending_dy_q    <= '0;
+      pending_da_q    <= '0;
+    end else begin
+      if (launch) begin
+        event_q   <= 1'b1;
+        walking_q <= 1'b1;
+        be_bank_q <= launch_bank;
+        dy_q      <= launch_dy;
+        da_q      <= launch_da;
+      end else begin
+        if (walk_done_o) begin
+          walking_q <= 1'b0;
+        end
+        if (event_done_o) begin
+          event_q <= 1'b0;
+        end
+      end
+      if (start_i && event_q) begin
+        start_pending_q <= 1'b1;
+        pending_bank_q  <= be_bank_i;
+        pending_dy_q    <= evcfg_i[cfg_bank_i].dy[LAYERS-1:0];
+        pending_da_q    <= evcfg_i[cfg_bank_i].da[LAYERS-1:0];
+      end else if (launch) begin
+        start_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // LANES AND QUEUES
+  // The lanes read the streams as an unpacked array, which keeps simulation models small.
+  tt_entry_t entries[LAYERS][DEPTH];
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_entries
+    for (genvar j = 0; j < DEPTH; j++) begin : g_entry
+      assign entries[layer][j] = stream_i[layer][j];
+    end
+  end
+
+  logic     [LANES-1:0]                    push_valid;
+  logic     [LANES-1:0]                    push_ready;
+  tt_cand_t [LANES-1:0]                    push_data;
+  logic     [LANES-1:0]                    pop_valid;
+  logic     [LANES-1:0]                    pop_ready;
+  tt_cand_t [LANES-1:0]                    pop_data;
+  logic     [LANES-1:0][QUEUE_COUNT_W-1:0] queue_count;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    tt_finder_lane #(
+        .BUILD  (BUILD),
+        .CHANNEL(CHANNEL),
+        .LANE   (lane)
+    ) u_lane (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .launch_i    (launch),
+        .be_bank_i   (be_bank_q),
+        .dy_i        (dy),
+        .da_i        (da),
+        .stream_i    (entries),
+        .count_i     (count_i),
+        .cand_valid_o(push_valid[lane]),
+        .cand_o      (push_data[lane]),
+        .cand_ready_i(push_ready[lane]),
+        .busy_o      (lane_busy[lane])
+    );
+
+    tt_fifo #(
+        .T    (tt_cand_t),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(push_valid[lane]),
+        .push_ready_o(push_ready[lane]),
+        .push_data_i (push_data[lane]),
+        .pop_valid_o (pop_valid[lane]),
+        .pop_ready_i (pop_ready[lane]),
+        .pop_data_o  (pop_data[lane]),
+        .count_o     (queue_count[lane])
+    );
+  end
+
+  assign queues_empty = pop_valid == '0;
+
+  // ROUND-ROBIN ARBITER
+  // The grant is held while the offered candidate waits, so cand_o stays stable until taken.
+  logic [LANE_W-1:0] last_q;
+  logic [LANE_W-1:0] held_q;
+  logic              locked_q;
+  logic [LANE_W-1:0] grant;
+  logic              grant_valid;
+
+  logic              held_valid;
+  logic [LANE_W-1:0] after_last;
+  logic [LANE_W-1:0] from_first;
+  logic              after_found;
+  logic              first_found;
+
+  // The lowest waiting lane above the last grant wins, else the lowest waiting lane
+  always_comb begin
+    after_last  = '0;
+    from_first  = '0;
+    after_found = 1'b0;
+    first_found = 1'b0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (pop_valid[lane]) begin
+        from_first  = LANE_W'(lane);
+        first_found = 1'b1;
+        if (LANE_W'(lane) > last_q) begin
+          after_last  = LANE_W'(lane);
+          after_found = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign grant       = locked_q ? held_q : (after_found ? after_last : from_first);
+  assign grant_valid = locked_q || first_found;
+
+  assign held_valid  = |(pop_valid & (LANES'(1) << held_q));
+
+  always_comb begin
+    pop_ready = '0;
+    cand_o    = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (grant_valid && grant == LANE_W'(lane)) begin
+        pop_ready[lane] = cand_ready_i;
+        cand_o          = pop_data[lane];
+      end
+    end
+  end
+
+  assign cand_valid_o = grant_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q   <= '0;
+      held_q   <= '0;
+      locked_q <= 1'b0;
+    end else if (grant_valid) begin
+      if (cand_ready_i) begin
+        last_q   <= grant;
+        locked_q <= 1'b0;
+      end else begin
+        held_q   <= grant;
+        locked_q <= 1'b1;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cand_valid_o && !cand_ready_i |=> cand_valid_o && $stable(
+      cand_o
+  ))
+  else $error("candidate of channel %0d changed while waiting", CHANNEL);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) locked_q |-> held_valid)
+  else $error("held grant of channel %0d lost its candidate", CHANNEL);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !walking_q)
+  else $error("finder %0d started during a walk", CHANNEL);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !start_pending_q)
+  else $error("finder %0d got a second start while one was pending", CHANNEL);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done_o |=> !walk_done_o)
+  else $error("walk_done of channel %0d longer than one cycle", CHANNEL);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_done_o |-> queues_empty)
+  else $error("event of channel %0d done with queued candidates", CHANNEL);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cand_valid_o |-> cand_o.be_bank == be_bank_q)
+  else $error("candidate of channel %0d carries the wrong bank", CHANNEL);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_queue_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        int'(queue_count[lane]) <= int'(QUEUE_DEPTH))
+    else $error("queue of lane %0d above its depth", lane);
+  end
+
+endmodule

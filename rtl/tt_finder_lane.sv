@@ -1,0 +1,329 @@
+// One reference lane of a track finder: walks its reference layer against every other layer.
+module tt_finder_lane
+  import tt_pkg::*;
+#(
+    parameter tt_build_t BUILD = TT_BUILD_DEFAULT,
+    parameter int unsigned CHANNEL = 0,
+    parameter int unsigned LANE = 0,
+    localparam int unsigned LAYERS = BUILD.layers,
+    localparam int unsigned DEPTH = tt_stream_depth(BUILD)
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 launch_i,
+    input  logic                                 be_bank_i,
+    input  logic      [LAYERS-1:0][WINDOW_W-1:0] dy_i,
+    input  logic      [LAYERS-1:0][WINDOW_W-1:0] da_i,
+    input  tt_entry_t                            stream_i    [LAYERS][DEPTH],
+    input  logic      [LAYERS-1:0][   COUNT_W:0] count_i,
+    output logic                                 cand_valid_o,
+    output tt_cand_t                             cand_o,
+    input  logic                                 cand_ready_i,
+    output logic                                 busy_o
+);
+
+  localparam int unsigned REF = tt_ref_layer(BUILD, LANE);
+  localparam int unsigned VIEW = 8;  // entries visible per layer, also the longest skip
+  localparam int unsigned ROWS = DEPTH / VIEW;
+  localparam int unsigned PTR_W = COUNT_W + 1;
+  localparam int unsigned INDEX_BITS = $clog2(DEPTH);
+  localparam int unsigned BOUND_W = 16;
+
+  typedef logic [PTR_W-1:0] tt_ptr_t;
+
+  typedef struct packed {
+    logic signed [BOUND_W-1:0] y_lo;
+    logic signed [BOUND_W-1:0] y_hi;
+    logic signed [BOUND_W-1:0] a_lo;
+    logic signed [BOUND_W-1:0] a_hi;
+  } tt_window_t;
+
+  function automatic tt_window_t window_of(logic signed [YPROJ_W-1:0] yproj,
+                                           logic signed [ALPHA_W-1:0] alpha,
+                                           logic [WINDOW_W-1:0] dy, logic [WINDOW_W-1:0] da);
+    tt_window_t window;
+    window.y_lo = BOUND_W'(yproj) - BOUND_W'(dy);
+    window.y_hi = BOUND_W'(yproj) + BOUND_W'(dy);
+    window.a_lo = BOUND_W'(alpha) - BOUND_W'(da);
+    window.a_hi = BOUND_W'(alpha) + BOUND_W'(da);
+    return window;
+  endfunction
+
+  // Entry lies below a y window: lower subchannel, or same subchannel and lower y
+  function automatic logic below(logic [SUB_W-1:0] sub, logic signed [YPROJ_W-1:0] yproj,
+                                 logic [SUB_W-1:0] window_sub,
+                                 logic signed [BOUND_W-1:0] window_lo);
+    return sub < window_sub || (sub == window_sub && BOUND_W'(yproj) < window_lo);
+  endfunction
+
+  // REFERENCE
+  tt_entry_t              ref_q;
+  tt_entry_t              next_q;
+  logic                   ref_valid_q;
+  logic                   next_valid_q;
+  tt_ptr_t                fetch_q;  // stream index after next_q
+  tt_entry_t              fetched;
+  logic                   fetched_valid;
+  logic                   run;
+  logic                   hold;
+  logic                   step;
+  logic                   found;
+  logic      [LAYERS-1:0] aligned;
+  logic      [LAYERS-1:0] hit;
+  tt_segid_t [LAYERS-1:0] hit_segid;
+
+  assign fetched = fetch_q < PTR_W'(DEPTH) ? stream_i[REF][fetch_q[INDEX_BITS-1:0]] : '0;
+  assign fetched_valid = fetch_q < count_i[REF];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_valid_q  <= 1'b0;
+      next_valid_q <= 1'b0;
+      fetch_q      <= '0;
+    end else if (launch_i) begin
+      ref_valid_q  <= count_i[REF] != '0;
+      next_valid_q <= count_i[REF] > PTR_W'(1);
+      fetch_q      <= PTR_W'(2);
+    end else if (step) begin
+      ref_valid_q  <= next_valid_q;
+      next_valid_q <= fetched_valid;
+      fetch_q      <= fetch_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (launch_i) begin
+      ref_q  <= stream_i[REF][0];
+      next_q <= stream_i[REF][1];
+    end else if (step) begin
+      ref_q  <= next_q;
+      next_q <= fetched;
+    end
+  end
+
+  // The reference layer has no window of its own
+  logic unused_ref_window;
+  assign unused_ref_window = ^{dy_i[REF], da_i[REF]};
+
+  // MATCHING VIEWS
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer
+    if (layer == REF) begin : g_ref
+      assign aligned[layer]   = 1'b1;
+      assign hit[layer]       = 1'b0;
+      assign hit_segid[layer] = '0;
+    end else begin : g_other
+      tt_entry_t               view_q                              [  VIEW];
+      logic       [  VIEW-1:0] view_valid_q;
+      tt_ptr_t                 pos_q;  // stream index of view_q[0]
+      tt_entry_t               rows                                [2*VIEW];
+      tt_entry_t               span                                [2*VIEW];
+      logic       [2*VIEW-1:0] span_valid;
+      tt_ptr_t    [    VIEW:0] pos_step;
+      logic       [  VIEW-1:0] below_ref;
+      logic       [  VIEW-1:0] below_next;
+      logic       [  VIEW-1:0] below_any;
+      logic       [    VIEW:0] advance;  // one-hot skip distance
+      logic       [       1:0] in_window;
+      logic       [       1:0] near;
+      tt_entry_t               view_d                              [  VIEW];
+      logic       [  VIEW-1:0] view_valid_d;
+      tt_ptr_t                 pos_d;
+      logic       [ PTR_W-4:0] row;
+      tt_window_t              ref_window_q;
+      tt_window_t              next_window_q;
+
+      // Windows of the reference and the next reference
+      // The window bounds are added one step ahead, so the compares below are plain comparisons.
+      always_ff @(posedge clk_i) begin
+        if (launch_i) begin
+          ref_window_q <= window_of(
+              stream_i[REF][0].yproj, stream_i[REF][0].alpha, dy_i[layer], da_i[layer]
+          );
+          next_window_q <= window_of(
+              stream_i[REF][1].yproj, stream_i[REF][1].alpha, dy_i[layer], da_i[layer]
+          );
+        end else if (step) begin
+          ref_window_q  <= next_window_q;
+          next_window_q <= window_of(fetched.yproj, fetched.alpha, dy_i[layer], da_i[layer]);
+        end
+      end
+
+      // Prefetch the next eight entries from the registered position
+      // Two aligned rows are read and rotated, which is far smaller than eight full-depth selects.
+      assign row = pos_q[PTR_W-1:3] + 1'b1;
+
+      always_comb begin
+        for (int half = 0; half < 2; half++) begin
+          logic [PTR_W-4:0] line;
+          line = row + (PTR_W - 3)'(half);
+          for (int k = 0; k < VIEW; k++) begin
+            rows[half*VIEW+k] = 32'(line) < ROWS ?
+                stream_i[layer][{line[INDEX_BITS-4:0], 3'(k)}] : '0;
+          end
+        end
+      end
+
+      always_comb begin
+        for (int k = 0; k < VIEW; k++) begin
+          span[k]            = view_q[k];
+          span_valid[k]      = view_valid_q[k];
+          span[VIEW+k]       = rows[32'(pos_q[2:0])+k];
+          span_valid[VIEW+k] = pos_q + PTR_W'(VIEW + k) < count_i[layer];
+        end
+        for (int m = 0; m <= VIEW; m++) begin
+          pos_step[m] = pos_q + PTR_W'(m);
+        end
+      end
+
+      // Window compares
+      for (genvar k = 0; k < VIEW; k++) begin : g_view
+        assign below_ref[k] = view_valid_q[k] && below(
+            view_q[k].sub, view_q[k].yproj, ref_q.sub, ref_window_q.y_lo
+        );
+        assign below_next[k] = view_valid_q[k] && below(
+            view_q[k].sub, view_q[k].yproj, next_q.sub, next_window_q.y_lo
+        );
+      end
+
+      for (genvar k = 0; k < 2; k++) begin : g_match
+        assign in_window[k] = view_valid_q[k] && view_q[k].sub == ref_q.sub &&
+            BOUND_W'(view_q[k].yproj) <= ref_window_q.y_hi;
+        assign near[k] = BOUND_W'(view_q[k].alpha) >= ref_window_q.a_lo &&
+            BOUND_W'(view_q[k].alpha) <= ref_window_q.a_hi;
+      end
+
+      assign aligned[layer] = !below_ref[0];
+      assign hit[layer] = aligned[layer] && ((in_window[0] && near[0]) || (in_window[1] && near[1]));
+      assign hit_segid[layer] = in_window[0] && near[0] ?
+          '{half: view_q[0].half, index: view_q[0].index} :
+          '{half: view_q[1].half, index: view_q[1].index};
+
+      // Advance
+      // Skip the entries below the reference while it waits, or below the next one when it steps.
+      assign below_any = step ? below_next : below_ref;
+
+      always_comb begin
+        for (int m = 0; m <= VIEW; m++) begin
+          logic lower;
+          logic upper;
+          lower = m == 0 ? 1'b1 : below_any[m-1];
+          upper = m == VIEW ? 1'b0 : below_any[m];
+          advance[m] = run && lower && !upper;
+        end
+        if (!run) begin
+          advance[0] = 1'b1;
+        end
+        for (int k = 0; k < VIEW; k++) begin
+          tt_entry_t picked;
+          logic      picked_valid;
+          picked       = '0;
+          picked_valid = 1'b0;
+          for (int m = 0; m <= VIEW; m++) begin
+            picked |= {$bits(tt_entry_t) {advance[m]}} & span[m+k];
+            picked_valid |= advance[m] & span_valid[m+k];
+          end
+          view_d[k]       = picked;
+          view_valid_d[k] = picked_valid;
+        end
+        pos_d = '0;
+        for (int m = 0; m <= VIEW; m++) begin
+          pos_d |= {PTR_W{advance[m]}} & pos_step[m];
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          view_valid_q <= '0;
+          pos_q        <= '0;
+        end else if (launch_i) begin
+          for (int k = 0; k < VIEW; k++) begin
+            view_valid_q[k] <= PTR_W'(k) < count_i[layer];
+          end
+          pos_q <= '0;
+        end else if (run) begin
+          view_valid_q <= view_valid_d;
+          pos_q        <= pos_d;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (launch_i) begin
+          for (int k = 0; k < VIEW; k++) begin
+            view_q[k] <= stream_i[layer][k];
+          end
+        end else if (run) begin
+          view_q <= view_d;
+        end
+      end
+
+      // ASSERTIONS
+      assert property (@(posedge clk_i) disable iff (!rst_ni) pos_q <= count_i[layer] || !busy_o)
+      else $error("lane %0d layer %0d ran past its stream", LANE, layer);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni) run |-> pos_d >= pos_q)
+      else $error("lane %0d layer %0d moved backwards", LANE, layer);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          busy_o |-> ((view_valid_q + 1'b1) & view_valid_q) == '0)
+      else $error("lane %0d layer %0d view valid bits are not a prefix", LANE, layer);
+    end
+  end
+
+  // STEP DECISION
+  // The reference waits only for a layer that is not aligned yet and could still complete a track.
+  logic [3:0] hits;
+  logic [3:0] pending;
+
+  always_comb begin
+    hits    = 4'd1;
+    pending = '0;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      hits += 4'(hit[layer]);
+      pending += 4'(!aligned[layer]);
+    end
+  end
+
+  assign run   = ref_valid_q && cand_ready_i;
+  assign hold  = pending != '0 && hits + pending >= 4'(BUILD.min_layers);
+  assign step  = run && !hold;
+  assign found = step && hits >= 4'(BUILD.min_layers);
+
+  // CANDIDATE
+  always_comb begin
+    cand_o           = '0;
+    cand_o.be_bank   = be_bank_i;
+    cand_o.channel   = CHANNEL_W'(CHANNEL);
+    cand_o.lane      = LANE_W'(LANE);
+    cand_o.ref_sub   = ref_q.sub;
+    cand_o.ref_yproj = ref_q.yproj;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if (hit[layer]) begin
+        cand_o.mask[layer]  = 1'b1;
+        cand_o.segid[layer] = hit_segid[layer];
+      end
+    end
+    cand_o.mask[REF]  = 1'b1;
+    cand_o.segid[REF] = '{half: ref_q.half, index: ref_q.index};
+  end
+
+  assign cand_valid_o = found;
+  assign busy_o       = ref_valid_q;
+
+  // ASSERTIONS
+  if (DEPTH % VIEW != 0) begin : g_depth_check
+    $error("tt_finder_lane needs a stream depth that is a multiple of eight");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cand_valid_o |-> cand_ready_i)
+  else $error("lane %0d pushed into a full queue", LANE);
+
+  logic ref_in_order;
+  assign ref_in_order = tt_entry_key(ref_q) <= tt_entry_key(next_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step && next_valid_q |-> ref_in_order)
+  else $error("lane %0d reference stream out of order", LANE);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_i |-> !busy_o)
+  else $error("lane %0d launched while walking", LANE);
+
+endmodule
