@@ -1,0 +1,701 @@
+// Unit testbench of the trigger decision against a model of the trigger conditions.
+module tb_decision;
+  import tt_pkg::*;
+
+  // The large build lets the survivor count pass 255
+  localparam tt_build_t BUILD = '{
+      layers: 8,
+      channels: 3,
+      segs_per_link: 128,
+      events: 16,
+      min_layers: 4
+  };
+  localparam int unsigned SLOTS = tt_cand_slots(BUILD);
+  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned MaxDecisionCycles = 5;
+  localparam int unsigned MaxWaitCycles = 2000;
+
+  // SCENARIOS
+  // Each scenario biases the random configuration towards one part of the rules.
+  typedef enum int unsigned {
+    ScenarioMixed,
+    ScenarioPair,
+    ScenarioPrescale,
+    ScenarioLate,
+    ScenarioDense
+  } scenario_e;
+
+  string       scenario_name;
+  scenario_e   scenario;
+  string       seed_name;
+  int unsigned seed;
+  int unsigned event_total;
+  int unsigned errors = 0;
+  int unsigned check_errors = 0;
+  int unsigned checked_words = 0;
+  int unsigned seen_trigger = 0;
+  int unsigned seen_late = 0;
+  int unsigned seen_saturated = 0;
+  int unsigned seen_raw_unscaled = 0;
+  int unsigned checked_records;
+
+  initial begin
+    if (!$value$plusargs("scenario=%s", scenario_name)) scenario_name = "mixed";
+    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "flint";
+    seed = 0;
+    foreach (seed_name[i]) seed = seed * 31 + int'(seed_name[i]);
+    if (!$value$plusargs("events=%d", event_total)) event_total = 200;
+    case (scenario_name)
+      "mixed":    scenario = ScenarioMixed;
+      "pair":     scenario = ScenarioPair;
+      "prescale": scenario = ScenarioPrescale;
+      "late":     scenario = ScenarioLate;
+      "dense":    scenario = ScenarioDense;
+      default:    $fatal(1, "unknown scenario %s", scenario_name);
+    endcase
+    void'($urandom(seed));
+  end
+
+  // CLOCK, RESET AND TIME
+  logic        clk;
+  logic        rst_n;
+  tt_time_t    now;
+  int unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    now   <= now + 16'd1;
+  end
+
+  initial begin
+    cycle = 0;
+    now   = 16'hff00;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog expired after %0d cycles", WatchdogCycles);
+  end
+
+  // DUT
+  logic                                                 ev_open;
+  tt_tag_t                                              ev_tag;
+  logic                                                 dec_req_valid;
+  tt_dec_req_t                                          dec_req;
+  logic                                                 dec_req_ready;
+  logic        [MAX_CHANNELS-1:0]                       res_valid;
+  tt_fit_res_t [MAX_CHANNELS-1:0]                       res;
+  logic        [             1:0][SLOTS-1:0]            live;
+  logic        [             1:0][SLOTS-1:0][GEN_W-1:0] gen;
+  logic        [             1:0]                       survivors_final;
+  tt_evcfg_t   [             1:0]                       evcfg;
+  logic                                                 contrib_valid;
+  tt_contrib_t                                          contrib;
+  logic                                                 dec_done;
+  logic        [      QIDX_W-1:0]                       dec_done_qidx;
+  logic                                                 fmt_valid;
+  tt_fmt_req_t                                          fmt;
+  logic                                                 fmt_ready;
+  logic                                                 rec_rd_bank;
+  logic        [     CSLOT_W-1:0]                       rec_rd_slot;
+  tt_record_t                                           rec_rd;
+  logic                                                 late;
+  logic                                                 trigger;
+
+  tt_decision #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ev_open_i      (ev_open),
+      .ev_tag_i       (ev_tag),
+      .dec_req_valid_i(dec_req_valid),
+      .dec_req_i      (dec_req),
+      .dec_req_ready_o(dec_req_ready),
+      .res_valid_i    (res_valid),
+      .res_i          (res),
+      .live_i         (live),
+      .gen_i          (gen),
+      .final_i        (survivors_final),
+      .evcfg_i        (evcfg),
+      .now_i          (now),
+      .contrib_valid_o(contrib_valid),
+      .contrib_o      (contrib),
+      .dec_done_o     (dec_done),
+      .dec_done_qidx_o(dec_done_qidx),
+      .fmt_valid_o    (fmt_valid),
+      .fmt_o          (fmt),
+      .fmt_ready_i    (fmt_ready),
+      .rec_rd_bank_i  (rec_rd_bank),
+      .rec_rd_slot_i  (rec_rd_slot),
+      .rec_rd_o       (rec_rd),
+      .late_o         (late),
+      .trigger_o      (trigger)
+  );
+
+  // MODEL
+  logic [NUM_CONDITIONS-1:0][15:0] model_prescale_count;
+  logic [NUM_CONDITIONS-1:0][15:0] fixed_prescale;
+
+  function automatic int signed_qpt(tt_record_t record);
+    return int'(signed'(record.qpt));
+  endfunction
+
+  function automatic bit model_base_pass(tt_condition_t cond, tt_record_t record, int hits);
+    int qpt;
+    int magnitude;
+    qpt = signed_qpt(record);
+    magnitude = qpt < 0 ? -qpt : qpt;
+    return magnitude <= int'(cond.qpt_limit) && int'(record.pid_sum) >= int'(cond.pid_thr) * hits;
+  endfunction
+
+  // Expected word of a processed event, prescalers advanced in event order
+  function automatic tt_contrib_t model_word(tt_dec_req_t request, tt_evcfg_t cfg, bit survivor[],
+                                             tt_record_t records[], int hits[]);
+    tt_contrib_t word;
+    int tracks;
+    word = '0;
+    word.evnum = request.evnum;
+    word.cfg_id = request.cfg_id;
+    word.link_error = request.link_error;
+    word.timeout = request.timeout;
+    word.overflow = !request.slot_valid;
+    word.not_processed = !request.processed;
+    if (!request.processed) return word;
+    tracks = 0;
+    foreach (survivor[s]) if (survivor[s]) tracks++;
+    word.tracks = tracks > 255 ? 8'd255 : 8'(tracks);
+    for (int k = 0; k < NUM_CONDITIONS; k++) begin
+      tt_condition_t cond;
+      int passing;
+      int positive;
+      int negative;
+      cond = cfg.cond[k];
+      passing = 0;
+      positive = 0;
+      negative = 0;
+      foreach (survivor[s]) begin
+        if (survivor[s] && model_base_pass(cond, records[s], hits[s])) begin
+          int qpt;
+          qpt = signed_qpt(records[s]);
+          if (qpt > 0) positive++;
+          if (qpt < 0) negative++;
+          if (cond.charge == 2'd1 && qpt > 0) passing++;
+          else if (cond.charge == 2'd2 && qpt < 0) passing++;
+          else if (cond.charge == 2'd0 || cond.charge == 2'd3) passing++;
+        end
+      end
+      if (cond.pair) begin
+        word.raw[k] = cond.enable && (positive < negative ? positive : negative) >= int'(cond.min_count);
+      end else begin
+        word.raw[k] = cond.enable && passing >= int'(cond.min_count);
+      end
+      if (word.raw[k]) begin
+        word.prescaled[k] = model_prescale_count[k] == 0;
+        if (int'(model_prescale_count[k]) + 1 >= int'(cond.prescale)) model_prescale_count[k] = 0;
+        else model_prescale_count[k] = model_prescale_count[k] + 1;
+      end
+    end
+    word.trigger = |word.prescaled;
+    return word;
+  endfunction
+
+  // STIMULUS HELPERS
+  function automatic logic signed [QPT_W-1:0] random_qpt(logic [15:0] limit);
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return 16'sh8000;
+      1: return 16'sh7fff;
+      2: return 16'sh0000;
+      3: return QPT_W'(limit);
+      4: return -QPT_W'(limit);
+      5: return QPT_W'(limit) + 16'sd1;
+      6: return -QPT_W'(limit) - 16'sd1;
+      default: return QPT_W'($urandom_range(0, 8000)) - 16'sd4000;
+    endcase
+  endfunction
+
+  function automatic tt_condition_t random_condition(int k);
+    tt_condition_t cond;
+    cond.enable = $urandom_range(0, 9) < 8;
+    cond.pair = scenario == ScenarioPair ? $urandom_range(0, 3) != 0 : $urandom_range(0, 3) == 0;
+    cond.charge = 2'($urandom_range(0, 3));
+    cond.min_count = 8'($urandom_range(0, 4));
+    if (scenario == ScenarioDense && $urandom_range(0, 1) == 1)
+      cond.min_count = 8'($urandom_range(100, 255));
+    cond.pid_thr   = $urandom_range(0, 3) == 0 ? 8'd0 : 8'($urandom_range(0, 60));
+    cond.qpt_limit = $urandom_range(0, 5) == 0 ? 16'hffff : 16'($urandom_range(0, 4000));
+    if ($urandom_range(0, 9) == 0) cond.qpt_limit = 16'h8000;
+    cond.prescale = fixed_prescale[k];
+    return cond;
+  endfunction
+
+  function automatic tt_evcfg_t random_config();
+    tt_evcfg_t cfg;
+    cfg = '0;
+    cfg.cfg_id = 8'($urandom);
+    cfg.budget = scenario == ScenarioLate ? 16'($urandom_range(0, 12)) : 16'($urandom_range(0, 40));
+    for (int k = 0; k < NUM_CONDITIONS; k++) cfg.cond[k] = random_condition(k);
+    return cfg;
+  endfunction
+
+  function automatic tt_record_t random_record(logic [15:0] limit);
+    tt_record_t record;
+    record = tt_record_t'({$urandom, $urandom});
+    record.kind = KIND_TRACK;
+    record.qpt = random_qpt(limit);
+    record.pid_sum = $urandom_range(0, 3) == 0 ? 11'($urandom) : 11'($urandom_range(0, 400));
+    return record;
+  endfunction
+
+  // DRIVERS
+  tt_contrib_t              expected_words    [$];
+  tt_fmt_req_t              expected_fmts     [$];
+  tt_time_t                 expected_last_time[$];
+  logic                     expected_cfg_bank [$];
+  logic        [QIDX_W-1:0] expected_qidx     [$];
+  logic                     request_taken;
+  int unsigned              accept_cycle;
+  int unsigned              words_seen = 0;
+  int unsigned              fmts_seen = 0;
+
+  typedef struct packed {
+    int unsigned ready;
+    tt_fit_res_t res;
+  } tt_pending_t;
+
+  tt_pending_t pending[$];
+
+  // Up to three results per cycle, each to a different slot
+  task automatic deliver_results();
+    int unsigned taken;
+    logic [CSLOT_W-1:0] used[$];
+    if (request_taken) begin
+      request_taken = 1'b0;
+      dec_req_valid = 1'b0;
+    end
+    if (!dec_req_valid) dec_req = tt_dec_req_t'({$urandom, $urandom, $urandom, $urandom});
+    taken = 0;
+    res_valid = '0;
+    res = '0;
+    for (int i = 0; i < pending.size() && taken < MAX_CHANNELS; i++) begin
+      bit clash;
+      clash = 0;
+      foreach (used[u]) if (used[u] == pending[i].res.cslot) clash = 1;
+      if (pending[i].ready <= cycle && !clash && $urandom_range(0, 3) != 0) begin
+        int unsigned port;
+        port = taken;
+        res_valid[port] = 1'b1;
+        res[port] = pending[i].res;
+        used.push_back(pending[i].res.cslot);
+        pending.delete(i);
+        i--;
+        taken++;
+      end
+    end
+  endtask
+
+  always @(negedge clk) begin
+    fmt_ready <= $urandom_range(0, 9) < 7;
+  end
+
+  // CHECKERS
+
+  always @(posedge clk) begin
+    if (rst_n && dec_req_valid && dec_req_ready) begin
+      accept_cycle  <= cycle;
+      request_taken <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && contrib_valid) begin
+      tt_contrib_t expected;
+      tt_time_t latency;
+      if (expected_words.size() == 0) begin
+        $error("unexpected contribution word %h", contrib);
+        check_errors++;
+      end else begin
+        expected = expected_words.pop_front();
+        latency = now - expected_last_time.pop_front();
+        expected.late = 32'(latency) > 32'(evcfg[expected_cfg_bank.pop_front()].budget);
+        if (contrib !== expected) begin
+          $error("event %0d word %h, expected %h", words_seen, contrib, expected);
+          check_errors++;
+        end
+        if (cycle - accept_cycle > MaxDecisionCycles) begin
+          $error("word left %0d cycles after the request was taken", cycle - accept_cycle);
+          check_errors++;
+        end
+        if (!dec_done || dec_done_qidx !== expected_qidx.pop_front()) begin
+          $error("dec_done missing or wrong queue entry");
+          check_errors++;
+        end
+        if (late !== expected.late || trigger !== expected.trigger) begin
+          $error("late or trigger pulse differs from the word");
+          check_errors++;
+        end
+        checked_words++;
+        if (contrib.trigger) seen_trigger++;
+        if (contrib.late) seen_late++;
+        if (contrib.tracks == 8'hff) seen_saturated++;
+        if (contrib.raw != contrib.prescaled) seen_raw_unscaled++;
+      end
+      words_seen++;
+    end else if (rst_n && (dec_done || late || trigger)) begin
+      $error("decision pulse without a contribution word");
+      check_errors++;
+    end
+    if (rst_n && fmt_valid && fmt_ready) begin
+      tt_fmt_req_t expected;
+      if (expected_fmts.size() == 0) begin
+        $error("unexpected formatter request");
+        check_errors++;
+      end else begin
+        expected = expected_fmts.pop_front();
+        expected.contrib.late = fmt.contrib.late;
+        if (fmt !== expected) begin
+          $error("event %0d formatter request %h, expected %h", fmts_seen, fmt, expected);
+          check_errors++;
+        end
+      end
+      fmts_seen++;
+    end
+  end
+
+  // EVENT SEQUENCE
+  logic       [1:0][SLOTS-1:0] model_live;
+  tt_record_t                  model_record[2][SLOTS];
+  logic                        next_bank;
+
+  task automatic idle_cycles(int unsigned count);
+    repeat (count) begin
+      @(negedge clk);
+      deliver_results();
+    end
+  endtask
+
+  task automatic check_records(logic bank);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (model_live[bank][s]) begin
+        @(negedge clk);
+        res_valid   = '0;
+        rec_rd_bank = bank;
+        rec_rd_slot = CSLOT_W'(s);
+        @(negedge clk);
+        if (rec_rd !== model_record[bank][s]) begin
+          $error("bank %0d slot %0d record %h, expected %h", bank, s, rec_rd,
+                 model_record[bank][s]);
+          errors++;
+        end
+        checked_records++;
+      end
+    end
+  endtask
+
+  // Noise on the other bank uses generations that never match
+  task automatic add_noise(logic bank, int unsigned count);
+    repeat (count) begin
+      tt_pending_t item;
+      int unsigned slot;
+      slot = $urandom_range(0, SLOTS - 1);
+      item.ready = cycle + $urandom_range(0, 30);
+      item.res = '0;
+      item.res.cslot = CSLOT_W'(slot);
+      item.res.gen = gen[bank][slot] + GEN_W'($urandom_range(1, 15));
+      item.res.be_bank = bank;
+      item.res.hits = 4'($urandom_range(1, 8));
+      item.res.record = random_record(16'd1000);
+      pending.push_back(item);
+    end
+  endtask
+
+  task automatic wait_decision(int unsigned words_before);
+    int unsigned waited;
+    waited = 0;
+    while (words_seen == words_before) begin
+      @(negedge clk);
+      deliver_results();
+      waited++;
+      if (waited > MaxWaitCycles) $fatal(1, "no word for event %0d", words_before);
+    end
+    while (fmts_seen == words_before) begin
+      @(negedge clk);
+      deliver_results();
+    end
+  endtask
+
+  task automatic present_request(tt_dec_req_t request);
+    dec_req = request;
+    dec_req_valid = 1'b1;
+  endtask
+
+  function automatic tt_dec_req_t random_request(int unsigned index, tt_tag_t tag, tt_evcfg_t cfg);
+    tt_dec_req_t request;
+    request = tt_dec_req_t'({$urandom, $urandom, $urandom, $urandom});
+    request.qidx = tag.qidx;
+    request.evnum = EVNUM_W'(index * 7 + 3);
+    request.cfg_id = cfg.cfg_id;
+    request.cfg_bank = tag.cfg_bank;
+    request.processed = tag.processed;
+    request.be_bank = tag.be_bank;
+    request.slot_valid = tag.slot_valid;
+    request.slot = tag.slot;
+    return request;
+  endfunction
+
+  function automatic tt_fmt_req_t model_fmt(tt_dec_req_t request, tt_contrib_t word, int tracks);
+    tt_fmt_req_t expected;
+    expected.processed = request.processed;
+    expected.be_bank = request.be_bank;
+    expected.slot_valid = request.slot_valid;
+    expected.slot = request.slot;
+    expected.tracks = TRACKS_W'(tracks);
+    expected.contrib = word;
+    expected.summary = request.summary;
+    return expected;
+  endfunction
+
+  task automatic run_not_processed(int unsigned index);
+    tt_tag_t tag;
+    tt_evcfg_t cfg;
+    tt_dec_req_t request;
+    logic cfg_bank;
+    int unsigned words_before;
+    bit no_survivor[];
+    tt_record_t no_record[];
+    int no_hits[];
+    cfg_bank = 1'($urandom);
+    cfg = random_config();
+    evcfg[cfg_bank] = cfg;
+    tag = tt_tag_t'($urandom);
+    tag.processed = 1'b0;
+    tag.cfg_bank = cfg_bank;
+    @(negedge clk);
+    ev_open = 1'b1;
+    ev_tag  = tag;
+    deliver_results();
+    @(negedge clk);
+    ev_open = 1'b0;
+    deliver_results();
+    idle_cycles($urandom_range(0, 5));
+    request = random_request(index, tag, cfg);
+    request.last_time = now - 16'($urandom_range(0, 20));
+    expected_words.push_back(model_word(request, cfg, no_survivor, no_record, no_hits));
+    expected_fmts.push_back(model_fmt(request, expected_words[$], 0));
+    expected_last_time.push_back(request.last_time);
+    expected_cfg_bank.push_back(cfg_bank);
+    expected_qidx.push_back(request.qidx);
+    words_before = words_seen;
+    present_request(request);
+    wait_decision(words_before);
+  endtask
+
+  task automatic run_processed(int unsigned index);
+    tt_tag_t tag;
+    tt_evcfg_t cfg;
+    tt_dec_req_t request;
+    logic bank;
+    logic cfg_bank;
+    int unsigned survivor_target;
+    int unsigned words_before;
+    int unsigned phase_cycles;
+    int unsigned final_delay;
+    int unsigned request_delay;
+    bit survivor[];
+    tt_record_t records[];
+    int hits[];
+    logic [SLOTS-1:0][GEN_W-1:0] old_gen;
+    logic [SLOTS-1:0][GEN_W-1:0] new_gen;
+    logic [SLOTS-1:0] reused;
+
+    bank = next_bank;
+    next_bank = $urandom_range(0, 3) == 0 ? next_bank : !next_bank;
+    cfg_bank = 1'($urandom);
+    cfg = random_config();
+    evcfg[cfg_bank] = cfg;
+    tag = tt_tag_t'($urandom);
+    tag.processed = 1'b1;
+    tag.be_bank = bank;
+    tag.cfg_bank = cfg_bank;
+
+    survivor = new[SLOTS];
+    records = new[SLOTS];
+    hits = new[SLOTS];
+    case (scenario)
+      ScenarioDense:
+      survivor_target = $urandom_range(0, 2) == 0 ? SLOTS : $urandom_range(200, SLOTS);
+      default: survivor_target = $urandom_range(0, 9) == 0 ? 0 : $urandom_range(1, 24);
+    endcase
+    for (int s = 0; s < SLOTS; s++) begin
+      survivor[s] = $urandom_range(0, SLOTS - 1) < survivor_target;
+      records[s] = random_record(cfg.cond[$urandom_range(0, NUM_CONDITIONS-1)].qpt_limit);
+      hits[s] = $urandom_range(1, 8);
+      old_gen[s] = GEN_W'($urandom);
+      reused[s] = $urandom_range(0, 3) == 0;
+      new_gen[s] = reused[s] ? old_gen[s] + 1'b1 : old_gen[s];
+    end
+
+    // Open the event on its bank
+    @(negedge clk);
+    ev_open = 1'b1;
+    ev_tag = tag;
+    survivors_final[bank] = 1'b0;
+    deliver_results();
+    for (int s = 0; s < SLOTS; s++) begin
+      gen[bank][s]  = old_gen[s];
+      live[bank][s] = 1'($urandom);
+    end
+    @(negedge clk);
+    ev_open = 1'b0;
+    deliver_results();
+
+    // Results of candidates that are dropped later
+    phase_cycles = $urandom_range(2, 20);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (reused[s] && $urandom_range(0, 1) == 1) begin
+        tt_pending_t item;
+        item.ready = cycle + $urandom_range(0, phase_cycles);
+        item.res.cslot = CSLOT_W'(s);
+        item.res.gen = old_gen[s];
+        item.res.be_bank = bank;
+        item.res.hits = 4'($urandom_range(1, 8));
+        item.res.record = random_record(16'd2000);
+        pending.push_back(item);
+      end
+    end
+    add_noise(!bank, $urandom_range(0, 10));
+    idle_cycles(phase_cycles);
+    while (pending.size() != 0) idle_cycles(1);
+
+    // Final generations and live set, then the surviving results in any order
+    @(negedge clk);
+    for (int s = 0; s < SLOTS; s++) begin
+      gen[bank][s]  = new_gen[s];
+      live[bank][s] = survivor[s];
+    end
+    deliver_results();
+    for (int s = 0; s < SLOTS; s++) begin
+      if (survivor[s] || $urandom_range(0, 7) == 0) begin
+        tt_pending_t item;
+        item.ready = cycle + $urandom_range(0, 40);
+        item.res.cslot = CSLOT_W'(s);
+        item.res.gen = new_gen[s];
+        item.res.be_bank = bank;
+        item.res.hits = 4'(hits[s]);
+        item.res.record = records[s];
+        pending.push_back(item);
+      end
+      if (reused[s] && $urandom_range(0, 3) == 0) begin
+        tt_pending_t item;
+        item.ready = cycle + $urandom_range(0, 40);
+        item.res.cslot = CSLOT_W'(s);
+        item.res.gen = old_gen[s];
+        item.res.be_bank = bank;
+        item.res.hits = 4'($urandom_range(1, 8));
+        item.res.record = random_record(16'd2000);
+        pending.push_back(item);
+      end
+    end
+    add_noise(!bank, $urandom_range(0, 20));
+
+    request = random_request(index, tag, cfg);
+    final_delay = $urandom_range(0, 45);
+    request_delay = $urandom_range(0, 45);
+    for (int t = 0; t <= 46; t++) begin
+      if (t == final_delay) survivors_final[bank] = 1'b1;
+      if (t == request_delay) begin
+        request.last_time = now -
+            (scenario == ScenarioLate ? 16'($urandom_range(0, 8)) : 16'($urandom_range(0, 30)));
+        if ($urandom_range(0, 30) == 0) request.last_time = now - 16'd40000;
+        expected_words.push_back(model_word(request, cfg, survivor, records, hits));
+        expected_fmts.push_back(model_fmt(request, expected_words[$], count_survivors(survivor)));
+        expected_last_time.push_back(request.last_time);
+        expected_cfg_bank.push_back(cfg_bank);
+        expected_qidx.push_back(request.qidx);
+        words_before = words_seen;
+        present_request(request);
+      end
+      if (t < 46) idle_cycles(1);
+    end
+    wait_decision(words_before);
+
+    // Record read port on both banks
+    for (int s = 0; s < SLOTS; s++) begin
+      model_live[bank][s]   = survivor[s];
+      model_record[bank][s] = records[s];
+    end
+    while (pending.size() != 0) idle_cycles(1);
+    check_records(bank);
+    check_records(!bank);
+  endtask
+
+  function automatic int count_survivors(bit survivor[]);
+    int total;
+    total = 0;
+    foreach (survivor[s]) if (survivor[s]) total++;
+    return total;
+  endfunction
+
+  // MAIN
+  initial begin
+    int unsigned processed_share;
+    rst_n = 1'b0;
+    ev_open = 1'b0;
+    ev_tag = '0;
+    dec_req_valid = 1'b0;
+    dec_req = '0;
+    res_valid = '0;
+    res = '0;
+    live = '0;
+    gen = '0;
+    survivors_final = '0;
+    rec_rd_bank = 1'b0;
+    rec_rd_slot = '0;
+    checked_records = 0;
+    request_taken = 1'b0;
+    next_bank = 1'b0;
+    model_live = '0;
+    model_prescale_count = '0;
+    #0;
+    for (int k = 0; k < NUM_CONDITIONS; k++) begin
+      case (scenario)
+        ScenarioPrescale: fixed_prescale[k] = 16'($urandom_range(0, 6));
+        default: fixed_prescale[k] = $urandom_range(0, 1) == 0 ? 16'd1 : 16'($urandom_range(0, 4));
+      endcase
+    end
+    evcfg[0] = random_config();
+    evcfg[1] = random_config();
+    processed_share = scenario == ScenarioDense ? 90 : 70;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    for (int unsigned index = 0; index < event_total; index++) begin
+      if ($urandom_range(0, 99) < processed_share) run_processed(index);
+      else run_not_processed(index);
+    end
+    idle_cycles(10);
+
+    if (expected_words.size() != 0 || expected_fmts.size() != 0) begin
+      $error("%0d words and %0d formatter requests never came", expected_words.size(),
+             expected_fmts.size());
+      errors++;
+    end
+    $display(
+        "%0d words, %0d records checked, %0d triggers, %0d late, %0d saturated, %0d prescaled away",
+        checked_words, checked_records, seen_trigger, seen_late, seen_saturated, seen_raw_unscaled);
+    errors += check_errors;
+    if (errors != 0 || checked_words != event_total) $fatal(1, "decision test failed");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
