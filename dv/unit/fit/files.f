@@ -1,0 +1,4 @@
+rtl/tt_pkg.sv
+rtl/tt_fit_tables.sv
+rtl/tt_fit.sv
+dv/unit/fit/tb_fit.sv

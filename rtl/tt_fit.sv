@@ -1,0 +1,314 @@
+// One fit and pt pipeline: hit reads, tilt correction, line fit and inverse radius.
+module tt_fit
+  import tt_pkg::*;
+#(
+    parameter  tt_build_t   BUILD  = TT_BUILD_DEFAULT,
+    localparam int unsigned LAYERS = BUILD.layers,
+    localparam int unsigned LINKS  = tt_links(BUILD)
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          fit_valid_i,
+    input  tt_fit_req_t                                   fit_req_i,
+    input  logic           [           1:0]               be_cfg_bank_i,
+    // Segment store reads, data one cycle after the address
+    output tt_store_rd_t   [    LAYERS-1:0]               seg_rd_o,
+    input  tt_stored_seg_t [     LINKS-1:0]               seg_rd_data_i,
+    // Table reads, data one cycle after the address
+    output logic                                          coef_rd_bank_o,
+    output logic           [MAX_LAYERS-1:0]               coef_rd_mask_o,
+    input  tt_coef_t                                      coef_i,
+    output logic                                          tilt_rd_bank_o,
+    output logic           [    LAYERS-1:0][PADROW_W-1:0] tilt_rd_padrow_o,
+    input  logic           [    LAYERS-1:0][  COEF_W-1:0] tilt_i,
+    // Result
+    output logic                                          res_valid_o,
+    output tt_fit_res_t                                   res_o
+);
+
+  localparam logic [MAX_LAYERS-1:0] LAYER_MASK = MAX_LAYERS'((1 << LAYERS) - 1);
+  localparam int unsigned LANES = tt_lanes(BUILD);
+  localparam int unsigned STAGES = 14;
+  localparam int unsigned TERMS = 8;  // adder tree inputs, layers padded with zero
+  localparam int unsigned PROD_W = 30;
+  localparam int unsigned SUM_W = 34;
+
+  typedef logic signed [15:0] word_t;
+  typedef logic signed [31:0] prod_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  function automatic word_t sat16(sum_t value);
+    if (value > sum_t'(32767)) return 16'sh7fff;
+    if (value < -sum_t'(32768)) return 16'sh8000;
+    return value[15:0];
+  endfunction
+
+  // STAGE VALIDS
+  logic [STAGES:1] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-1:1], fit_valid_i};
+    end
+  end
+
+  // TRACK INFORMATION
+  // The result record travels with the track and takes its PID sum and q/pt on the way.
+  tt_fit_res_t info_q[STAGES+1];
+  tt_fit_res_t info_in;
+  tt_segid_t ref_segid;
+  logic [3:0] hits;
+
+  always_comb begin
+    ref_segid = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (fit_req_i.cand.lane == LANE_W'(lane)) begin
+        ref_segid = fit_req_i.cand.segid[tt_ref_layer(BUILD, lane)];
+      end
+    end
+    hits = '0;
+    for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+      hits += 4'(fit_req_i.cand.mask[layer]);
+    end
+  end
+
+  always_comb begin
+    info_in                  = '0;
+    info_in.cslot            = fit_req_i.cslot;
+    info_in.gen              = fit_req_i.gen;
+    info_in.be_bank          = fit_req_i.cand.be_bank;
+    info_in.hits             = hits;
+    info_in.record.kind      = KIND_TRACK;
+    info_in.record.mask      = fit_req_i.cand.mask;
+    info_in.record.channel   = fit_req_i.cand.channel;
+    info_in.record.lane      = fit_req_i.cand.lane;
+    info_in.record.ref_half  = ref_segid.half;
+    info_in.record.ref_index = ref_segid.index;
+    info_in.record.ref_yproj = fit_req_i.cand.ref_yproj;
+  end
+
+  // STAGE 0: SEGMENT READ
+  logic cfg_bank_q[1:3];
+  logic [LAYERS-1:0] half_q;
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_seg_rd
+    assign seg_rd_o[layer].be_bank = fit_req_i.cand.be_bank;
+    assign seg_rd_o[layer].index   = fit_req_i.cand.segid[layer].index;
+  end
+
+  always_ff @(posedge clk_i) begin
+    info_q[1]     <= info_in;
+    cfg_bank_q[1] <= be_cfg_bank_i[fit_req_i.cand.be_bank];
+    for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+      half_q[layer] <= fit_req_i.cand.segid[layer].half;
+    end
+  end
+
+  // STAGE 1: HIT SELECT AND TILT READ
+  tt_stored_seg_t [LAYERS-1:0] hit;
+  logic signed [Y_W-1:0] y_q[LAYERS];
+  logic [PID_W-1:0] pid_q[LAYERS];
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_hit
+    assign hit[layer] = seg_rd_data_i[2*layer+int'(half_q[layer])];
+    assign tilt_rd_padrow_o[layer] = hit[layer].padrow;
+  end
+
+  assign tilt_rd_bank_o = cfg_bank_q[1];
+
+  always_ff @(posedge clk_i) begin
+    info_q[2]     <= info_q[1];
+    cfg_bank_q[2] <= cfg_bank_q[1];
+    for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+      y_q[layer]   <= hit[layer].y;
+      pid_q[layer] <= hit[layer].pid;
+    end
+  end
+
+  // STAGE 2: TILT CORRECTION, PID SUM AND COEFFICIENT READ
+  logic signed [YPROJ_W-1:0] yp_q[TERMS];
+  logic [PIDSUM_W-1:0] pid_sum;
+
+  assign coef_rd_bank_o = cfg_bank_q[2];
+  assign coef_rd_mask_o = info_q[2].record.mask;
+
+  always_comb begin
+    pid_sum = '0;
+    for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+      if (info_q[2].record.mask[layer]) begin
+        pid_sum += PIDSUM_W'(pid_q[layer]);
+      end
+    end
+  end
+
+  // The corrected position is kept to 14 bits and wraps outside that range.
+  always_ff @(posedge clk_i) begin
+    info_q[3]                <= info_q[2];
+    info_q[3].record.pid_sum <= pid_sum;
+    cfg_bank_q[3]            <= cfg_bank_q[2];
+    for (int unsigned term = 0; term < TERMS; term++) begin
+      yp_q[term] <= '0;
+      if (term < LAYERS && info_q[2].record.mask[term]) begin
+        yp_q[term] <= YPROJ_W'(YPROJ_W'(y_q[term]) + tilt_i[term][YPROJ_W-1:0]);
+      end
+    end
+  end
+
+  // STAGE 3: PRODUCTS
+  logic signed [PROD_W-1:0] prod_a_q[TERMS];
+  logic signed [PROD_W-1:0] prod_b_q[TERMS];
+  word_t k_q[4:13];
+  word_t c2_q[4:9];
+
+  always_ff @(posedge clk_i) begin
+    info_q[4] <= info_q[3];
+    k_q[4]    <= coef_i.k;
+    c2_q[4]   <= coef_i.c2;
+    for (int unsigned term = 0; term < TERMS; term++) begin
+      prod_a_q[term] <= PROD_W'($signed(coef_i.a[term]) * yp_q[term]);
+      prod_b_q[term] <= PROD_W'($signed(coef_i.b[term]) * yp_q[term]);
+    end
+  end
+
+  // STAGES 4 TO 6: SUMS
+  sum_t sum_a4_q[4];
+  sum_t sum_b4_q[4];
+  sum_t sum_a2_q[2];
+  sum_t sum_b2_q[2];
+  sum_t sum_a;
+  sum_t sum_b;
+  word_t a_q[7:8];
+  word_t b_q[7:8];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned term = 0; term < 4; term++) begin
+      sum_a4_q[term] <= sum_t'(prod_a_q[2*term]) + sum_t'(prod_a_q[2*term+1]);
+      sum_b4_q[term] <= sum_t'(prod_b_q[2*term]) + sum_t'(prod_b_q[2*term+1]);
+    end
+    for (int unsigned term = 0; term < 2; term++) begin
+      sum_a2_q[term] <= sum_a4_q[2*term] + sum_a4_q[2*term+1];
+      sum_b2_q[term] <= sum_b4_q[2*term] + sum_b4_q[2*term+1];
+    end
+  end
+
+  assign sum_a = sum_a2_q[0] + sum_a2_q[1];
+  assign sum_b = sum_b2_q[0] + sum_b2_q[1];
+
+  always_ff @(posedge clk_i) begin
+    a_q[7] <= sat16(sum_a >>> 11);
+    b_q[7] <= sat16(sum_b >>> 10);
+  end
+
+  // STAGE 7: SQUARES
+  /* verilator lint_off UNUSEDSIGNAL */  // only the shifted bits of the squares are kept
+  prod_t bb;
+  prod_t aa_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [30:15] bb_q;
+  word_t aa_q;
+
+  assign bb      = b_q[7] * b_q[7];
+  assign aa_full = a_q[7] * a_q[7];
+
+  always_ff @(posedge clk_i) begin
+    a_q[8] <= a_q[7];
+    b_q[8] <= b_q[7];
+    bb_q   <= bb[30:15];
+    aa_q   <= aa_full[31:16];
+  end
+
+  // STAGE 8: CURVATURE TERMS
+  // b*b >>> 15 exceeds 32767 only for b = -32768, where bit 30 of the square is set.
+  logic [14:0] b2;
+  word_t b2_minus;
+  prod_t t1_full_q;
+  prod_t ab_full_q;
+  logic [14:0] b2_q[9:11];
+
+  assign b2       = bb_q[30] ? 15'h7fff : bb_q[29:15];
+  assign b2_minus = {1'b1, b2};
+
+  always_ff @(posedge clk_i) begin
+    b2_q[9]   <= b2;
+    t1_full_q <= a_q[8] * b2_minus;
+    ab_full_q <= aa_q * b_q[8];
+  end
+
+  // STAGE 9: SECOND ORDER TERM
+  word_t t1_q;
+  prod_t t2_full_q;
+
+  always_ff @(posedge clk_i) begin
+    b2_q[10]  <= b2_q[9];
+    t1_q      <= sat16(sum_t'(t1_full_q) >>> 15);
+    t2_full_q <= sat16(sum_t'(ab_full_q) >>> 15) * c2_q[9];
+  end
+
+  // STAGE 10: SERIES SUM
+  word_t s_q[11:12];
+  word_t t2;
+
+  assign t2 = sat16(sum_t'(t2_full_q) >>> 12);
+
+  always_ff @(posedge clk_i) begin
+    b2_q[11] <= b2_q[10];
+    s_q[11]  <= sat16(sum_t'(t1_q) + sum_t'(t2));
+  end
+
+  // STAGE 11: SLOPE CORRECTION PRODUCT
+  prod_t sb_q;
+
+  always_ff @(posedge clk_i) begin
+    s_q[12] <= s_q[11];
+    sb_q    <= s_q[11] * $signed({2'b00, b2_q[11][14:1]});
+  end
+
+  // STAGE 12: SLOPE CORRECTION
+  word_t p_q;
+
+  always_ff @(posedge clk_i) begin
+    p_q <= sat16(sum_t'(s_q[12]) - (sum_t'(sb_q) >>> 15));
+  end
+
+  // STAGE 13: Q/PT
+  prod_t qpt_full;
+
+  assign qpt_full = p_q * k_q[13];
+
+  always_ff @(posedge clk_i) begin
+    info_q[14]            <= info_q[13];
+    info_q[14].record.qpt <= sat16(sum_t'(qpt_full) >>> 14);
+  end
+
+  // COEFFICIENT AND RECORD DELAY LINES
+  always_ff @(posedge clk_i) begin
+    for (int unsigned stage = 5; stage <= 13; stage++) begin
+      info_q[stage] <= info_q[stage-1];
+      k_q[stage]    <= k_q[stage-1];
+    end
+    for (int unsigned stage = 5; stage <= 9; stage++) begin
+      c2_q[stage] <= c2_q[stage-1];
+    end
+  end
+
+  assign res_valid_o = valid_q[STAGES];
+  assign res_o       = info_q[STAGES];
+
+  // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fit_valid_i |-> !$isunknown(fit_req_i))
+  else $error("fit request with unknown fields");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fit_valid_i |-> (fit_req_i.cand.mask & ~LAYER_MASK) == '0 && hits >= 4'(BUILD.min_layers))
+  else $error("fit request with an impossible layer mask");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fit_valid_i |-> int'(fit_req_i.cand.lane) < LANES)
+  else $error("fit request with an unknown lane");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o |-> !$isunknown(res_o))
+  else $error("fit result with unknown fields");
+
+endmodule
