@@ -298,7 +298,8 @@ Each L2-accepted event is read out as one packet, in event order:
   word as zero);
 * a track block header ``[63:62] = 2'b01``, ``[61:10]`` zero, ``[9:0]`` track count, then one track
   record per beat in the order they were written;
-* a trailer ``[63:62] = 2'b11`` with the per-link summary of the merger stream, with TLAST.
+* a trailer ``[63:62] = 2'b11`` with the per-link summary in the layout of the merger stream, with
+  TLAST. Unlike the merger summary it holds the close errors of every link, enabled or not.
 
 An event without a slot is read out as a header with the overflow bit set and TLAST. The stored words
 are the words accepted on enabled links, parity errors included, up to ``SEGS_PER_LINK``.
@@ -323,7 +324,7 @@ address     name               kind  reset       fields
 0x0040+4n   event counters     RO    0           see below, 32 bits each, wrapping
 0x0100+32j+4n link counters   RO    0           link ``j``, see below
 0x1000      ``CFG_ID``         B     0           ``[7:0]`` configuration ID
-0x1004      ``LINK_ENABLE``    B     0xFFFF      one bit per link
+0x1004      ``LINK_ENABLE``    B     links       one bit per link, reset to ones for the build's links
 0x1008      ``TIMEOUT``        B     256         ``[15:0]`` inactivity timeout in cycles, 0 disables
 0x100C      ``EVENT_LIMIT``    B     4096        ``[15:0]`` event limit in cycles, 0 disables
 0x1010      ``BUDGET``         B     192         ``[15:0]`` latency budget in cycles

@@ -1,0 +1,2 @@
+rtl/tt_pkg.sv
+rtl/tt_cfg.sv

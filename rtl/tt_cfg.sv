@@ -1,0 +1,565 @@
+// APB register file with active and shadow configuration banks and the table bus master.
+module tt_cfg
+  import tt_pkg::*;
+#(
+    parameter tt_build_t BUILD = TT_BUILD_DEFAULT,
+    parameter type tbl_req_t = tt_tbl_req_t,
+    parameter type tbl_rsp_t = tt_tbl_rsp_t
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // APB4 slave
+    input  logic                            psel_i,
+    input  logic                            penable_i,
+    input  logic                            pwrite_i,
+    input  logic            [         15:0] paddr_i,
+    input  logic            [         31:0] pwdata_i,
+    input  logic            [          3:0] pstrb_i,
+    input  logic            [          2:0] pprot_i,
+    output logic            [         31:0] prdata_o,
+    output logic                            pready_o,
+    output logic                            pslverr_o,
+    // Configuration banks
+    output tt_evcfg_t       [          1:0] evcfg_o,
+    output logic                            active_bank_o,
+    output logic                            bank_copy_o,
+    input  logic                            bank_acquire_i,
+    input  logic                            bank_acquire_bank_i,
+    input  logic                            bank_release_i,
+    input  logic                            bank_release_bank_i,
+    output tt_ctrl_t                        ctrl_o,
+    // Table bus
+    output tbl_req_t                        tbl_req_o,
+    input  tbl_rsp_t                        tbl_rsp_i,
+    // Status and counters
+    input  logic                            busy_i,
+    input  logic            [     SLOT_W:0] slots_free_i,
+    input  logic            [     QIDX_W:0] queue_free_i,
+    input  tt_event_count_t                 event_count_i,
+    input  tt_link_count_t  [MAX_LINKS-1:0] link_count_i
+);
+
+  localparam int unsigned LINKS = tt_links(BUILD);
+  localparam int unsigned LAYERS = BUILD.layers;
+  localparam int unsigned EVENT_COUNTERS = 12;
+  localparam int unsigned LINK_COUNTERS = 6;
+  localparam int unsigned USERS_W = QIDX_W + 1;
+
+  localparam logic [31:0] ID_VALUE = 32'h5454_5031;
+  localparam logic [31:0] BUILD_VALUE = {
+    10'd0, 6'(BUILD.events), 8'(BUILD.segs_per_link - 1), 4'd0, 4'(BUILD.layers)
+  };
+  localparam logic [MAX_LINKS-1:0] LINK_MASK = MAX_LINKS'((1 << LINKS) - 1);
+
+  // Direct register addresses
+  localparam logic [15:0] ADDR_ID = 16'h0000;
+  localparam logic [15:0] ADDR_BUILD = 16'h0004;
+  localparam logic [15:0] ADDR_STATUS = 16'h0008;
+  localparam logic [15:0] ADDR_COMMIT = 16'h000C;
+  localparam logic [15:0] ADDR_THRESH = 16'h0010;
+  localparam logic [15:0] ADDR_FREE = 16'h0014;
+  localparam logic [15:0] ADDR_CNT_CLEAR = 16'h0018;
+
+  // Banked register addresses
+  localparam logic [15:0] ADDR_CFG_ID = 16'h1000;
+  localparam logic [15:0] ADDR_LINK_ENABLE = 16'h1004;
+  localparam logic [15:0] ADDR_TIMEOUT = 16'h1008;
+  localparam logic [15:0] ADDR_EVENT_LIMIT = 16'h100C;
+  localparam logic [15:0] ADDR_BUDGET = 16'h1010;
+
+  typedef enum logic [1:0] {
+    ACCESS_DIRECT,
+    ACCESS_BANKED,
+    ACCESS_TABLE,
+    ACCESS_ERROR
+  } access_e;
+
+  typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_ACCESS,
+    APB_TABLE,
+    APB_DONE
+  } apb_state_e;
+
+  // RESET VALUE OF A BANK
+  function automatic tt_evcfg_t evcfg_reset();
+    tt_evcfg_t value;
+    value             = '0;
+    value.link_enable = LINK_MASK;
+    value.timeout     = TIMER_W'(256);
+    value.event_limit = TIMER_W'(4096);
+    value.budget      = TIME_W'(192);
+    return value;
+  endfunction
+
+  // ADDRESS DECODE
+  // Byte lanes below the word are ignored, so an unaligned address selects its word.
+  logic [13:0] word_addr;
+  logic [2:0] layer_sel;  // PROJ and WINDOW layer
+  logic [2:0] zsel_layer;
+  logic [3:0] padrow_sel;
+  logic [2:0] cond_sel;
+  logic [1:0] cond_field;
+  logic [2:0] link_field;
+  logic [3:0] event_field;
+  logic layer_in_build;
+  logic is_event_counter;
+  logic is_proj;
+  logic is_window;
+  logic is_cond;
+  logic is_zsel;
+  logic is_banked_single;
+  access_e access_kind;
+
+  assign word_addr = paddr_i[15:2];
+  assign layer_sel = paddr_i[4:2];
+  assign zsel_layer = paddr_i[8:6];
+  assign padrow_sel = paddr_i[5:2];
+  assign cond_sel = paddr_i[6:4];
+  assign cond_field = paddr_i[3:2];
+  assign link_field = paddr_i[4:2];
+  assign event_field = paddr_i[5:2];
+
+  assign is_event_counter = paddr_i[15:6] == 10'h001 && event_field < 4'(EVENT_COUNTERS);
+  assign is_proj = paddr_i[15:5] == 11'h082;
+  assign is_window = paddr_i[15:5] == 11'h084;
+  assign is_cond = paddr_i[15:7] == 9'h022 && cond_field != 2'd3;
+  assign is_zsel = paddr_i[15:9] == 7'h0A;
+  assign is_banked_single = {word_addr, 2'b00} inside {ADDR_CFG_ID, ADDR_LINK_ENABLE, ADDR_TIMEOUT,
+                                                       ADDR_EVENT_LIMIT, ADDR_BUDGET};
+
+  assign layer_in_build = is_zsel ? int'(zsel_layer) < LAYERS : int'(layer_sel) < LAYERS;
+
+  // Link counters sit at 0x0100 to 0x02FF, six words in every 32-byte group
+  logic link_counter_hit;
+  assign link_counter_hit = paddr_i[15:10] == 6'd0 && paddr_i[9:8] != 2'd0 && paddr_i[9:8] != 2'd3
+      && link_field < 3'(LINK_COUNTERS);
+
+  always_comb begin
+    if ({word_addr, 2'b00} inside {ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_COMMIT, ADDR_THRESH,
+                                   ADDR_FREE, ADDR_CNT_CLEAR}) begin
+      access_kind = ACCESS_DIRECT;
+    end else if (is_event_counter || link_counter_hit) begin
+      access_kind = ACCESS_DIRECT;
+    end else if (is_banked_single || is_proj || is_window || is_cond || is_zsel) begin
+      access_kind = ACCESS_BANKED;
+    end else if (paddr_i[15:14] != 2'b00) begin
+      // The table owner answers gaps in its range with an error
+      access_kind = ACCESS_TABLE;
+    end else begin
+      access_kind = ACCESS_ERROR;
+    end
+  end
+
+  logic [3:0] link_counter_sel;
+  assign link_counter_sel = 4'(paddr_i[9:5] - 5'd8);
+
+  // BANK STATE
+  logic active_q;
+  logic commit_pending_q;
+  logic copy_pending_q;
+  logic [1:0][USERS_W-1:0] users_q;
+  tt_evcfg_t [1:0] evcfg_q;
+  logic shadow;
+  logic shadow_acquired;
+  logic shadow_unlocked;
+  logic swap;
+  logic copy;
+  logic write_blocked;
+
+  assign shadow = !active_q;
+  assign shadow_acquired = bank_acquire_i && bank_acquire_bank_i == shadow;
+  assign shadow_unlocked = users_q[shadow] == '0 && !shadow_acquired;
+  assign swap = commit_pending_q && !copy_pending_q && shadow_unlocked;
+  assign copy = copy_pending_q && shadow_unlocked;
+  assign write_blocked = commit_pending_q || copy_pending_q || users_q[shadow] != '0;
+
+  // DIRECT REGISTERS AND COUNTERS
+  tt_ctrl_t ctrl_q;
+  logic [EVENT_COUNTERS-1:0][31:0] event_counter_q;
+  logic [LINKS-1:0][LINK_COUNTERS-1:0][31:0] link_counter_q;
+
+  // READ MUX
+  tt_evcfg_t shadow_cfg;
+  logic [31:0] read_data;
+
+  assign shadow_cfg = evcfg_q[shadow];
+
+  always_comb begin
+    read_data = '0;
+    unique case (access_kind)
+      ACCESS_DIRECT: begin
+        if (is_event_counter) begin
+          for (int n = 0; n < EVENT_COUNTERS; n++) begin
+            if (event_field == 4'(n)) read_data = event_counter_q[n];
+          end
+        end else if (link_counter_hit) begin
+          for (int link = 0; link < LINKS; link++) begin
+            for (int n = 0; n < LINK_COUNTERS; n++) begin
+              if (link_counter_sel == 4'(link) && link_field == 3'(n)) begin
+                read_data = link_counter_q[link][n];
+              end
+            end
+          end
+        end else begin
+          unique case ({
+            word_addr, 2'b00
+          })
+            ADDR_ID: read_data = ID_VALUE;
+            ADDR_BUILD: read_data = BUILD_VALUE;
+            ADDR_STATUS: begin
+              read_data[0] = active_q;
+              read_data[1] = users_q[shadow] != '0 || copy_pending_q;
+              read_data[2] = commit_pending_q;
+              read_data[3] = busy_i;
+              read_data[15:8] = evcfg_q[active_q].cfg_id;
+            end
+            ADDR_THRESH: begin
+              read_data[5:0]  = ctrl_q.slot_thresh;
+              read_data[14:8] = ctrl_q.queue_thresh;
+            end
+            ADDR_FREE: begin
+              read_data[5:0]  = 6'(slots_free_i);
+              read_data[14:8] = 7'(queue_free_i);
+            end
+            default: read_data = '0;
+          endcase
+        end
+      end
+      ACCESS_BANKED: begin
+        if (is_proj && layer_in_build) begin
+          read_data[11:0]  = shadow_cfg.yproj_c[layer_sel];
+          read_data[27:16] = shadow_cfg.alpha_c[layer_sel];
+        end else if (is_window && layer_in_build) begin
+          read_data[11:0]  = shadow_cfg.dy[layer_sel];
+          read_data[27:16] = shadow_cfg.da[layer_sel];
+        end else if (is_cond) begin
+          unique case (cond_field)
+            2'd0: begin
+              read_data[31]    = shadow_cfg.cond[cond_sel].enable;
+              read_data[30]    = shadow_cfg.cond[cond_sel].pair;
+              read_data[29:28] = shadow_cfg.cond[cond_sel].charge;
+              read_data[15:8]  = shadow_cfg.cond[cond_sel].pid_thr;
+              read_data[7:0]   = shadow_cfg.cond[cond_sel].min_count;
+            end
+            2'd1: read_data[15:0] = shadow_cfg.cond[cond_sel].qpt_limit;
+            default: read_data[15:0] = shadow_cfg.cond[cond_sel].prescale;
+          endcase
+        end else if (is_zsel && layer_in_build) begin
+          read_data[11:0] = shadow_cfg.zsel[zsel_layer][padrow_sel];
+        end else begin
+          unique case ({
+            word_addr, 2'b00
+          })
+            ADDR_CFG_ID: read_data[7:0] = shadow_cfg.cfg_id;
+            ADDR_LINK_ENABLE: read_data[15:0] = shadow_cfg.link_enable;
+            ADDR_TIMEOUT: read_data[15:0] = shadow_cfg.timeout;
+            ADDR_EVENT_LIMIT: read_data[15:0] = shadow_cfg.event_limit;
+            ADDR_BUDGET: read_data[15:0] = shadow_cfg.budget;
+            default: read_data = '0;
+          endcase
+        end
+      end
+      default: read_data = '0;
+    endcase
+  end
+
+  // BANKED WRITE
+  function automatic tt_evcfg_t write_banked(tt_evcfg_t value, logic [13:0] word, logic [31:0] data,
+                                             logic in_build);
+    tt_evcfg_t result;
+    logic [2:0] layer;
+    logic [2:0] cond;
+    result = value;
+    layer  = word[2:0];
+    cond   = word[4:2];
+    if (word[13:3] == 11'h082) begin
+      if (in_build) begin
+        result.yproj_c[layer] = data[11:0];
+        result.alpha_c[layer] = data[27:16];
+      end
+    end else if (word[13:3] == 11'h084) begin
+      if (in_build) begin
+        result.dy[layer] = data[11:0];
+        result.da[layer] = data[27:16];
+      end
+    end else if (word[13:5] == 9'h022) begin
+      unique case (word[1:0])
+        2'd0: begin
+          result.cond[cond].enable    = data[31];
+          result.cond[cond].pair      = data[30];
+          result.cond[cond].charge    = data[29:28];
+          result.cond[cond].pid_thr   = data[15:8];
+          result.cond[cond].min_count = data[7:0];
+        end
+        2'd1: result.cond[cond].qpt_limit = data[15:0];
+        2'd2: result.cond[cond].prescale = data[15:0];
+        default: ;
+      endcase
+    end else if (word[13:7] == 7'h0A) begin
+      if (in_build) begin
+        result.zsel[word[6:4]][word[3:0]] = data[11:0];
+      end
+    end else begin
+      unique case ({
+        word, 2'b00
+      })
+        ADDR_CFG_ID: result.cfg_id = data[7:0];
+        ADDR_LINK_ENABLE: result.link_enable = data[15:0] & LINK_MASK;
+        ADDR_TIMEOUT: result.timeout = data[15:0];
+        ADDR_EVENT_LIMIT: result.event_limit = data[15:0];
+        ADDR_BUDGET: result.budget = data[15:0];
+        default: ;
+      endcase
+    end
+    return result;
+  endfunction
+
+  // APB STATE MACHINE
+  apb_state_e state_q;
+  access_e access_q;
+  logic [31:0] rdata_q;
+  logic error_q;
+  logic table_valid_q;
+  logic access_write;
+  logic direct_write;
+  logic banked_write;
+  logic table_issue;
+
+  always_comb begin
+    pready_o = 1'b0;
+    table_issue = 1'b0;
+    unique case (state_q)
+      APB_ACCESS: begin
+        unique case (access_q)
+          ACCESS_BANKED: pready_o = !(pwrite_i && write_blocked);
+          ACCESS_TABLE: table_issue = !(pwrite_i && write_blocked);
+          default: pready_o = 1'b1;
+        endcase
+      end
+      APB_DONE: pready_o = 1'b1;
+      default:  pready_o = 1'b0;
+    endcase
+  end
+
+  assign access_write = state_q == APB_ACCESS && psel_i && penable_i && pwrite_i && pready_o;
+  assign direct_write = access_write && access_q == ACCESS_DIRECT;
+  assign banked_write = access_write && access_q == ACCESS_BANKED;
+  assign prdata_o = rdata_q;
+  assign pslverr_o = pready_o && error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= APB_IDLE;
+      access_q      <= ACCESS_ERROR;
+      rdata_q       <= '0;
+      error_q       <= 1'b0;
+      table_valid_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        APB_IDLE: begin
+          if (psel_i) begin
+            state_q  <= APB_ACCESS;
+            access_q <= access_kind;
+            rdata_q  <= pwrite_i ? '0 : read_data;
+            error_q  <= access_kind == ACCESS_ERROR;
+          end
+        end
+        APB_ACCESS: begin
+          if (table_issue) begin
+            state_q       <= APB_TABLE;
+            table_valid_q <= 1'b1;
+          end else if (pready_o) begin
+            state_q <= APB_IDLE;
+          end
+        end
+        APB_TABLE: begin
+          if (tbl_rsp_i.ready) begin
+            state_q       <= APB_DONE;
+            table_valid_q <= 1'b0;
+            rdata_q       <= pwrite_i ? '0 : tbl_rsp_i.rdata;
+            error_q       <= tbl_rsp_i.error;
+          end
+        end
+        default: state_q <= APB_IDLE;
+      endcase
+    end
+  end
+
+  // TABLE BUS
+  always_comb begin
+    tbl_req_o       = '0;
+    tbl_req_o.valid = table_valid_q;
+    tbl_req_o.write = pwrite_i;
+    tbl_req_o.addr  = paddr_i;
+    tbl_req_o.wdata = pwdata_i;
+  end
+
+  // COMMIT AND BANKS
+  logic commit_write;
+
+  assign commit_write = direct_write && {word_addr, 2'b00} == ADDR_COMMIT && pwdata_i[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q         <= 1'b0;
+      commit_pending_q <= 1'b0;
+      copy_pending_q   <= 1'b0;
+    end else begin
+      if (swap) begin
+        active_q         <= !active_q;
+        commit_pending_q <= 1'b0;
+        copy_pending_q   <= 1'b1;
+      end else if (copy) begin
+        copy_pending_q <= 1'b0;
+      end
+      if (commit_write) begin
+        commit_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_users
+    logic acquire;
+    logic release_bank;
+
+    assign acquire = bank_acquire_i && bank_acquire_bank_i == 1'(bank);
+    assign release_bank = bank_release_i && bank_release_bank_i == 1'(bank);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        users_q[bank] <= '0;
+      end else if (acquire && !release_bank) begin
+        users_q[bank] <= users_q[bank] + 1'b1;
+      end else if (release_bank && !acquire) begin
+        users_q[bank] <= users_q[bank] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evcfg_q[0] <= evcfg_reset();
+      evcfg_q[1] <= evcfg_reset();
+    end else if (copy) begin
+      evcfg_q[shadow] <= evcfg_q[active_q];
+    end else if (banked_write) begin
+      evcfg_q[shadow] <= write_banked(evcfg_q[shadow], word_addr, pwdata_i, layer_in_build);
+    end
+  end
+
+  assign evcfg_o = evcfg_q;
+  assign active_bank_o = active_q;
+  assign bank_copy_o = copy;
+
+  // THRESHOLDS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q.slot_thresh  <= 6'd1;
+      ctrl_q.queue_thresh <= 7'd1;
+    end else if (direct_write && {word_addr, 2'b00} == ADDR_THRESH) begin
+      ctrl_q.slot_thresh  <= pwdata_i[5:0];
+      ctrl_q.queue_thresh <= pwdata_i[14:8];
+    end
+  end
+
+  assign ctrl_o = ctrl_q;
+
+  // COUNTERS
+  logic counter_clear;
+  logic [EVENT_COUNTERS-1:0][USERS_W-1:0] event_increment;
+
+  assign counter_clear = direct_write && {word_addr, 2'b00} == ADDR_CNT_CLEAR && pwdata_i[0];
+
+  always_comb begin
+    event_increment     = '0;
+    event_increment[0]  = USERS_W'(event_count_i.pretrigger);
+    event_increment[1]  = USERS_W'(event_count_i.not_processed);
+    event_increment[2]  = USERS_W'(event_count_i.overflow);
+    event_increment[3]  = event_count_i.lost_l1;
+    event_increment[4]  = event_count_i.lost_l2;
+    event_increment[5]  = USERS_W'(event_count_i.stray_l1);
+    event_increment[6]  = USERS_W'(event_count_i.stray_l2);
+    event_increment[7]  = USERS_W'(event_count_i.late);
+    event_increment[8]  = USERS_W'(event_count_i.trigger);
+    event_increment[9]  = USERS_W'(event_count_i.merger_drop);
+    event_increment[10] = USERS_W'(event_count_i.readout);
+    event_increment[11] = USERS_W'(event_count_i.queue_full);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_counter_q <= '0;
+    end else if (counter_clear) begin
+      event_counter_q <= '0;
+    end else begin
+      for (int n = 0; n < EVENT_COUNTERS; n++) begin
+        event_counter_q[n] <= event_counter_q[n] + 32'(event_increment[n]);
+      end
+    end
+  end
+
+  for (genvar link = 0; link < LINKS; link++) begin : g_link_counters
+    logic [LINK_COUNTERS-1:0] increment;
+
+    assign increment = {
+      link_count_i[link].timeout,
+      link_count_i[link].capacity,
+      link_count_i[link].stray,
+      link_count_i[link].framing,
+      link_count_i[link].parity,
+      link_count_i[link].words
+    };
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        link_counter_q[link] <= '0;
+      end else if (counter_clear) begin
+        link_counter_q[link] <= '0;
+      end else begin
+        for (int n = 0; n < LINK_COUNTERS; n++) begin
+          link_counter_q[link][n] <= link_counter_q[link][n] + 32'(increment[n]);
+        end
+      end
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{pstrb_i, pprot_i, link_count_i};
+
+  // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable(
+      paddr_i
+  ) && $stable(
+      pwrite_i
+  ) && $stable(
+      pwdata_i
+  ))
+  else $error("APB transfer changed while waiting");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> psel_i && penable_i)
+  else $error("PREADY outside an access phase");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tbl_req_o.valid && !tbl_rsp_i.ready |=> tbl_req_o.valid && $stable(
+      tbl_req_o
+  ))
+  else $error("table request changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_release_i |-> users_q[bank_release_bank_i] != '0 ||
+      bank_acquire_i && bank_acquire_bank_i == bank_release_bank_i)
+  else $error("bank released with no user");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) banked_write |-> !write_blocked)
+  else $error("banked write while the shadow is locked");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(swap && copy))
+  else $error("swap and copy in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_acquire_i && !copy_pending_q |-> bank_acquire_bank_i == active_q)
+  else $error("event opened on the shadow bank");
+
+endmodule
