@@ -80,7 +80,7 @@ coverage:
 	verilator_coverage --report summary build/cov/merged.dat
 
 # NOT BUILT YET
-formal mutants model:
+formal mutants:
 	@echo "make $@: not implemented" >&2
 	@exit 1
 
@@ -93,3 +93,5 @@ check-tools:
 
 # Synthesis, layout, the second simulator and the elaboration checks
 include tools/tools.mk
+
+include model/model.mk
