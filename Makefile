@@ -69,7 +69,9 @@ endif
 # SIMULATION
 # TEST_ARGS passes options to the runner, for example TEST_ARGS='--filter fifo'.
 test:
+	$(PYTHON) dv/gen/test_gen.py
 	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
+	$(MAKE) --no-print-directory physics-check
 
 coverage:
 	rm -rf build/cov
@@ -79,10 +81,13 @@ coverage:
 	  build/cov/merged.dat
 	verilator_coverage --report summary build/cov/merged.dat
 
-# NOT BUILT YET
-formal mutants:
-	@echo "make $@: not implemented" >&2
-	@exit 1
+# FORMAL AND MUTANTS
+# FORMAL_ARGS and MUTANT_ARGS pass options to the scripts, for example MUTANT_ARGS='--units fifo,meb'.
+formal:
+	$(PYTHON) formal/run.py $(FORMAL_ARGS)
+
+mutants:
+	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
 
 clean:
 	rm -rf build
@@ -95,3 +100,4 @@ check-tools:
 include tools/tools.mk
 
 include model/model.mk
+include dv/gen/physics.mk

@@ -1,0 +1,39 @@
+# PHYSICS CASES
+# Each case file is named after its seed and generated with the options below.
+PHYSICS_GEN := dv/gen/tt_gen.py
+PHYSICS_CASE_DIR := dv/tests/cases
+PHYSICS_RUNS := physics_noise200 physics_accuracy
+PHYSICS_CASES := physics_noise200 physics_accuracy occupancy_32_per_link occupancy_128_per_link \
+  saturation_both_charges overlap_and_boundary physics_layers4 physics_layers8
+
+CASE_physics_noise200 := --events 82 --tracks 10 --noise 200 --pt-min 2.0 --pt-power 1.5
+CASE_physics_accuracy := --events 80 --tracks 6 --noise 10 --pt-min 1.0 --pt-power 1.5 --fe-pt-min 0.8 \
+  --window-pt 1.0
+CASE_occupancy_32_per_link := --events 24 --tracks 10 --noise 0 --fill-per-link 32
+CASE_occupancy_128_per_link := --layers 8 --events 6 --tracks 16 --noise 0 --fill-per-link 128 --overfill 3 \
+  --event-limit 16384
+CASE_saturation_both_charges := --events 20 --tracks 8 --noise 20 --pt-min 0.27 --pt-max 0.6 --pt-power 1 \
+  --fe-pt-min 0 --window-pt 0.27 --steer
+CASE_overlap_and_boundary := --events 30 --tracks 12 --noise 30 --overlap
+CASE_physics_layers4 := --layers 4 --events 40 --tracks 6 --noise 40
+CASE_physics_layers8 := --layers 8 --events 40 --tracks 10 --noise 200 --pt-min 2.0 --pt-power 1.5
+
+.PHONY: physics physics-check cases
+
+# The case tests write build/<test>.results, which the checker reads
+physics:
+	$(PYTHON) dv/run_tests.py --filter '^top_case_(physics_noise200|physics_accuracy)$$' $(TEST_ARGS)
+	$(MAKE) --no-print-directory physics-check
+
+physics-check:
+	@status=0; for name in $(PHYSICS_RUNS); do \
+	  $(PYTHON) dv/gen/tt_physics.py $(PHYSICS_CASE_DIR)/$$name.txt build/top_case_$$name.results || status=1; \
+	done; exit $$status
+
+define physics_case_rule
+	$(PYTHON) $(PHYSICS_GEN) --seed-name $(1) $(CASE_$(1)) --out $(PHYSICS_CASE_DIR)/$(1).txt
+
+endef
+
+cases:
+	$(foreach name,$(PHYSICS_CASES),$(call physics_case_rule,$(name)))
