@@ -241,9 +241,10 @@ Fit (thesis sections 7.2.3, 8.1 and 8.2.1). For a survivor with layer mask ``m``
 
 ``A``, ``B``, ``C2``, ``K`` and ``TILT`` are 16-bit signed table entries. ``qpt`` is q/pt in units of
 1/4096 c/GeV. The tables are loaded so that ``a`` is the intercept in 160 um units, ``b`` the slope in
-units of 2^-15, ``K = 1/(0.3 B x_A x_B / 2)`` and ``C2 = (x_A + x_B)/(x_A x_B)`` scaled to these units,
+units of 2^-15, ``K = -1/(0.3 B x_A x_B / 2)`` and ``C2 = (x_A + x_B)/(x_A x_B)`` scaled to these units,
 with ``x_A`` and ``x_B`` from thesis equation 8.14. A positive charge bends towards negative y as x
-grows, which gives a negative ``a`` and a positive ``qpt``.
+grows, which gives a positive ``a``. ``K`` is loaded negative so that a positive charge gives a
+positive ``qpt``.
 
 Trigger conditions. A survivor passes condition ``k`` when ``|qpt| <= QPT_LIMIT[k]``,
 ``pid >= PID_THR[k] * hits`` and its charge matches ``CHARGE[k]`` (0 or 3 any, 1 ``qpt > 0``, 2
