@@ -1,0 +1,41 @@
+TT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# DESIGN
+export PLATFORM = asap7
+TT_TOP ?= tt_event_seq
+export DESIGN_NAME = $(TT_TOP)
+export DESIGN_NICKNAME = $(TT_TOP)
+
+# The layout starts from the synthesized netlist of one build, which the make target passes in.
+TT_NETLIST ?= $(TT_ROOT)/build/synth/unit-$(TT_TOP)/$(TT_TOP).v
+export SYNTH_NETLIST_FILES = $(TT_NETLIST)
+export VERILOG_FILES = $(TT_NETLIST)
+export SDC_FILE = $(TT_ROOT)/syn/constraints.sdc
+
+# MACROS
+# Every macro that the RAM wrapper can choose, whether or not this build uses it
+TT_MACROS = fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram_256x128
+export ADDITIONAL_LEFS = $(foreach macro,$(TT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(TT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+# The macros have no GDS view.
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+# A unit laid out alone has thousands of ports, so pins take every track to fit the die edge.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100
+
+# TIMING REPAIR
+# Hold is repaired on estimated wires. Without a margin the first layout of tt_meb ended 36 ps
+# short of hold at the fast corner, so repair aims 20 ps above zero, on top of the 20 ps of hold
+# uncertainty in the constraints.
+export HOLD_SLACK_MARGIN = 20

@@ -1,0 +1,41 @@
+# Times are in picoseconds and loads in femtofarads, the units of the ASAP7 libraries.
+
+# CLOCK
+set clock_period 2600
+create_clock -name core_clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty -setup 50 [get_clocks core_clk]
+set_clock_uncertainty -hold 20 [get_clocks core_clk]
+set_clock_transition 20 [get_clocks core_clk]
+
+# PORT BUDGETS
+# The neighbouring blocks launch and capture in flops on the same clock tree. Each side of a port
+# gets 30% of the period for its own logic and wiring, and the minimum delays stand for a neighbour
+# flop with no logic after it, which is what the hold checks at the fast corner must survive.
+# The delays refer to a virtual clock of the same period, which stands for the neighbour's flops.
+# Layout aligns it with the built clock tree, so the ports see the insertion delay that the flops
+# inside see. Against the ideal clock every input would lose the whole tree delay in hold.
+create_clock -name core_clk_io -period $clock_period
+set_clock_uncertainty -setup 50 [get_clocks core_clk_io]
+set_clock_uncertainty -hold 20 [get_clocks core_clk_io]
+
+set input_max [expr {0.30 * $clock_period}]
+set input_min 40
+set output_max [expr {0.30 * $clock_period}]
+set output_min 0
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -clock core_clk_io -max $input_max $data_inputs
+set_input_delay -clock core_clk_io -min $input_min $data_inputs
+set_output_delay -clock core_clk_io -max $output_max [all_outputs]
+set_output_delay -clock core_clk_io -min $output_min [all_outputs]
+
+# PORT ELECTRICAL
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]
+
+# RESET
+# rst_ni only reaches the asynchronous clear of the reset synchronizer, whose release is retimed
+# to clk_i, so its own arrival has no timing relation to the clock. The synchronized reset leaves
+# a flop and stays timed to every recovery and removal check it reaches.
+set_false_path -from [get_ports rst_ni]
