@@ -41,9 +41,148 @@ sim-alt:
 	  $(TEST_ARGS)
 
 # SYNTHESIS AND LAYOUT
-synth pnr:
-	@echo "make $@: not implemented" >&2
-	@exit 1
+# FLOW_DIR holds every synthesis, layout and gate-level run; give it on the command line to keep
+# them out of the work tree.
+FLOW_DIR ?= build
+FLOW_ROOT := $(abspath $(FLOW_DIR))
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+NUM_CORES ?= $(shell nproc)
+
+# Standard cells of one corner (SS or FF), RVT as in the platform's own default
+asap7_cells = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_$(1)_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_$(1)_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_$(1)_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_$(1)_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_$(1)_nldm_211120.lib.gz
+
+# Every macro that tt_ram_sp can choose has a simulation model in MODEL_FILES.
+MACROS := $(filter-out tt_%,$(basename $(notdir $(MODEL_FILES))))
+MACRO_LIBS := $(foreach m,$(MACROS),$(ASAP7_LIB_DIR)/$(m).lib)
+
+# The macros' Liberty goes last because the first library sets the time unit.
+SYNTH_LIBS := $(call asap7_cells,SS) $(MACRO_LIBS)
+SYNTH_SDC := syn/constraints.sdc
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+# Same limit as the layout flow, which refuses larger arrays that are not macros
+SYNTH_MEMORY_MAX_BITS ?= 4096
+
+GATESYN := gatesyn
+LAYPNR := $(shell command -v laypnr)
+POPPY := poppy
+EQCHECK := eqcheck
+
+build_by_name = $(filter $(1):%,$(BUILDS))
+synth_dir = $(FLOW_ROOT)/synth/$(1)
+
+.PHONY: synth synth-run pnr eqcheck gls
+
+# SYNTHESIS
+# synth-NAME synthesizes one shipped build at the slow corner; synth is the default build.
+synth: synth-$(call build_name,$(DEFAULT_BUILD))
+
+# synth-unit-MODULE synthesizes one unit alone at its default parameters.
+synth-unit-%:
+	$(MAKE) --no-print-directory synth-run SYNTH_RUN=unit-$* SYNTH_RUN_TOP=$* SYNTH_RUN_PARAMS=
+
+synth-%:
+	@test -n "$(call build_by_name,$*)" || { echo "synth: no build named $*" >&2; exit 1; }
+	$(MAKE) --no-print-directory synth-run SYNTH_RUN=$* SYNTH_RUN_TOP=$(TOP) \
+	  SYNTH_RUN_PARAMS="$(call build_params,$(call build_by_name,$*))"
+
+synth-run:
+	rm -rf $(call synth_dir,$(SYNTH_RUN))
+	mkdir -p $(call synth_dir,$(SYNTH_RUN))
+	@echo "synth $(SYNTH_RUN_TOP): $(or $(SYNTH_RUN_PARAMS),default parameters)"
+	SYNTH_TOP=$(SYNTH_RUN_TOP) SYNTH_OUT_DIR=$(call synth_dir,$(SYNTH_RUN)) SYNTH_FILE_LIST=$(RTL_LIST) \
+	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_PARAMS="$(SYNTH_RUN_PARAMS)" \
+	  SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	  SYNTH_TIE_HIGH="TIEHIx1_ASAP7_75t_R H" SYNTH_TIE_LOW="TIELOx1_ASAP7_75t_R L" \
+	  SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) SYNTH_THREADS=$(NUM_CORES) \
+	  $(GATESYN) tools/synth.tcl 2>&1 | tee $(call synth_dir,$(SYNTH_RUN))/synth.log
+	$(PYTHON) tools/synth_summary.py --macros "$(MACROS)" $(call synth_dir,$(SYNTH_RUN))
+
+# LAYOUT
+# Layout takes one unit alone at its default parameters (PNR_TOP), or the top with a shipped build
+# (PNR_TOP=tt_top PNR_BUILD=NAME), from the same config and constraints.
+PNR_TOP ?= tt_event_seq
+PNR_BUILD ?= small
+PNR_RUN := $(if $(filter $(TOP),$(PNR_TOP)),$(PNR_BUILD),unit-$(PNR_TOP))
+PNR_PARAMS := $(if $(filter $(TOP),$(PNR_TOP)),$(call build_params,$(call build_by_name,$(PNR_BUILD))))
+PNR_DIR := $(FLOW_ROOT)/pnr/$(PNR_RUN)
+PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_TOP)/base
+PNR_NETLIST := $(call synth_dir,$(PNR_RUN))/$(PNR_TOP).v
+# The hook aligns the port clock of the constraints with the clock tree. It runs after the
+# floorplan and again before the steps that time the design from a saved database.
+PNR_HOOK := $(CURDIR)/tools/pnr_hook.tcl
+PNR_HOOKS := $(foreach step,POST_FLOORPLAN PRE_CTS PRE_GLOBAL_ROUTE PRE_DETAIL_ROUTE PRE_FINAL_REPORT \
+  PRE_SIGNOFF,$(step)_TCL=$(PNR_HOOK))
+FLOW_MAKE := $(PNR_HOOKS) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) TT_TOP=$(PNR_TOP) \
+  TT_NETLIST=$(PNR_NETLIST) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(NUM_CORES)
+
+pnr: synth-$(PNR_RUN)
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	cd $(PNR_DIR) && $(FLOW_MAKE) finish 2>&1 | tee $(PNR_DIR)/flow.log
+	cd $(PNR_DIR) && $(FLOW_MAKE) SIGNOFF_DIR=$(PNR_DIR)/signoff RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl \
+	  RUN_LOG_NAME_STEM=signoff run 2>&1 | tee $(PNR_DIR)/signoff.log
+	@cat $(PNR_DIR)/signoff/signoff.rpt
+	@grep -qx 'result pass' $(PNR_DIR)/signoff/signoff.rpt || { echo "pnr: sign-off checks failed" >&2; exit 1; }
+	$(MAKE) --no-print-directory eqcheck
+
+# EQUIVALENCE
+# The routed netlist is proved against a flat reference written from the RTL of the same build.
+EQ_DIR := $(PNR_DIR)/eqcheck
+EQ_JOB := $(EQ_DIR)/job.yaml
+EQ_BUDGET_S ?= 1800
+# Where the reference holds an x (a read past the end of an array, say), the netlist may give any
+# value there, which is what synthesis is allowed to do.
+EQ_X_FINDINGS := ^(x|undriven|full_case|parallel_case)\b
+empty :=
+space := $(empty) $(empty)
+
+eqcheck:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "eqcheck: no routed netlist, run make pnr" >&2; exit 1; }
+	rm -rf $(EQ_DIR)
+	mkdir -p $(EQ_DIR)/in
+	$(GATESYN) ref --top $(PNR_TOP) $(addprefix -G,$(PNR_PARAMS)) \
+	  $(addprefix --lib ,$(SYNTH_LIBS)) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/ref.findings \
+	  -f $(RTL_LIST) 2>&1 | tee $(EQ_DIR)/ref.log
+	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/routed.v
+	cp -r $(call synth_dir,$(PNR_RUN))/stages $(EQ_DIR)/in/stages
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	  echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	  echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach f,$(SYNTH_LIBS),'$(f)'))]"; \
+	  echo "mode: replace"; \
+	  if grep -qE '$(EQ_X_FINDINGS)' $(EQ_DIR)/in/ref.findings; then echo "golden_x: dont_care"; \
+	  else echo "golden_x: free"; fi; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	  echo "report_json: eqcheck.json"; } > $(EQ_JOB)
+	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml 2>&1 | tee eqcheck.log
+
+# GATE LEVEL
+# The synthesized top of GLS_BUILD runs from X with the cell models and no timing.
+GLS_BUILD ?= small
+GLS_DIR := $(FLOW_ROOT)/gls/$(GLS_BUILD)
+GLS_CELLS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+gls: synth-$(GLS_BUILD)
+	rm -rf $(GLS_DIR)
+	mkdir -p $(GLS_DIR)
+	cd $(GLS_DIR) && $(POPPY) sim -nospecify --timescale 1ns/1ps --top tb_gls \
+	  $(addprefix -G,$(call build_params,$(call build_by_name,$(GLS_BUILD)))) \
+	  $(addprefix -v ,$(GLS_CELLS)) $(addprefix $(CURDIR)/,$(MODEL_FILES)) \
+	  $(call synth_dir,$(GLS_BUILD))/$(TOP).v $(CURDIR)/dv/gls/tb_gls.sv 2>&1 | tee $(GLS_DIR)/gls.log
+	@grep -q 'TEST PASSED' $(GLS_DIR)/gls.log || { echo "gls: no TEST PASSED" >&2; exit 1; }
+	@if grep -qE '$(SIM_ALT_FAILURE)' $(GLS_DIR)/gls.log; then echo "gls: errors in $(GLS_DIR)/gls.log" >&2; exit 1; fi
 
 tool-versions:
 	@for tool in gatesyn laypnr poppy eqcheck verilator slang yosys sby; do \
