@@ -173,9 +173,11 @@ Configuration
 
 Every per-event setting exists twice, in the active bank and in the shadow bank. Software writes and
 reads the shadow bank. Writing ``COMMIT`` requests a swap. The swap happens in the first cycle after
-the commit write in which the shadow is unlocked, without waiting for a pretrigger. Events opened from
-the next cycle on use the new active bank. A pretrigger in the same cycle as the swap takes the bank
-that was active before the swap.
+the commit write in which the shadow is unlocked, without waiting for a pretrigger. An event takes
+the bank that is active in the cycle after its pretrigger. So an event pretriggered in the access
+cycle of the commit write or earlier keeps the old bank, and when the shadow is unlocked every event
+pretriggered after that cycle uses the new one. When the shadow is locked, the swap follows the
+unlock, and the first banked write that completes after the commit is later than the swap.
 
 A bank is locked while any event tagged with it is in flight, from its pretrigger until every link,
 enabled or not, has closed the event and its contribution word has left. Banks are released in event
@@ -361,7 +363,8 @@ Where requests meet
 ========================================================  =====================================================
 case                                                      outcome
 ========================================================  =====================================================
-commit swap and pretrigger in one cycle                   the event takes the bank active before the swap
+pretrigger in the access cycle of the commit write        the event keeps the old bank
+pretrigger in the cycle after the commit write            the event takes the new bank if the shadow was unlocked
 commit request and end-of-event marker in one cycle       no interaction, the event keeps its bank
 APB write to a banked register in the swap or copy cycle  waits, completes after the copy
 APB write while the shadow is locked or commit pending    waits with ``PREADY`` low

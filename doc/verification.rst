@@ -1,0 +1,222 @@
+Timmins-TTP verification
+========================
+
+The top-level testbench drives ``tt_top`` at its ports only and checks the three output streams
+against a transaction-level reference model. Both were written from the interface specification
+(``doc/interface.rst``), without reference to the RTL. Unit testbenches live beside the units in
+``dv/unit`` and are described with them.
+
+Testbench
+---------
+
+``dv/tb/tb_top.sv`` instantiates ``tt_top`` with the parameters ``LAYERS``, ``SEGS_PER_LINK`` and
+``EVENTS``. The other builds are thin wrappers in ``dv/tb/l4s16e4`` and ``dv/tb/l8s128e32``, because
+the test runner builds one binary per testbench folder. Inputs are driven on the falling edge and
+everything is sampled on the rising edge, so the monitor sees the values the design sampled.
+
+The testbench contains these models:
+
+* front-end links that replay per-link word lists with random gaps and odd parity, and can send a
+  bad parity bit, a wrong marker count, no marker, half an event and then silence, or a long stream
+  without a marker;
+* the central trigger processor, which sends pretriggers with increasing event numbers, honours
+  ``busy_o`` or ignores it per event, and sends L1 and L2 accepts and rejects after random delays in
+  event order, with optional lost strobes, stray numbers and strobes with accept and reject both
+  high;
+* backpressuring sinks on the merger and DAQ streams, and a merger sink that can stall for many
+  events;
+* an APB master for the run-control host, which writes the configuration, commits it and rewrites
+  parts of it while events run, with some commits placed so that the swap meets a pretrigger or an
+  end-of-event marker.
+
+A link tracker in the monitor applies the attribution rule of the specification at the ports: each
+word
+or marker belongs to the oldest event that its link has not closed, and a link closes an event at its
+marker or when the inactivity timer or the event limit expires. The tracker keeps the words of each
+event per link, the close cycle and whether a timer closed it. The link drivers never send a word
+within four cycles of a timer expiry on that link. This keeps the attribution independent of the
+exact cycle in which the design counts the timer.
+
+Reference model
+---------------
+
+``dv/model/tt_model_pkg.sv`` holds plain classes (``tt_config``, ``tt_event_input``, ``tt_model``,
+``tt_event_result``). For one event the model takes the words attributed to it on each link, the
+configuration it ran with and three facts that depend on timing and are taken from the contribution
+word: processed, slotted and (from the tracker) which links closed by a timer. It computes:
+
+* framing, parity and capacity errors per link and the stored words of the readout;
+* projection, the z-channel streams in the total key order, the candidates of every lane, the
+  duplicate rule over all candidates and the fit in integer arithmetic;
+* the condition bits, with prescale counters that advance over processed events in event order;
+* the contribution word (every field except ``late``), the merger packet and the DAQ packet.
+
+The configuration of an event is found from the configuration ID of its contribution word. Every
+commit the testbench makes uses a new ID, and the testbench records the cycle of each ``COMMIT``
+write and the cycle in which the next banked write completed, which bounds the swap.
+
+Checks
+------
+
+=================================  ===============================================================
+check                              rule
+=================================  ===============================================================
+contribution word                  equal to the model except ``late``, one per event, in event order
+late flag                          set exactly when the measured latency exceeds ``BUDGET``
+latency                            the maximum over events with up to 32 segments per link is at most 192
+merger packet                      header, records as a multiset, contribution word and summary
+merger drops                       the next header counts the packets missing before it
+DAQ packet                         header, link blocks with stored words, records as a multiset, trailer
+readout order                      one packet per L2-accepted event, in event order
+configuration                      the ID in the contribution word, merger header and readout header
+                                   agree and name a configuration in force at the pretrigger
+processed                          an event whose pretrigger saw ``busy_o`` low for three cycles, at
+                                   least six cycles after the previous pretrigger, is processed
+front end                          an event pretriggered before the previous processed event closed
+                                   its input is not processed
+stream rules                       ``TDATA`` and ``TLAST`` hold and ``TVALID`` stays high while stalled
+reset                              outputs at their reset values and ``PREADY`` low while in reset
+counters                           the twelve event counters equal the testbench's own counts
+identity                           ``ID`` and ``BUILD`` read as specified
+=================================  ===============================================================
+
+The latency of an event is counted from the last word or marker on an enabled link, or from the
+timer expiry when a timer closed the link, to the cycle of ``contrib_valid_o``. Where a timer closed
+an event and the latency is within one cycle of ``BUDGET``, the late flag is not checked.
+
+Every test has a cycle watchdog (``+watchdog``, 2,000,000 cycles unless given) that ends the run
+with ``$fatal``. At the end of a test the testbench drains the block, waits until no output has moved
+for 3,000 cycles and reports every event without a contribution word or readout.
+
+Tests
+-----
+
+Seeds are named. ``+seed=<name>`` and the test name are hashed into the seed of ``$urandom``, so a
+line of ``dv/tests.txt`` always replays the same stimulus.
+
+=========================  ==============================================================  =========
+test                       what it does                                                    review
+=========================  ==============================================================  =========
+top_smoke                  20 small events with a few straight tracks, no backpressure
+top_random_bp              200 events, backpressure on both streams, random strobes with
+                           lost and stray ones, some pretriggers ignore busy
+top_reconfig_quick         300 events with 10 random rewrites and commits                 DR-7
+top_reconfig_acceptance    2,000 events with 50 rewrites of windows, coefficients,        DR-7
+                           conditions and link masks
+top_broken_links           parity and framing errors, missing markers, silent and         DR-1
+                           babbling links with short timers
+top_dr1_silent_link        a link falls silent in A while B is pretriggered, with B's     DR-1
+                           words before and after A's timer
+top_dr1_mask_change        a commit enables a link while A's tail still arrives           DR-1, DR-7
+top_dr2_buffer_full        all slots wait for L2, later events have no slot, then all     DR-2
+                           strobes arrive
+top_dr2_early_l1           L1 and L2 strobes before the input of the event closes         DR-2
+top_dr2_lost_l2            skipped L1 and L2 strobes and stray numbers                    DR-2
+top_dr3_dense_then_single  a dense event followed at once by one-segment events, slow      DR-3
+                           merger
+top_dr4_dense_tracks       63 tracks crossing all six layers at 32 segments per link      DR-4
+top_dr5_back_to_back       two events at 32 segments per link back to back, with and      DR-5
+                           without busy
+top_dr8_daq_rate           readout of full links while the same links take the next       DR-8
+                           event, rate measured
+top_dr9_oldest_held        the oldest slot waits for L2 while 28 later events are         DR-9
+                           rejected and their slots reused
+top_dr10_merger_stall      merger stalled across 60 events, then released                 DR-10
+top_busy_ignored           pretriggers that ignore busy (not-processed events)
+top_pt_saturation          fit tables that saturate q/pt at both charges
+top_commit_at_marker       ``COMMIT`` in the same cycle as the end-of-event markers
+top_reset_mid_traffic      three resets in the middle of traffic
+top_reset_first_cycle      pretrigger, link word and APB write in the first cycle after
+                           reset, APB read started during reset
+top_case_hand_small        a hand-written case file read from ``dv/tests/cases``
+top_l4_*, top_l8_*         smoke and random tests at LAYERS=4 SEGS_PER_LINK=16 EVENTS=4
+                           and LAYERS=8 SEGS_PER_LINK=128 EVENTS=32
+=========================  ==============================================================  =========
+
+DR-6 (the turn pattern of the walk bound) has no directed test yet. The latency of every event is
+measured in all tests, which covers DR-6 only for the patterns the random generator happens to
+produce.
+
+Cover points
+------------
+
+The summary lines at the end of each run report what was reached:
+
+* events processed and not processed, slotted and overflowed;
+* lost and stray strobes at both levels, strobes before the contribution word;
+* merger drops and the dropped count in a header;
+* commits whose swap met a pretrigger, and commits in the cycle of end-of-event markers;
+* q/pt saturated at +32767 and at -32768;
+* the maximum latency, at up to 32 segments per link and over all events;
+* the lowest DAQ rate in beats per cycle over packets of 32 beats or more.
+
+Case files
+----------
+
+The test ``case`` reads a case file (``+case=<path>``) in the format written by ``dv/gen/tt_gen.py``.
+It checks the ``build`` line against the parameters, applies the ``apb`` lines and a commit, and sends
+the ``w`` lines of each event in order with random gaps. With ``+results=<file>`` the testbench writes
+one ``trk`` line per surviving track that matched the model and one ``ev`` line per event.
+
+Choices where the specification is open
+---------------------------------------
+
+* A link disabled in the event's configuration reports no errors and a word count of zero in its
+  readout block and in the summary.
+* Error bits are listed from the most significant bit: ``[57:54]`` is timeout, framing, parity,
+  capacity, and ``[3j+2:3j]`` is timeout, framing or capacity, parity.
+* A parity error on a word past ``SEGS_PER_LINK`` still sets the parity flag.
+* ``yp_i`` of the fit wraps to 14 bits.
+* The track count of an overflow-only readout header may be zero or the number of tracks.
+* ``PRESCALE`` 0 behaves as 1.
+* The testbench never sends the L2 strobe of an event in the cycle of its own L1 accept. The
+  specification orders a pretrigger before strobes of the same cycle but says nothing about L1
+  before L2, and the design treats such an L2 as stray.
+* Queue entries are freed in event order in the design, so an event held at L2 blocks new
+  pretriggers after ``2 * EVENTS`` events even with free slots. DR-9 is tested below that depth.
+
+Running
+-------
+
+The runner builds each testbench folder once and runs the lines of ``dv/tests.txt``::
+
+    python3 dv/run_tests.py --filter '^top_'
+
+Results
+-------
+
+First integration run of the default build. Tests marked as failing are kept in the list.
+
+=========================  =======  ==========================================================
+test                       result   notes
+=========================  =======  ==========================================================
+top_smoke                  pass
+top_random_bp              pass     an earlier seed hit the segment ring assertion below
+top_reconfig_quick         fail     an event pretriggered one cycle after the ``COMMIT`` write
+                                    ran with the new configuration
+top_reconfig_acceptance    fail     the same, four times in 2,000 events, nothing else
+top_broken_links           pass
+top_dr1_silent_link        pass
+top_dr1_mask_change        fail     ``tt_meb_seg_ring`` assertion "odd segment without its
+                                    even partner" when an event that is not processed follows
+                                    closely
+top_dr2_buffer_full        pass
+top_dr2_early_l1           pass
+top_dr2_lost_l2            pass
+top_dr3_dense_then_single  pass
+top_dr4_dense_tracks       pass     maximum latency 114 cycles
+top_dr5_back_to_back       pass     maximum latency 69 cycles
+top_dr8_daq_rate           pass     1.00 beats per cycle
+top_dr9_oldest_held        fail     stopped by the queue depth, test shortened since
+top_dr10_merger_stall      pass
+top_busy_ignored           fail     segment ring assertion, and wrong stored words before it
+top_pt_saturation          fail     the tables did not saturate q/pt, tables changed since
+top_commit_at_marker       pass
+top_reset_mid_traffic      fail     testbench fault after reset, fixed since
+top_reset_first_cycle      pass
+top_case_*                 pass     hand-written and generated case files at the default build
+top_l4_*, top_l8_*         not run
+=========================  =======  ==========================================================
+
+The largest latency seen at up to 32 segments per link was 114 cycles (DR-4), against the limit of
+192.

@@ -1,0 +1,609 @@
+package tt_model_pkg;
+
+  localparam int MAX_LAYERS = 8;
+  localparam int MAX_LINKS = 16;
+  localparam int CHANNELS = 3;
+  localparam int CONDITIONS = 8;
+  localparam int PADROWS = 16;
+
+  // BANKED REGISTER ADDRESSES
+  localparam int unsigned ADDR_CFG_ID = 32'h1000;
+  localparam int unsigned ADDR_LINK_ENABLE = 32'h1004;
+  localparam int unsigned ADDR_TIMEOUT = 32'h1008;
+  localparam int unsigned ADDR_EVENT_LIMIT = 32'h100C;
+  localparam int unsigned ADDR_BUDGET = 32'h1010;
+  localparam int unsigned ADDR_PROJ = 32'h1040;
+  localparam int unsigned ADDR_WINDOW = 32'h1080;
+  localparam int unsigned ADDR_COND = 32'h1100;
+  localparam int unsigned ADDR_ZSEL = 32'h1400;
+  localparam int unsigned ADDR_TILT = 32'h4000;
+  localparam int unsigned ADDR_FIT = 32'h8000;
+
+  // DIRECT REGISTER ADDRESSES
+  localparam int unsigned ADDR_ID = 32'h0000;
+  localparam int unsigned ADDR_BUILD = 32'h0004;
+  localparam int unsigned ADDR_STATUS = 32'h0008;
+  localparam int unsigned ADDR_COMMIT = 32'h000C;
+  localparam int unsigned ADDR_THRESH = 32'h0010;
+  localparam int unsigned ADDR_FREE = 32'h0014;
+  localparam int unsigned ADDR_CNT_CLEAR = 32'h0018;
+  localparam int unsigned ADDR_EVENT_COUNTERS = 32'h0040;
+  localparam int unsigned ADDR_LINK_COUNTERS = 32'h0100;
+
+  localparam int FIT_K = 16;
+  localparam int FIT_C2 = 17;
+
+  // ARITHMETIC HELPERS
+  function automatic longint sext(longint unsigned value, int width);
+    longint unsigned m = (64'd1 << width) - 1;
+    longint unsigned v = value & m;
+    if (v[width-1]) return longint'(v | ~m);
+    return longint'(v);
+  endfunction
+
+  function automatic longint clamp(longint value, longint low, longint high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic longint sat16(longint value);
+    return clamp(value, -32768, 32767);
+  endfunction
+
+  function automatic longint sat12(longint value);
+    return clamp(value, -2048, 2047);
+  endfunction
+
+  function automatic longint abs64(longint value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic bit odd_parity(logic [31:0] data, logic parity);
+    return ^{parity, data};
+  endfunction
+
+  function automatic int popcount(int unsigned value);
+    int n = 0;
+    for (int i = 0; i < 32; i++) n += int'(value[i]);
+    return n;
+  endfunction
+
+  function automatic bit is_marker(logic [31:0] data);
+    return data[12:0] == 13'h1000;
+  endfunction
+
+  function automatic logic [31:0] make_marker(int unsigned count);
+    return {count[15:0], 3'b000, 13'h1000};
+  endfunction
+
+  function automatic logic [31:0] make_segment(int pid, int padrow, int defl, int y);
+    logic [31:0] w;
+    w[31:24] = pid[7:0];
+    w[23:20] = padrow[3:0];
+    w[19:13] = defl[6:0];
+    w[12:0]  = y[12:0];
+    return w;
+  endfunction
+
+  // Reference layer of each lane: increasing distance from the middle layer, lower layer first.
+  function automatic void reference_layers(int layers, ref int order[$]);
+    int distance[MAX_LAYERS];
+    order.delete();
+    for (int i = 0; i < layers; i++)
+    distance[i] = (2 * i > layers - 1) ? 2 * i - (layers - 1) : (layers - 1) - 2 * i;
+    for (int d = 0; d < 2 * layers; d++)
+    for (int i = 0; i < layers; i++)
+    if (distance[i] == d && order.size() < layers - 3) order.push_back(i);
+  endfunction
+
+  // CONFIGURATION IMAGE
+  class tt_config;
+    int layers;
+    int links;
+    bit [31:0] regs[int unsigned];
+
+    function new(int layers);
+      this.layers = layers;
+      this.links  = 2 * layers;
+      set_reset_values();
+    endfunction
+
+    function void set_reset_values();
+      regs.delete();
+      regs[ADDR_LINK_ENABLE] = (32'd1 << links) - 1;
+      regs[ADDR_TIMEOUT] = 256;
+      regs[ADDR_EVENT_LIMIT] = 4096;
+      regs[ADDR_BUDGET] = 192;
+    endfunction
+
+    function tt_config copy();
+      tt_config c = new(layers);
+      c.regs = regs;
+      return c;
+    endfunction
+
+    // Returns the write mask of a banked address, zero when the address is outside the build.
+    function bit [31:0] field_mask(int unsigned addr);
+      int unsigned offset;
+      if (addr == ADDR_CFG_ID) return 32'hFF;
+      if (addr == ADDR_LINK_ENABLE) return (32'd1 << links) - 1;
+      if (addr == ADDR_TIMEOUT || addr == ADDR_EVENT_LIMIT || addr == ADDR_BUDGET) return 32'hFFFF;
+      if (addr >= ADDR_PROJ && addr < ADDR_PROJ + 4 * MAX_LAYERS)
+        return ((addr - ADDR_PROJ) / 4 < layers) ? 32'h0FFF_0FFF : 0;
+      if (addr >= ADDR_WINDOW && addr < ADDR_WINDOW + 4 * MAX_LAYERS)
+        return ((addr - ADDR_WINDOW) / 4 < layers) ? 32'h0FFF_0FFF : 0;
+      if (addr >= ADDR_COND && addr < ADDR_COND + 16 * CONDITIONS) begin
+        offset = (addr - ADDR_COND) % 16;
+        if (offset == 0) return 32'hF000_FFFF;
+        if (offset == 4 || offset == 8) return 32'hFFFF;
+        return 0;
+      end
+      if (addr >= ADDR_ZSEL && addr < ADDR_ZSEL + 64 * MAX_LAYERS)
+        return ((addr - ADDR_ZSEL) / 64 < layers) ? 32'hFFF : 0;
+      if (addr >= ADDR_TILT && addr < ADDR_TILT + 64 * MAX_LAYERS)
+        return ((addr - ADDR_TILT) / 64 < layers) ? 32'hFFFF : 0;
+      if (addr >= ADDR_FIT) begin
+        offset = (addr - ADDR_FIT) % 128;
+        if (offset / 4 > FIT_C2) return 0;
+        return ((addr - ADDR_FIT) / 128 < (1 << layers)) ? 32'hFFFF : 0;
+      end
+      return 0;
+    endfunction
+
+    function void write(int unsigned addr, bit [31:0] data);
+      regs[addr] = data & field_mask(addr);
+    endfunction
+
+    function bit [31:0] read(int unsigned addr);
+      return regs.exists(addr) ? regs[addr] : 32'd0;
+    endfunction
+
+    function int cfg_id();
+      return int'(read(ADDR_CFG_ID));
+    endfunction
+
+    function bit link_enabled(int link);
+      bit [31:0] enable = read(ADDR_LINK_ENABLE);
+      return enable[link];
+    endfunction
+
+    function int unsigned timeout();
+      return read(ADDR_TIMEOUT);
+    endfunction
+
+    function int unsigned event_limit();
+      return read(ADDR_EVENT_LIMIT);
+    endfunction
+
+    function int unsigned budget();
+      return read(ADDR_BUDGET);
+    endfunction
+
+    function longint yproj_c(int layer);
+      return sext(read(ADDR_PROJ + 4 * layer), 12);
+    endfunction
+
+    function longint alpha_c(int layer);
+      return sext(read(ADDR_PROJ + 4 * layer) >> 16, 12);
+    endfunction
+
+    function longint dy(int layer);
+      return longint'(read(ADDR_WINDOW + 4 * layer) & 32'hFFF);
+    endfunction
+
+    function longint da(int layer);
+      return longint'((read(ADDR_WINDOW + 4 * layer) >> 16) & 32'hFFF);
+    endfunction
+
+    function bit [31:0] cond(int k);
+      return read(ADDR_COND + 16 * k);
+    endfunction
+
+    function longint qpt_limit(int k);
+      return longint'(read(ADDR_COND + 16 * k + 4) & 32'hFFFF);
+    endfunction
+
+    function longint prescale(int k);
+      return longint'(read(ADDR_COND + 16 * k + 8) & 32'hFFFF);
+    endfunction
+
+    function bit [3:0] zsel(int layer, int padrow, int channel);
+      return 4'((read(ADDR_ZSEL + 64 * layer + 4 * padrow) >> (4 * channel)) & 32'hF);
+    endfunction
+
+    function longint tilt(int layer, int padrow);
+      return sext(read(ADDR_TILT + 64 * layer + 4 * padrow), 16);
+    endfunction
+
+    function longint fit(int mask, int index);
+      return sext(read(ADDR_FIT + 128 * mask + 4 * index), 16);
+    endfunction
+  endclass
+
+  // EVENT INPUT
+  // Words are those the link attributed to the event, in arrival order, markers included.
+  class tt_event_input;
+    int unsigned evnum;
+    logic [31:0] words[MAX_LINKS][$];
+    logic parity[MAX_LINKS][$];
+    bit timer_close[MAX_LINKS];
+    bit processed;
+    bit slotted;
+    tt_config cfg;
+  endclass
+
+  typedef struct {
+    int link;
+    int layer;
+    int half;
+    int index;
+    logic [31:0] data;
+    longint y;
+    longint defl;
+    int padrow;
+    int pid;
+    longint yproj;
+    longint alpha;
+    int subchannel;
+  } tt_entry_t;
+
+  typedef struct {
+    int channel;
+    int lane;
+    int mask;
+    int half[MAX_LAYERS];
+    int index[MAX_LAYERS];
+    tt_entry_t reference;
+  } tt_candidate_t;
+
+  // EVENT RESULT
+  class tt_event_result;
+    int unsigned evnum;
+    logic [63:0] contrib;  // late bit left at zero
+    logic [63:0] records[$];
+    string hits[$];  // per record, "<link>:<index> ..."
+    longint qpt[$];
+    int candidates;
+    int survivors;
+    logic [47:0] summary;
+    logic [3:0] link_errors[MAX_LINKS];  // timeout, framing, parity, capacity
+    logic [31:0] stored[MAX_LINKS][$];
+    int max_segments;
+    logic [63:0] merger_header;  // dropped-packet field left at zero
+    logic [63:0] daq_prefix[$];  // header, link blocks, track block header
+    logic [63:0] daq_trailer;
+    logic [63:0] daq_overflow_header;
+  endclass
+
+  // REFERENCE MODEL
+  class tt_model;
+    int layers;
+    int links;
+    int segs_per_link;
+    longint prescale_counter[CONDITIONS];
+    int lanes[$];
+
+    function new(int layers, int segs_per_link);
+      this.layers = layers;
+      this.links = 2 * layers;
+      this.segs_per_link = segs_per_link;
+      reference_layers(layers, lanes);
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (prescale_counter[k]) prescale_counter[k] = 0;
+    endfunction
+
+    static function bit key_less(input tt_entry_t a, input tt_entry_t b);
+      if (a.subchannel != b.subchannel) return a.subchannel < b.subchannel;
+      if (a.yproj != b.yproj) return a.yproj < b.yproj;
+      if (a.half != b.half) return a.half < b.half;
+      return a.index < b.index;
+    endfunction
+
+    static function bit rank_higher(input tt_candidate_t a, input tt_candidate_t b);
+      int na = popcount(a.mask);
+      int nb = popcount(b.mask);
+      if (na != nb) return na > nb;
+      if (a.channel != b.channel) return a.channel < b.channel;
+      if (a.lane != b.lane) return a.lane < b.lane;
+      return key_less(a.reference, b.reference);
+    endfunction
+
+    static function bit shares(input tt_candidate_t a, input tt_candidate_t b, input int layers);
+      for (int i = 0; i < layers; i++)
+      if (a.mask[i] && b.mask[i] && a.half[i] == b.half[i] && a.index[i] == b.index[i]) return 1;
+      return 0;
+    endfunction
+
+    function void project(tt_config cfg, int link, int index, logic [31:0] data,
+                          output tt_entry_t e);
+      e.link = link;
+      e.layer = link / 2;
+      e.half = link % 2;
+      e.index = index;
+      e.data = data;
+      e.y = sext(data[12:0], 13);
+      e.defl = sext(data[19:13], 7);
+      e.padrow = int'(data[23:20]);
+      e.pid = int'(data[31:24]);
+      e.yproj = e.y + ((cfg.yproj_c(e.layer) * e.defl + 32) >>> 6);
+      e.alpha = sat12(e.defl + ((cfg.alpha_c(e.layer) * e.y + 2048) >>> 12));
+      e.subchannel = 0;
+    endfunction
+
+    // Fit of one survivor, returns qpt and the PID sum.
+    function void fit(tt_config cfg, input tt_candidate_t c,
+                      const ref logic [31:0] seg[MAX_LINKS][$], output longint qpt,
+                      output longint pid);
+      longint sum_a = 0;
+      longint sum_b = 0;
+      longint a, b, b2, t1, aa, ab, t2, s, p;
+      pid = 0;
+      for (int i = 0; i < layers; i++) begin
+        logic [31:0] w;
+        longint yp;
+        if (!c.mask[i]) continue;
+        w  = seg[2*i+c.half[i]][c.index[i]];
+        yp = sext(sext(w[12:0], 13) + cfg.tilt(i, int'(w[23:20])), 14);
+        sum_a += cfg.fit(c.mask, i) * yp;
+        sum_b += cfg.fit(c.mask, 8 + i) * yp;
+        pid += longint'(w[31:24]);
+      end
+      a  = sat16(sum_a >>> 11);
+      b  = sat16(sum_b >>> 10);
+      b2 = (b * b) >>> 15;
+      if (b2 > 32767) b2 = 32767;
+      t1  = sat16((a * (b2 - 32768)) >>> 15);
+      aa  = (a * a) >>> 16;
+      ab  = sat16((aa * b) >>> 15);
+      t2  = sat16((ab * cfg.fit(c.mask, FIT_C2)) >>> 12);
+      s   = sat16(t1 + t2);
+      p   = sat16(s - ((s * (b2 >>> 1)) >>> 15));
+      qpt = sat16((p * cfg.fit(c.mask, FIT_K)) >>> 14);
+    endfunction
+
+    function tt_event_result run(tt_event_input ev);
+      tt_event_result r = new();
+      tt_config cfg = ev.cfg;
+      logic [31:0] seg[MAX_LINKS][$];  // accepted words within capacity, by index
+      bit usable[MAX_LINKS][$];
+      tt_entry_t stream[CHANNELS][MAX_LAYERS][$];
+      tt_candidate_t cands[$];
+      bit survive[$];
+      logic [7:0] raw;
+      logic [7:0] prescaled;
+      bit link_error;
+      bit timeout;
+
+      r.evnum = ev.evnum;
+      r.max_segments = 0;
+      link_error = 0;
+      timeout = 0;
+      r.summary = '0;
+
+      // Link framing and storage
+      for (int j = 0; j < links; j++) begin
+        int received = 0;
+        bit framing = 0;
+        bit parity = 0;
+        bit capacity = 0;
+        r.stored[j].delete();
+        r.link_errors[j] = '0;
+        if (!cfg.link_enabled(j)) continue;
+        foreach (ev.words[j][n]) begin
+          logic [31:0] w = ev.words[j][n];
+          if (is_marker(w)) begin
+            if (int'(w[31:16]) != received) framing = 1;
+            continue;
+          end
+          if (!odd_parity(w, ev.parity[j][n])) parity = 1;
+          if (received >= segs_per_link) capacity = 1;
+          else begin
+            seg[j].push_back(w);
+            usable[j].push_back(odd_parity(w, ev.parity[j][n]));
+            r.stored[j].push_back(w);
+          end
+          received++;
+        end
+        if (received > r.max_segments) r.max_segments = received;
+        r.link_errors[j]  = {ev.timer_close[j], framing, parity, capacity};
+        r.summary[3*j+:3] = {ev.timer_close[j], framing | capacity, parity};
+        if (framing || parity || capacity) link_error = 1;
+        if (ev.timer_close[j]) timeout = 1;
+      end
+
+      r.candidates = 0;
+      r.survivors = 0;
+      raw = '0;
+      prescaled = '0;
+
+      if (ev.processed) begin
+        // Projection and z-channel streams
+        for (int j = 0; j < links; j++)
+        foreach (seg[j][n]) begin
+          tt_entry_t e;
+          if (!usable[j][n]) continue;
+          project(cfg, j, n, seg[j][n], e);
+          for (int c = 0; c < CHANNELS; c++) begin
+            bit [3:0] z = cfg.zsel(e.layer, e.padrow, c);
+            int pos;
+            if (!z[3]) continue;
+            e.subchannel = int'(z[2:0]);
+            pos = stream[c][e.layer].size();
+            while (pos > 0 && key_less(e, stream[c][e.layer][pos-1])) pos--;
+            stream[c][e.layer].insert(pos, e);
+          end
+        end
+
+        // Track finding
+        for (int c = 0; c < CHANNELS; c++)
+        foreach (lanes[l]) begin
+          int ref_layer = lanes[l];
+          foreach (stream[c][ref_layer][n]) begin
+            tt_candidate_t cand;
+            tt_entry_t rf = stream[c][ref_layer][n];
+            cand.channel = c;
+            cand.lane = l;
+            cand.reference = rf;
+            cand.mask = 1 << ref_layer;
+            foreach (cand.half[i]) begin
+              cand.half[i]  = 0;
+              cand.index[i] = 0;
+            end
+            cand.half[ref_layer]  = rf.half;
+            cand.index[ref_layer] = rf.index;
+            for (int i = 0; i < layers; i++) begin
+              int seen = 0;
+              if (i == ref_layer) continue;
+              foreach (stream[c][i][m]) begin
+                tt_entry_t e = stream[c][i][m];
+                if (e.subchannel < rf.subchannel) continue;
+                if (e.subchannel > rf.subchannel) break;
+                if (e.yproj > rf.yproj + cfg.dy(i)) break;
+                if (e.yproj < rf.yproj - cfg.dy(i)) continue;
+                seen++;
+                if (abs64(e.alpha - rf.alpha) <= cfg.da(i)) begin
+                  cand.mask |= 1 << i;
+                  cand.half[i]  = e.half;
+                  cand.index[i] = e.index;
+                  break;
+                end
+                if (seen == 2) break;
+              end
+            end
+            if (popcount(cand.mask) >= 4) cands.push_back(cand);
+          end
+        end
+        r.candidates = cands.size();
+
+        // Duplicate removal
+        foreach (cands[a]) begin
+          bit keep = 1;
+          foreach (cands[b])
+          if (b != a && rank_higher(cands[b], cands[a]) && shares(cands[a], cands[b], layers)) begin
+            keep = 0;
+            break;
+          end
+          survive.push_back(keep);
+        end
+
+        // Fit, records and conditions
+        begin
+          int n_pass[CONDITIONS];
+          int n_pos [CONDITIONS];
+          int n_neg [CONDITIONS];
+          foreach (n_pass[k]) begin
+            n_pass[k] = 0;
+            n_pos[k]  = 0;
+            n_neg[k]  = 0;
+          end
+          foreach (cands[n]) begin
+            longint qpt, pid;
+            logic [63:0] rec;
+            string hit_list;
+            if (!survive[n]) continue;
+            fit(cfg, cands[n], seg, qpt, pid);
+            rec = '0;
+            rec[63:62] = 2'b01;
+            rec[61:46] = 16'(qpt);
+            rec[45:35] = 11'(pid);
+            rec[34:27] = 8'(cands[n].mask);
+            rec[26:25] = 2'(cands[n].channel);
+            rec[24:22] = 3'(cands[n].lane);
+            rec[21] = 1'(cands[n].reference.half);
+            rec[20:14] = 7'(cands[n].reference.index);
+            rec[13:0] = 14'(cands[n].reference.yproj);
+            r.records.push_back(rec);
+            r.qpt.push_back(qpt);
+            hit_list = "";
+            for (int i = 0; i < layers; i++)
+            if (cands[n].mask[i])
+              hit_list = {
+                hit_list, $sformatf(" %0d:%0d", 2 * i + cands[n].half[i], cands[n].index[i])
+              };
+            r.hits.push_back(hit_list);
+            for (int k = 0; k < CONDITIONS; k++) begin
+              bit [31:0] cw = cfg.cond(k);
+              int hits = popcount(cands[n].mask);
+              bit charge_ok;
+              if (abs64(qpt) > cfg.qpt_limit(k)) continue;
+              if (pid < longint'(cw[15:8]) * hits) continue;
+              if (qpt > 0) n_pos[k]++;
+              if (qpt < 0) n_neg[k]++;
+              case (cw[29:28])
+                2'd1: charge_ok = qpt > 0;
+                2'd2: charge_ok = qpt < 0;
+                default: charge_ok = 1;
+              endcase
+              if (charge_ok) n_pass[k]++;
+            end
+          end
+          r.survivors = r.records.size();
+          for (int k = 0; k < CONDITIONS; k++) begin
+            bit [31:0] cw = cfg.cond(k);
+            int count = cw[30] ? (n_pos[k] < n_neg[k] ? n_pos[k] : n_neg[k]) : n_pass[k];
+            raw[k] = cw[31] && count >= int'(cw[7:0]);
+            if (raw[k]) begin
+              prescaled[k] = prescale_counter[k] == 0;
+              prescale_counter[k]++;
+              if (prescale_counter[k] >= cfg.prescale(k)) prescale_counter[k] = 0;
+            end
+          end
+        end
+      end
+
+      // Contribution word
+      r.contrib = '0;
+      r.contrib[23:0] = ev.evnum[23:0];
+      r.contrib[31:24] = 8'(cfg.cfg_id());
+      r.contrib[39:32] = raw;
+      r.contrib[47:40] = prescaled;
+      r.contrib[48] = |prescaled;
+      r.contrib[50] = link_error;
+      r.contrib[51] = timeout;
+      r.contrib[52] = !ev.slotted;
+      r.contrib[53] = !ev.processed;
+      r.contrib[63:56] = r.survivors > 255 ? 8'd255 : 8'(r.survivors);
+
+      // Merger header
+      r.merger_header = '0;
+      r.merger_header[63:62] = 2'b10;
+      r.merger_header[53:44] = 10'(r.survivors);
+      r.merger_header[31:24] = 8'(cfg.cfg_id());
+      r.merger_header[23:0] = ev.evnum[23:0];
+
+      // DAQ packet
+      begin
+        logic [63:0] h = '0;
+        h[63:62] = 2'b10;
+        h[61] = !ev.slotted;
+        h[60] = !ev.processed;
+        h[59:50] = 10'(r.survivors);
+        h[31:24] = 8'(cfg.cfg_id());
+        h[23:0] = ev.evnum[23:0];
+        r.daq_overflow_header = h;
+        r.daq_prefix.push_back(h);
+        for (int j = 0; j < links; j++) begin
+          logic [63:0] bh = '0;
+          bh[61:58] = 4'(j);
+          bh[57:54] = r.link_errors[j];
+          bh[7:0]   = 8'(r.stored[j].size());
+          r.daq_prefix.push_back(bh);
+          for (int n = 0; n < r.stored[j].size(); n += 2)
+          r.daq_prefix.push_back(
+              {n + 1 < r.stored[j].size() ? r.stored[j][n+1] : 32'd0, r.stored[j][n]});
+        end
+        h = '0;
+        h[63:62] = 2'b01;
+        h[9:0] = 10'(r.survivors);
+        r.daq_prefix.push_back(h);
+        r.daq_trailer = {2'b11, 14'd0, r.summary};
+      end
+      return r;
+    endfunction
+  endclass
+
+endpackage

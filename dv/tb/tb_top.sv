@@ -1,0 +1,1123 @@
+module tb_top #(
+    parameter int LAYERS = 6,
+    parameter int SEGS_PER_LINK = 64,
+    parameter int EVENTS = 16
+);
+
+  import tt_model_pkg::*;
+  import tt_tb_pkg::*;
+
+  localparam int LINKS = 2 * LAYERS;
+  localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
+  localparam int GUARD = 4;  // cycles kept clear of a link timer expiry
+  localparam int MAX_ERRORS = 25;
+
+  // DUT SIGNALS
+  logic                   clk_i;
+  logic                   rst_ni;
+  logic [LINKS-1:0]       link_valid;
+  logic [LINKS-1:0][31:0] link_data;
+  logic [LINKS-1:0]       link_parity;
+  logic                   pretrigger;
+  logic [     23:0]       pretrigger_evnum;
+  logic                   l1a;
+  logic                   l1r;
+  logic [     23:0]       l1_evnum;
+  logic                   l2a;
+  logic                   l2r;
+  logic [     23:0]       l2_evnum;
+  logic                   busy;
+  logic                   contrib_valid;
+  logic [     63:0]       contrib_data;
+  logic                   merger_tvalid;
+  logic                   merger_tready;
+  logic [     63:0]       merger_tdata;
+  logic                   merger_tlast;
+  logic                   daq_tvalid;
+  logic                   daq_tready;
+  logic [     63:0]       daq_tdata;
+  logic                   daq_tlast;
+  logic                   psel;
+  logic                   penable;
+  logic                   pwrite;
+  logic [     15:0]       paddr;
+  logic [     31:0]       pwdata;
+  logic [      3:0]       pstrb;
+  logic [      2:0]       pprot;
+  logic [     31:0]       prdata;
+  logic                   pready;
+  logic                   pslverr;
+
+  tt_top #(
+      .LAYERS(LAYERS),
+      .SEGS_PER_LINK(SEGS_PER_LINK),
+      .EVENTS(EVENTS)
+  ) dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .link_valid_i(link_valid),
+      .link_data_i(link_data),
+      .link_parity_i(link_parity),
+      .pretrigger_i(pretrigger),
+      .pretrigger_evnum_i(pretrigger_evnum),
+      .l1a_i(l1a),
+      .l1r_i(l1r),
+      .l1_evnum_i(l1_evnum),
+      .l2a_i(l2a),
+      .l2r_i(l2r),
+      .l2_evnum_i(l2_evnum),
+      .busy_o(busy),
+      .contrib_valid_o(contrib_valid),
+      .contrib_data_o(contrib_data),
+      .merger_tvalid_o(merger_tvalid),
+      .merger_tready_i(merger_tready),
+      .merger_tdata_o(merger_tdata),
+      .merger_tlast_o(merger_tlast),
+      .daq_tvalid_o(daq_tvalid),
+      .daq_tready_i(daq_tready),
+      .daq_tdata_o(daq_tdata),
+      .daq_tlast_o(daq_tlast),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .paddr_i(paddr),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(pprot),
+      .prdata_o(prdata),
+      .pready_o(pready),
+      .pslverr_o(pslverr)
+  );
+
+  always #1 clk_i = ~clk_i;
+
+  // TESTBENCH STATE
+  string test_name;
+  bit verbose;
+  string seed_name;
+  longint watchdog_cycles;
+  int results_fd;
+  int errors;
+  longint cycle;
+  bit in_reset;
+  int release_edges;
+
+  tt_tb_knobs knobs;
+  tt_tb_generator generator;
+  tt_model model;
+  tt_config shadow;
+  tt_tb_commit commits[$];
+  int next_cfg_id;
+  int oldest_unsettled;
+  logic [31:0] thresh_reg;
+
+  tt_tb_event events[$];
+  tt_tb_event by_evnum[int unsigned];
+  int unsigned next_evnum;
+
+  // link side
+  tt_link_item_t link_queue[MAX_LINKS][$];
+  int link_hold[MAX_LINKS];
+  int open_events[MAX_LINKS][$];
+  longint became[MAX_LINKS];
+  longint last_word[MAX_LINKS];
+  longint expiry[MAX_LINKS];
+  longint pinned_marker_cycle;
+  int pinned_marker_event;
+
+  // trigger side
+  tt_strobe_item_t l1_queue[$];
+  tt_strobe_item_t l2_queue[$];
+  bit l2_hold;
+  int l1_waiting[$];
+  int l2_waiting[$];
+  int readouts_expected[$];
+  longint next_pretrigger_cycle;
+  longint pinned_pretrigger_cycle;
+  longint last_pretrigger_cycle;
+  int busy_low_run;
+
+  // outputs
+  bit merger_stall;
+  tt_tb_packet merger_current;
+  tt_tb_packet daq_current;
+  tt_tb_packet merger_packets[$];
+  tt_tb_packet daq_packets[$];
+  int contrib_next;
+  int merger_next;
+  int dropped_since_header;
+  bit merger_backpressured;
+  logic prev_merger_stalled;
+  logic [64:0] prev_merger_beat;
+  logic prev_daq_stalled;
+  logic [64:0] prev_daq_beat;
+  longint last_output_cycle;
+  longint last_processed_close;
+  bit stray_words_expected;
+  bit stuck;
+
+  // statistics and expected counters
+  int count_expected[12];
+  int merger_drops;
+  int readouts;
+  int max_latency_32;
+  int max_latency_all;
+  int contributions;
+  int tracks_matched;
+  int pretrigger_on_commit;
+  int commit_on_marker;
+  real daq_min_rate;
+  int saturated_positive;
+  int saturated_negative;
+  int max_candidates;
+  int flagged[6];  // trigger, late, link error, timeout, overflow, not processed
+
+  // APB
+  semaphore apb_lock;
+  event apb_done;
+  logic [31:0] apb_rdata;
+  bit apb_slverr;
+  longint apb_cycle;
+
+  // REPORTING
+  function automatic void fail(string message);
+    errors++;
+    $display("[%0d] ERROR %s: %s", cycle, test_name, message);
+    $fflush();
+    if (errors >= MAX_ERRORS) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic string event_name(tt_tb_event ev);
+    return $sformatf("event %0d (seed %s)", ev.evnum, seed_name);
+  endfunction
+
+  // CONFIGURATION TRACKING
+  function automatic void reset_configuration();
+    tt_tb_commit c = new();
+    shadow = new(LAYERS);
+    c.cfg = shadow.copy();
+    c.done = -1000;
+    c.settled = -1000;
+    c.settled_known = 1;
+    commits.delete();
+    commits.push_back(c);
+    thresh_reg = 32'h0101;
+  endfunction
+
+  // Picks the configuration named by cfg_id among those that can be in force at the pretrigger.
+  function automatic tt_config config_for(tt_tb_event ev, int cfg_id, output bit allowed);
+    int k = -1;
+    allowed = 0;
+    foreach (commits[n]) if (commits[n].done <= ev.pre_cycle - 1) k = n;
+    if (k < 0) return null;
+    if (commits[k].cfg.cfg_id() == cfg_id) begin
+      allowed = 1;
+      return commits[k].cfg;
+    end
+    if (k > 0 && (!commits[k].settled_known || commits[k].settled > ev.pre_cycle))
+      if (commits[k-1].cfg.cfg_id() == cfg_id) begin
+        allowed = 1;
+        return commits[k-1].cfg;
+      end
+    for (int n = commits.size() - 1; n >= 0; n--)
+    if (commits[n].cfg.cfg_id() == cfg_id) return commits[n].cfg;
+    return null;
+  endfunction
+
+  // Timer settings of an event at its pretrigger. Tests only change timers while no event runs.
+  function automatic void timers_at(longint at, output int timeout, output int limit);
+    int k = 0;
+    foreach (commits[n]) if (commits[n].done <= at - 1) k = n;
+    timeout = int'(commits[k].cfg.timeout());
+    limit   = int'(commits[k].cfg.event_limit());
+    if (k + 1 < commits.size() && (commits[k+1].cfg.timeout() != timeout || commits[k+1].cfg.event_limit() != limit))
+      fail("timer settings changed next to a pretrigger, the testbench cannot attribute words");
+  endfunction
+
+  // LINK ATTRIBUTION
+  function automatic void close_link(int j, longint at, bit by_timer);
+    tt_tb_event ev = events[open_events[j][0]];
+    ev.closed[j] = 1;
+    ev.close_cycle[j] = at;
+    ev.timer_close[j] = by_timer;
+    void'(open_events[j].pop_front());
+    became[j] = cycle;
+    last_word[j] = cycle;
+  endfunction
+
+  function automatic longint link_expiry(int j);
+    tt_tb_event ev;
+    longint e = NEVER;
+    if (open_events[j].size() == 0) return NEVER;
+    ev = events[open_events[j][0]];
+    if (ev.timeout_value != 0)
+      e = (became[j] > last_word[j] ? became[j] : last_word[j]) + ev.timeout_value;
+    if (ev.limit_value != 0 && became[j] + ev.limit_value < e) e = became[j] + ev.limit_value;
+    return e;
+  endfunction
+
+  // STROBE MATCHING
+  function automatic void match_strobe(int level, logic accept, logic reject, logic [23:0] number);
+    int position = -1;
+    if (level == 1) begin
+      foreach (l1_waiting[n]) if (events[l1_waiting[n]].evnum[23:0] == number) position = n;
+    end else begin
+      foreach (l2_waiting[n]) if (events[l2_waiting[n]].evnum[23:0] == number) position = n;
+    end
+    if ((accept && reject) || position < 0) begin
+      count_expected[level==1?5 : 6]++;
+      return;
+    end
+    for (int n = 0; n < position; n++) begin
+      int idx = level == 1 ? l1_waiting.pop_front() : l2_waiting.pop_front();
+      events[idx].fate = FATE_LOST;
+      count_expected[level==1?3 : 4]++;
+    end
+    begin
+      int idx = level == 1 ? l1_waiting.pop_front() : l2_waiting.pop_front();
+      if (reject) events[idx].fate = FATE_REJECTED;
+      else if (level == 1) begin
+        events[idx].fate = FATE_WAIT_L2;
+        l2_waiting.push_back(idx);
+      end else begin
+        events[idx].fate = FATE_READOUT;
+        readouts_expected.push_back(idx);
+      end
+    end
+  endfunction
+
+  // CONTRIBUTION CHECK
+  function automatic void check_contribution(logic [63:0] word);
+    tt_tb_event ev;
+    tt_event_input input_data;
+    tt_config cfg;
+    bit allowed;
+    longint last_input = 0;
+    bit near_timer = 0;
+    logic [63:0] mask = ~(64'd1 << 49);
+    contributions++;
+    while (contrib_next < events.size() && (events[contrib_next].discarded || !events[contrib_next].pretriggered))
+    contrib_next++;
+    if (contrib_next >= events.size()) begin
+      fail($sformatf("contribution %016h without an open event", word));
+      return;
+    end
+    ev = events[contrib_next];
+    if (word[23:0] != ev.evnum[23:0]) begin
+      fail($sformatf(
+           "%s: contribution out of order, expected evnum %0d, seen %0d",
+           event_name(
+               ev
+           ),
+           ev.evnum,
+           word[23:0]
+           ));
+      if (!by_evnum.exists(int'(word[23:0]))) return;
+      ev = by_evnum[int'(word[23:0])];
+      if (ev.contrib_seen) begin
+        fail($sformatf("%s: second contribution word", event_name(ev)));
+        return;
+      end
+    end
+    contrib_next = ev.index + 1;
+    if (verbose) $display("[%0d] contribution %016h", cycle, word);
+    ev.contrib_seen = 1;
+    ev.contrib = word;
+    ev.contrib_cycle = cycle;
+
+    cfg = config_for(ev, int'(word[31:24]), allowed);
+    if (!allowed)
+      fail($sformatf(
+           "%s: configuration ID %0d was not in force at the pretrigger (cycle %0d)",
+           event_name(
+               ev
+           ),
+           word[31:24],
+           ev.pre_cycle
+           ));
+    if (cfg == null) cfg = commits[commits.size()-1].cfg;
+
+    input_data = new();
+    input_data.evnum = ev.evnum;
+    input_data.cfg = cfg;
+    input_data.processed = !word[53];
+    input_data.slotted = !word[52];
+    for (int j = 0; j < LINKS; j++) begin
+      input_data.words[j] = ev.words[j];
+      input_data.parity[j] = ev.parity[j];
+      input_data.timer_close[j] = ev.timer_close[j];
+      if (!cfg.link_enabled(j)) continue;
+      if (!ev.closed[j])
+        fail($sformatf("%s: contribution before link %0d closed the event", event_name(ev), j));
+      else begin
+        if (ev.close_cycle[j] > last_input) last_input = ev.close_cycle[j];
+        if (ev.timer_close[j]) near_timer = 1;
+      end
+    end
+    ev.result = model.run(input_data);
+    if (ev.result.candidates > max_candidates) max_candidates = ev.result.candidates;
+
+    if ((word & mask) !== ev.result.contrib)
+      fail($sformatf(
+           "%s: contribution %016h, model %016h (late bit ignored)",
+           event_name(
+               ev
+           ),
+           word,
+           ev.result.contrib
+           ));
+
+    // processed rules
+    if (ev.expect_processed && word[53])
+      fail($sformatf("%s: not processed although busy was low at its pretrigger", event_name(ev)));
+    if (ev.expect_slotted && word[52])
+      fail($sformatf("%s: no buffer slot although busy was low at its pretrigger", event_name(ev)));
+    if (!word[53] && ev.pre_cycle <= last_processed_close)
+      fail($sformatf(
+           "%s: processed while the previous processed event was still open", event_name(ev)));
+    if (!word[53]) last_processed_close = last_input;
+
+    // latency and late flag
+    ev.latency = int'(cycle - last_input);
+    if (ev.latency > max_latency_all) max_latency_all = ev.latency;
+    if (ev.result.max_segments <= 32 && ev.latency > max_latency_32) max_latency_32 = ev.latency;
+    if (!(near_timer && (ev.latency - int'(cfg.budget()) <= 1) && (int'(cfg.budget()) - ev.latency <= 1)))
+      if (word[49] != (ev.latency > int'(cfg.budget())))
+        fail($sformatf(
+             "%s: late flag %0d with latency %0d and budget %0d",
+             event_name(
+                 ev
+             ),
+             word[49],
+             ev.latency,
+             cfg.budget()
+             ));
+
+    for (int n = 0; n < 6; n++) flagged[n] += int'(word[48+n]);
+    count_expected[1] += int'(word[53]);
+    count_expected[2] += int'(word[52]);
+    count_expected[7] += int'(word[49]);
+    count_expected[8] += int'(word[48]);
+    foreach (ev.result.qpt[n]) begin
+      if (ev.result.qpt[n] == 32767) saturated_positive++;
+      if (ev.result.qpt[n] == -32768) saturated_negative++;
+    end
+    if (results_fd != 0)
+      $fwrite(
+          results_fd, "ev %0d %0d %0d %0d\n", ev.evnum, ev.latency, word[49], ev.result.max_segments
+      );
+  endfunction
+
+  // MERGER CHECK
+  function automatic void check_merger();
+    while (merger_packets.size() > 0) begin
+      tt_tb_packet packet = merger_packets[0];
+      logic [63:0] header = packet.beats[0];
+      tt_tb_event ev;
+      int position = -1;
+      logic [63:0] prefix[$];
+      logic [63:0] suffix[$];
+      string problem;
+      for (int n = merger_next; n < events.size(); n++)
+      if (!events[n].discarded && events[n].pretriggered && events[n].evnum[23:0] == header[23:0]) begin
+        position = n;
+        break;
+      end
+      if (position < 0) begin
+        fail($sformatf("merger packet with header %016h matches no event", header));
+        void'(merger_packets.pop_front());
+        continue;
+      end
+      ev = events[position];
+      if (!ev.contrib_seen) return;
+      void'(merger_packets.pop_front());
+      for (int n = merger_next; n < position; n++)
+      if (!events[n].discarded && events[n].pretriggered) begin
+        events[n].merger_done = 1;
+        dropped_since_header++;
+        merger_drops++;
+        if (!merger_backpressured)
+          fail($sformatf("%s: merger packet missing without backpressure", event_name(events[n])));
+      end
+      merger_next = position + 1;
+      ev.merger_done = 1;
+      if (header[61:54] != 8'(dropped_since_header > 255 ? 255 : dropped_since_header))
+        fail($sformatf(
+             "%s: merger header reports %0d dropped packets, %0d were missing",
+             event_name(
+                 ev
+             ),
+             header[61:54],
+             dropped_since_header
+             ));
+      dropped_since_header = 0;
+      header[61:54] = '0;
+      packet.beats[0] = header;
+      prefix.push_back(ev.result.merger_header);
+      suffix.push_back(ev.contrib);
+      suffix.push_back(ev.result.daq_trailer);
+      problem = compare_packet(packet.beats, prefix, ev.result.records, suffix);
+      if (problem != "") fail($sformatf("%s: merger packet: %s", event_name(ev), problem));
+      else begin
+        tracks_matched += ev.result.records.size();
+        if (results_fd != 0)
+          foreach (ev.result.records[n])
+          $fwrite(results_fd, "trk %0d %0d%s\n", ev.evnum, ev.result.qpt[n], ev.result.hits[n]);
+      end
+    end
+  endfunction
+
+  // DAQ CHECK
+  function automatic void check_daq();
+    while (daq_packets.size() > 0) begin
+      tt_tb_packet packet = daq_packets[0];
+      logic [63:0] header = packet.beats[0];
+      tt_tb_event ev;
+      string problem;
+      logic [63:0] suffix[$];
+      logic [63:0] no_records[$];
+      while (readouts_expected.size() > 0 && events[readouts_expected[0]].discarded)
+      void'(readouts_expected.pop_front());
+      if (readouts_expected.size() == 0) begin
+        fail($sformatf("DAQ packet with header %016h without an L2 accept", header));
+        void'(daq_packets.pop_front());
+        continue;
+      end
+      ev = events[readouts_expected[0]];
+      if (!ev.contrib_seen) return;
+      void'(daq_packets.pop_front());
+      void'(readouts_expected.pop_front());
+      readouts++;
+      ev.daq_done = 1;
+      if (header[23:0] != ev.evnum[23:0]) begin
+        fail($sformatf("%s: DAQ readout out of order, header %016h", event_name(ev), header));
+        continue;
+      end
+      if (ev.contrib[52]) begin
+        logic [63:0] zero_count = ev.result.daq_overflow_header;
+        zero_count[59:50] = '0;
+        if (packet.beats.size() != 1 || (header !== ev.result.daq_overflow_header && header !== zero_count))
+          fail($sformatf(
+               "%s: overflow readout %0d beats, header %016h, expected %016h",
+               event_name(
+                   ev
+               ),
+               packet.beats.size(),
+               header,
+               ev.result.daq_overflow_header
+               ));
+        continue;
+      end
+      suffix.push_back(ev.result.daq_trailer);
+      problem = compare_packet(packet.beats, ev.result.daq_prefix, ev.result.records, suffix);
+      if (problem != "") begin
+        fail($sformatf("%s: DAQ packet: %s", event_name(ev), problem));
+        foreach (ev.result.daq_prefix[n])
+        if (n < packet.beats.size() && packet.beats[n] !== ev.result.daq_prefix[n]) begin
+          $display("  seen low word %s, high word %s", locate_word(packet.beats[n][31:0]),
+                   locate_word(packet.beats[n][63:32]));
+          break;
+        end
+      end
+      if (packet.beats.size() >= 32) begin
+        real rate = real'(packet.beats.size()) / real'(packet.last_cycle - packet.first_cycle + 1);
+        if (rate < daq_min_rate) daq_min_rate = rate;
+      end
+    end
+  endfunction
+
+  // Names the event, link and index that sent a word, to tell stale data from misplaced data.
+  function automatic string locate_word(logic [31:0] word);
+    string found = "";
+    foreach (events[n])
+    for (int j = 0; j < LINKS; j++)
+    foreach (events[n].words[j][k])
+    if (events[n].words[j][k] === word)
+      found = {found, $sformatf(" event %0d link %0d word %0d", events[n].evnum, j, k)};
+    return found == "" ? "not sent" : found;
+  endfunction
+
+  // RESET HANDLING
+  function automatic void discard_in_flight();
+    foreach (events[n])
+    if (events[n].pretriggered && !events[n].discarded) begin
+      if (!events[n].contrib_seen || !events[n].merger_done ||
+            (events[n].fate != FATE_REJECTED && events[n].fate != FATE_LOST && !events[n].daq_done))
+        events[n].discarded = 1;
+    end
+    for (int j = 0; j < MAX_LINKS; j++) begin
+      open_events[j].delete();
+      link_queue[j].delete();
+      link_hold[j] = 0;
+    end
+    l1_queue.delete();
+    l2_queue.delete();
+    l1_waiting.delete();
+    l2_waiting.delete();
+    readouts_expected.delete();
+    merger_packets.delete();
+    daq_packets.delete();
+    merger_current = null;
+    daq_current = null;
+    dropped_since_header = 0;
+    prev_merger_stalled = 0;
+    prev_daq_stalled = 0;
+    foreach (count_expected[n]) count_expected[n] = 0;
+    merger_drops = 0;
+    readouts = 0;
+    last_processed_close = -1;
+    model.reset();
+    reset_configuration();
+  endfunction
+
+  // MONITOR
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      if (!in_reset && verbose) $display("[%0d] reset", cycle);
+      if (!in_reset) discard_in_flight();
+      in_reset = 1;
+      release_edges = 0;
+    end else if (in_reset) begin
+      release_edges++;
+      if (release_edges == 2) in_reset = 0;
+    end
+
+    if (in_reset) begin
+      if (cycle > 0 && (!busy || contrib_valid || merger_tvalid || daq_tvalid) && !rst_ni)
+        fail("outputs not at their reset values during reset");
+      if (pready && psel && penable && !rst_ni) fail("PREADY high during reset");
+    end else begin
+      monitor_cycle();
+    end
+
+    if (psel && penable && pready) begin
+      apb_rdata  = prdata;
+      apb_slverr = pslverr;
+      apb_cycle  = cycle;
+      ->apb_done;
+    end
+
+    if (cycle >= watchdog_cycles) $fatal(1, "watchdog: %0d cycles in test %s", cycle, test_name);
+    cycle++;
+  end
+
+  function automatic void monitor_cycle();
+    // pretrigger first, then strobes
+    busy_low_run = busy ? 0 : busy_low_run + 1;
+    if (pretrigger) begin
+      tt_tb_event ev;
+      if (!by_evnum.exists(int'(pretrigger_evnum))) begin
+        ev = new(events.size(), int'(pretrigger_evnum));
+        events.push_back(ev);
+        by_evnum[int'(pretrigger_evnum)] = ev;
+      end
+      ev = by_evnum[int'(pretrigger_evnum)];
+      for (int n = ev.index - 1; n >= 0 && !events[n].pretriggered && !events[n].discarded; n--)
+      events[n].discarded = 1;
+      ev.pretriggered = 1;
+      ev.pre_cycle = cycle;
+      ev.expect_processed = busy_low_run >= 3 && cycle - last_pretrigger_cycle >= 6;
+      ev.expect_slotted = ev.expect_processed && thresh_reg[5:0] != 0;
+      timers_at(cycle, ev.timeout_value, ev.limit_value);
+      for (int j = 0; j < LINKS; j++) begin
+        open_events[j].push_back(ev.index);
+        if (open_events[j].size() == 1) begin
+          became[j] = cycle;
+          last_word[j] = cycle;
+        end
+      end
+      l1_waiting.push_back(ev.index);
+      count_expected[0]++;
+      if (verbose) $display("[%0d] pretrigger %0d busy %0d", cycle, ev.evnum, busy);
+      last_pretrigger_cycle = cycle;
+    end
+    if (l1a || l1r) match_strobe(1, l1a, l1r, l1_evnum);
+    if (l2a || l2r) match_strobe(2, l2a, l2r, l2_evnum);
+    if (verbose && (l1a || l1r)) $display("[%0d] L1 %0d%0d %0d", cycle, l1a, l1r, l1_evnum);
+    if (verbose && (l2a || l2r)) $display("[%0d] L2 %0d%0d %0d", cycle, l2a, l2r, l2_evnum);
+
+    // link words and timers
+    for (int j = 0; j < LINKS; j++) begin
+      if (link_valid[j]) begin
+        if (open_events[j].size() == 0) begin
+          if (!stray_words_expected) fail($sformatf("stray word on link %0d", j));
+        end else begin
+          tt_tb_event ev = events[open_events[j][0]];
+          ev.words[j].push_back(link_data[j]);
+          ev.parity[j].push_back(link_parity[j]);
+          last_word[j] = cycle;
+          if (is_marker(link_data[j])) close_link(j, cycle, 0);
+        end
+      end
+      while (open_events[j].size() > 0 && link_expiry(j) <= cycle) close_link(j, link_expiry(j), 1);
+      expiry[j] = link_expiry(j);
+    end
+
+    // outputs
+    if (contrib_valid) begin
+      check_contribution(contrib_data);
+      last_output_cycle = cycle;
+    end
+    if (prev_merger_stalled && {merger_tvalid, merger_tlast, merger_tdata} !== {1'b1, prev_merger_beat})
+      fail("merger stream changed TDATA or TLAST, or dropped TVALID, while stalled");
+    if (prev_daq_stalled && {daq_tvalid, daq_tlast, daq_tdata} !== {1'b1, prev_daq_beat})
+      fail("DAQ stream changed TDATA or TLAST, or dropped TVALID, while stalled");
+    prev_merger_stalled = merger_tvalid && !merger_tready;
+    prev_merger_beat = {merger_tlast, merger_tdata};
+    prev_daq_stalled = daq_tvalid && !daq_tready;
+    prev_daq_beat = {daq_tlast, daq_tdata};
+    if (!merger_tready && merger_tvalid) merger_backpressured = 1;
+    if (merger_tvalid && merger_tready) begin
+      if (merger_current == null) begin
+        merger_current = new();
+        merger_current.first_cycle = cycle;
+      end
+      merger_current.beats.push_back(merger_tdata);
+      last_output_cycle = cycle;
+      if (merger_tlast) begin
+        merger_current.last_cycle = cycle;
+        merger_packets.push_back(merger_current);
+        merger_current = null;
+      end
+    end
+    if (daq_tvalid && daq_tready) begin
+      if (daq_current == null) begin
+        daq_current = new();
+        daq_current.first_cycle = cycle;
+      end
+      daq_current.beats.push_back(daq_tdata);
+      last_output_cycle = cycle;
+      if (daq_tlast) begin
+        daq_current.last_cycle = cycle;
+        daq_packets.push_back(daq_current);
+        daq_current = null;
+      end
+    end
+    check_merger();
+    check_daq();
+  endfunction
+
+  // DRIVERS
+  always @(negedge clk_i) begin
+    merger_tready <= !merger_stall && chance(knobs.merger_ready_percent);
+    daq_tready <= chance(knobs.daq_ready_percent);
+    drive_links();
+    drive_strobes();
+  end
+
+  function automatic void drive_links();
+    for (int j = 0; j < LINKS; j++) begin
+      tt_link_item_t item;
+      link_valid[j]  = 1'b0;
+      link_data[j]   = $urandom;
+      link_parity[j] = 1'($urandom);
+      if (in_reset || link_queue[j].size() == 0) continue;
+      if (link_hold[j] > 0) begin
+        link_hold[j]--;
+        continue;
+      end
+      if (expiry[j] != NEVER && cycle >= expiry[j] - GUARD && cycle <= expiry[j] + GUARD) continue;
+      item = link_queue[j][0];
+      if (is_marker(
+              item.data
+          ) && item.event_index == pinned_marker_event && cycle < pinned_marker_cycle)
+        continue;
+      if (is_marker(
+              item.data
+          ) && item.event_index == pinned_marker_event && cycle == pinned_marker_cycle)
+        commit_on_marker++;
+      void'(link_queue[j].pop_front());
+      link_valid[j]  = 1'b1;
+      link_data[j]   = item.data;
+      link_parity[j] = item.parity;
+      if (link_queue[j].size() > 0) link_hold[j] = link_queue[j][0].gap;
+    end
+  endfunction
+
+  function automatic void drive_strobes();
+    l1a = 0;
+    l1r = 0;
+    l2a = 0;
+    l2r = 0;
+    l1_evnum = 24'($urandom);
+    l2_evnum = 24'($urandom);
+    if (in_reset) return;
+    while (l1_queue.size() > 0 && l1_queue[0].kind == STROBE_SKIP && l1_queue[0].earliest <= cycle)
+    void'(l1_queue.pop_front());
+    if (l1_queue.size() > 0 && l1_queue[0].earliest <= cycle) begin
+      tt_strobe_item_t item = l1_queue.pop_front();
+      tt_tb_event ev = events[item.event_index];
+      l1_evnum = ev.evnum[23:0];
+      l1a = item.kind == STROBE_ACCEPT;
+      l1r = item.kind == STROBE_REJECT;
+      if (item.kind == STROBE_ACCEPT && ev.l2_plan != STROBE_NONE) begin
+        tt_strobe_item_t next;
+        next.event_index = item.event_index;
+        next.kind = ev.l2_plan;
+        // L2 never shares a cycle with the L1 accept of its own event.
+        next.earliest = cycle + (ev.l2_delay > 0 ? ev.l2_delay : 1);
+        l2_queue.push_back(next);
+      end
+    end else if (chance(knobs.stray_percent)) begin
+      l1_evnum = 24'hF00000 | 24'($urandom % 4096);
+      l1a = 1;
+      l1r = chance(50);
+    end
+    if (l2_hold) return;
+    while (l2_queue.size() > 0 && l2_queue[0].kind == STROBE_SKIP && l2_queue[0].earliest <= cycle)
+    void'(l2_queue.pop_front());
+    if (l2_queue.size() > 0 && l2_queue[0].earliest <= cycle) begin
+      tt_strobe_item_t item = l2_queue.pop_front();
+      l2_evnum = events[item.event_index].evnum[23:0];
+      l2a = item.kind == STROBE_ACCEPT;
+      l2r = item.kind == STROBE_REJECT;
+    end else if (chance(knobs.stray_percent)) begin
+      l2_evnum = 24'hF00000 | 24'($urandom % 4096);
+      l2r = 1;
+      l2a = chance(50);
+    end
+  endfunction
+
+  // APB MASTER
+  task automatic apb_access(input bit write, input int unsigned addr, input logic [31:0] data,
+                            output logic [31:0] rdata, output bit slverr,
+                            input longint setup_cycle = -1);
+    apb_lock.get();
+    @(negedge clk_i);
+    while (cycle < setup_cycle) @(negedge clk_i);
+    psel = 1;
+    penable = 0;
+    pwrite = write;
+    paddr = 16'(addr);
+    pwdata = data;
+    @(negedge clk_i);
+    penable = 1;
+    @(apb_done);
+    rdata  = apb_rdata;
+    slverr = apb_slverr;
+    if (write) note_write(addr, data, apb_cycle);
+    @(negedge clk_i);
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 16'($urandom);
+    pwdata = $urandom;
+    apb_lock.put();
+  endtask
+
+  function automatic void note_write(int unsigned addr, logic [31:0] data, longint at);
+    if (addr >= 32'h1000) begin
+      shadow.write(addr, data);
+      if (!commits[commits.size()-1].settled_known) begin
+        commits[commits.size()-1].settled = at;
+        commits[commits.size()-1].settled_known = 1;
+      end
+    end else if (addr == ADDR_COMMIT && data[0]) begin
+      tt_tb_commit c = new();
+      if (verbose) $display("[%0d] commit of configuration %0d", at, shadow.cfg_id());
+      c.cfg = shadow.copy();
+      c.done = at;
+      c.settled_known = 0;
+      commits.push_back(c);
+    end else if (addr == ADDR_THRESH) thresh_reg = data & 32'h7F3F;
+  endfunction
+
+  task automatic apb_write(int unsigned addr, logic [31:0] data, longint setup_cycle = -1);
+    logic [31:0] rdata;
+    bit slverr;
+    apb_access(1, addr, data, rdata, slverr, setup_cycle);
+    if (slverr) fail($sformatf("PSLVERR on a write to %04h", addr));
+  endtask
+
+  task automatic apb_read(int unsigned addr, output logic [31:0] rdata);
+    bit slverr;
+    apb_access(0, addr, 0, rdata, slverr);
+    if (slverr) fail($sformatf("PSLVERR on a read of %04h", addr));
+  endtask
+
+  task automatic configure(tt_apb_write_t writes[$], longint commit_setup = -1);
+    foreach (writes[n]) apb_write(writes[n].addr, writes[n].data);
+    apb_write(ADDR_COMMIT, 1, commit_setup);
+  endtask
+
+  function automatic int take_cfg_id();
+    next_cfg_id = next_cfg_id % 255 + 1;
+    return next_cfg_id;
+  endfunction
+
+  task automatic generated_config(int unsigned link_enable = 32'hFFFF);
+    tt_apb_write_t writes[$];
+    generator.make_config(writes, take_cfg_id(), link_enable, knobs.saturate_pt);
+    configure(writes);
+  endtask
+
+  // EVENT ISSUE
+  function automatic bit settled(tt_tb_event ev);
+    if (ev.discarded) return 1;
+    if (!ev.pretriggered || !ev.contrib_seen) return 0;
+    return ev.fate == FATE_REJECTED || ev.fate == FATE_LOST || (ev.fate == FATE_READOUT && ev.daq_done);
+  endfunction
+
+  // Events that still hold a queue entry, as far as the testbench can tell.
+  function automatic int in_flight();
+    int n = 0;
+    while (oldest_unsettled < events.size() && settled(
+        events[oldest_unsettled]
+    ))
+    oldest_unsettled++;
+    for (int i = oldest_unsettled; i < events.size(); i++)
+    if (events[i].pretriggered && !settled(events[i])) n++;
+    return n;
+  endfunction
+
+  function automatic tt_tb_event new_event();
+    tt_tb_event ev = new(events.size(), next_evnum);
+    next_evnum = (next_evnum + 1 + (chance(10) ? int'(urange(1, 5)) : 0)) & 24'hFFFFFF;
+    events.push_back(ev);
+    by_evnum[ev.evnum] = ev;
+    ev.l1_plan = chance(knobs.l1_skip_percent) ? STROBE_SKIP :
+        chance(knobs.l1_accept_percent) ? STROBE_ACCEPT : STROBE_REJECT;
+    ev.l2_plan = chance(knobs.l2_skip_percent) ? STROBE_SKIP :
+        chance(knobs.l2_accept_percent) ? STROBE_ACCEPT : STROBE_REJECT;
+    ev.l1_delay = int'(urange(knobs.strobe_delay_min, knobs.strobe_delay_max));
+    ev.l2_delay = int'(urange(knobs.strobe_delay_min, knobs.strobe_delay_max));
+    ev.force_pretrigger = chance(knobs.ignore_busy_percent);
+    return ev;
+  endfunction
+
+  task automatic send_event(tt_tb_event ev, bit honour_busy);
+    int limit = EVENTS + EVENTS / 2;
+    longint start = cycle;
+    if (stuck) return;
+    forever begin
+      @(negedge clk_i);
+      if (cycle - start > 20000) begin
+        logic [31:0] status;
+        logic [31:0] free;
+        fail($sformatf(
+             "%s: pretrigger held back for 20000 cycles, busy %0d, %0d events in flight",
+             event_name(
+                 ev
+             ),
+             busy,
+             in_flight()
+             ));
+        apb_read(ADDR_STATUS, status);
+        apb_read(ADDR_FREE, free);
+        $display("STATUS %08h FREE %08h", status, free);
+        stuck = 1;
+        return;
+      end
+      if (in_reset || cycle < next_pretrigger_cycle) continue;
+      if (pinned_pretrigger_cycle >= 0 && cycle < pinned_pretrigger_cycle) continue;
+      if (honour_busy && !ev.force_pretrigger && busy) continue;
+      if (in_flight() >= limit) continue;
+      break;
+    end
+    if (pinned_pretrigger_cycle >= 0 && cycle == pinned_pretrigger_cycle) pretrigger_on_commit++;
+    pinned_pretrigger_cycle = -1;
+    pretrigger = 1;
+    pretrigger_evnum = ev.evnum[23:0];
+    for (int j = 0; j < LINKS; j++)
+      foreach (ev.plan[j][k]) begin
+        if (link_queue[j].size() == 0) link_hold[j] = ev.plan[j][k].gap;
+        link_queue[j].push_back(ev.plan[j][k]);
+      end
+    if (ev.l1_plan != STROBE_NONE) begin
+      tt_strobe_item_t item;
+      item.event_index = ev.index;
+      item.kind = ev.l1_plan;
+      item.earliest = cycle + ev.l1_delay;
+      l1_queue.push_back(item);
+    end
+    next_pretrigger_cycle = cycle +
+        int'(urange(knobs.pretrigger_gap_min, knobs.pretrigger_gap_max));
+    @(negedge clk_i);
+    pretrigger = 0;
+    pretrigger_evnum = 24'($urandom);
+  endtask
+
+  task automatic random_event(bit honour_busy);
+    tt_tb_event ev = new_event();
+    generator.make_event(ev, commits[commits.size()-1].cfg, knobs);
+    send_event(ev, honour_busy);
+  endtask
+
+  // DRAIN AND FINAL CHECKS
+  task automatic drain(int quiet_cycles = 3000, int give_up = 50000);
+    longint start = cycle;
+    l2_hold = 0;
+    merger_stall = 0;
+    forever begin
+      bit pending = 0;
+      repeat (100) @(negedge clk_i);
+      if (cycle - start > give_up && cycle - last_output_cycle > give_up / 2) begin
+        foreach (events[n])
+        if (events[n].pretriggered && !events[n].discarded && !events[n].contrib_seen)
+          fail($sformatf("%s: no contribution word", event_name(events[n])));
+        foreach (readouts_expected[n])
+        fail($sformatf("%s: no readout", event_name(events[readouts_expected[n]])));
+        break;
+      end
+      foreach (events[n])
+      if (events[n].pretriggered && !events[n].discarded && !events[n].contrib_seen) pending = 1;
+      if (readouts_expected.size() > 0 || l1_queue.size() > 0 || l2_queue.size() > 0) pending = 1;
+      for (int j = 0; j < LINKS; j++) if (link_queue[j].size() > 0) pending = 1;
+      if (!pending && cycle - last_output_cycle > quiet_cycles) break;
+    end
+    foreach (events[n])
+      if (events[n].pretriggered && !events[n].discarded && !events[n].merger_done && n >= merger_next) begin
+        merger_drops++;
+        if (!merger_backpressured) fail($sformatf("%s: no merger packet", event_name(events[n])));
+      end
+  endtask
+
+  task automatic check_counters();
+    string names[12] = '{
+        "pretriggers",
+        "not processed",
+        "overflow",
+        "lost L1",
+        "lost L2",
+        "stray L1",
+        "stray L2",
+        "late",
+        "triggers",
+        "merger drops",
+        "readouts",
+        "queue full"
+    };
+    count_expected[9]  = merger_drops;
+    count_expected[10] = readouts;
+    count_expected[11] = 0;
+    for (int n = 0; n < 12; n++) begin
+      logic [31:0] value;
+      apb_read(ADDR_EVENT_COUNTERS + 4 * n, value);
+      if (value != 32'(count_expected[n]))
+        fail($sformatf("counter %s reads %0d, expected %0d", names[n], value, count_expected[n]));
+    end
+  endtask
+
+  task automatic check_identity();
+    logic [31:0] value;
+    apb_read(ADDR_ID, value);
+    if (value != 32'h5454_5031) fail($sformatf("ID reads %08h", value));
+    apb_read(ADDR_BUILD, value);
+    if (value != {10'd0, 6'(EVENTS), 8'(SEGS_PER_LINK - 1), 4'd0, 4'(LAYERS)})
+      fail($sformatf("BUILD reads %08h", value));
+  endtask
+
+  task automatic finish();
+    check_counters();
+    $display(
+        "SUMMARY test=%s seed=%s events=%0d contributions=%0d readouts=%0d merger_drops=%0d tracks_matched=%0d",
+        test_name, seed_name, events.size(), contributions, readouts, merger_drops, tracks_matched);
+    $display(
+        "SUMMARY max_latency_32=%0d max_latency=%0d daq_min_rate=%0.2f qpt_saturated=%0d/%0d max_candidates=%0d cycles=%0d",
+        max_latency_32, max_latency_all, daq_min_rate, saturated_positive, saturated_negative,
+        max_candidates, cycle);
+    if (max_latency_32 > 192)
+      fail($sformatf("latency %0d over 192 cycles at up to 32 segments per link", max_latency_32));
+    if (results_fd != 0) $fclose(results_fd);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors in test %s", errors, test_name);
+    $finish;
+  endtask
+
+  // TESTS
+  `include "tb_tests.svh"
+
+  initial begin
+    clk_i = 0;
+    rst_ni = 1;
+    link_valid = '0;
+    link_data = '0;
+    link_parity = '0;
+    pretrigger = 0;
+    pretrigger_evnum = '0;
+    l1a = 0;
+    l1r = 0;
+    l2a = 0;
+    l2r = 0;
+    l1_evnum = '0;
+    l2_evnum = '0;
+    merger_tready = 0;
+    daq_tready = 0;
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '1;
+    pprot = '0;
+    in_reset = 1;
+    cycle = 0;
+    prev_merger_stalled = 0;
+    prev_daq_stalled = 0;
+    errors = 0;
+    release_edges = 0;
+    busy_low_run = 0;
+    next_pretrigger_cycle = 0;
+    l2_hold = 0;
+    merger_stall = 0;
+    merger_backpressured = 0;
+    stray_words_expected = 0;
+    stuck = 0;
+    contrib_next = 0;
+    merger_next = 0;
+    oldest_unsettled = 0;
+    dropped_since_header = 0;
+    last_output_cycle = 0;
+    merger_drops = 0;
+    readouts = 0;
+    max_latency_32 = 0;
+    max_latency_all = 0;
+    contributions = 0;
+    tracks_matched = 0;
+    pretrigger_on_commit = 0;
+    commit_on_marker = 0;
+    saturated_positive = 0;
+    saturated_negative = 0;
+    pinned_marker_cycle = -1;
+    max_candidates = 0;
+    foreach (flagged[n]) flagged[n] = 0;
+    foreach (count_expected[n]) count_expected[n] = 0;
+    for (int j = 0; j < MAX_LINKS; j++) begin
+      link_hold[j] = 0;
+      became[j] = 0;
+      last_word[j] = 0;
+    end
+    apb_lock = new(1);
+    knobs = new();
+    generator = new(LAYERS, SEGS_PER_LINK);
+    model = new(LAYERS, SEGS_PER_LINK);
+    reset_configuration();
+    next_cfg_id = 0;
+    next_evnum = 100;
+    pinned_marker_event = -1;
+    pinned_pretrigger_cycle = -1;
+    last_pretrigger_cycle = -100;
+    last_processed_close = -1;
+    daq_min_rate = 1.0;
+    for (int j = 0; j < MAX_LINKS; j++) expiry[j] = NEVER;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "oak";
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 2_000_000;
+    results_fd = 0;
+    begin
+      string path;
+      if ($value$plusargs("results=%s", path)) results_fd = $fopen(path, "w");
+    end
+    void'($urandom(name_hash({test_name, "/", seed_name})));
+    $display("test %s seed %s build LAYERS=%0d SEGS_PER_LINK=%0d EVENTS=%0d watchdog %0d cycles",
+             test_name, seed_name, LAYERS, SEGS_PER_LINK, EVENTS, watchdog_cycles);
+    // Reset falls before the first clock edge, so the asynchronous resets see an edge.
+    #0.5 rst_ni = 0;
+    repeat (5) @(negedge clk_i);
+    rst_ni = 1;
+    run_test();
+    finish();
+  end
+
+endmodule
