@@ -1,0 +1,12 @@
+rtl/tt_pkg.sv
+-f rtl/common/macros/models.f
+rtl/common/tt_fifo.sv
+rtl/common/tt_ram_sp.sv
+rtl/common/tt_axis_slice.sv
+rtl/tt_cfg.sv
+rtl/tt_meb_seg_ring.sv
+rtl/tt_meb.sv
+formal/tt_fifo_formal.sv
+formal/tt_axis_slice_formal.sv
+formal/tt_meb_formal.sv
+formal/tt_cfg_formal.sv

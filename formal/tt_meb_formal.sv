@@ -1,0 +1,232 @@
+// Formal harness of the slot bookkeeping of tt_meb at four slots and four layers.
+module tt_meb_formal
+  import tt_pkg::*;
+#(
+    localparam tt_build_t BUILD = '{
+        layers: 4,
+        channels: 3,
+        segs_per_link: 16,
+        events: 4,
+        min_layers: 4
+    },
+    localparam int unsigned LINKS = tt_links(BUILD)
+) (
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      alloc_valid_i,
+    input tt_meb_alloc_t             alloc_i,
+    input logic          [LINKS-1:0] raw_valid_i,
+    input tt_raw_wr_t    [LINKS-1:0] raw_i,
+    input logic          [LINKS-1:0] close_valid_i,
+    input tt_close_t     [LINKS-1:0] close_i,
+    input logic                      trk_wr_valid_i,
+    input tt_trk_wr_t                trk_wr_i,
+    input logic                      trk_done_valid_i,
+    input tt_trk_done_t              trk_done_i,
+    input logic                      cmd_valid_i,
+    input tt_meb_cmd_t               cmd_i,
+    input logic                      daq_tready_i
+);
+
+  localparam int unsigned EVENTS = BUILD.events;
+  localparam int unsigned SLOT_BITS = $clog2(EVENTS);
+  localparam logic [2:0] STATE_FREE = 3'd0;
+  localparam logic [2:0] STATE_READOUT_PENDING = 3'd3;
+
+  logic              slot_avail;
+  logic [SLOT_W-1:0] slot_next;
+  logic [  SLOT_W:0] slots_free;
+  logic              cmd_ready;
+  logic              daq_tvalid;
+  logic [WORD_W-1:0] daq_tdata;
+  logic              daq_tlast;
+  logic              readout;
+  logic              unused_outputs;
+
+  assign unused_outputs = ^{daq_tvalid, daq_tdata, daq_tlast, readout};
+
+  tt_meb #(
+      .BUILD(BUILD)
+  ) u_meb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .slot_avail_o    (slot_avail),
+      .slot_next_o     (slot_next),
+      .slots_free_o    (slots_free),
+      .alloc_valid_i   (alloc_valid_i),
+      .alloc_i         (alloc_i),
+      .raw_valid_i     (raw_valid_i),
+      .raw_i           (raw_i),
+      .close_valid_i   (close_valid_i),
+      .close_i         (close_i),
+      .trk_wr_valid_i  (trk_wr_valid_i),
+      .trk_wr_i        (trk_wr_i),
+      .trk_done_valid_i(trk_done_valid_i),
+      .trk_done_i      (trk_done_i),
+      .cmd_valid_i     (cmd_valid_i),
+      .cmd_i           (cmd_i),
+      .cmd_ready_o     (cmd_ready),
+      .daq_tvalid_o    (daq_tvalid),
+      .daq_tready_i    (daq_tready_i),
+      .daq_tdata_o     (daq_tdata),
+      .daq_tlast_o     (daq_tlast),
+      .readout_o       (readout)
+  );
+
+  // GHOST STATE
+  // The sequencer's view of each slot: allocated, closed per link, tracks done, command given.
+  logic [EVENTS-1:0]            owned_q;
+  logic [EVENTS-1:0][LINKS-1:0] closed_q;
+  logic [EVENTS-1:0]            done_q;
+  logic [EVENTS-1:0]            commanded_q;
+  logic [EVENTS-1:0]            readout_q;
+  logic [EVENTS-1:0]            was_free_q;
+  logic [EVENTS-1:0]            is_free;
+  logic [EVENTS-1:0]            released;
+  logic                         cmd_accepted;
+
+  assign cmd_accepted = cmd_valid_i && cmd_ready;
+
+  for (genvar slot = 0; slot < EVENTS; slot++) begin : g_ghost
+    assign is_free[slot]  = u_meb.state_q[slot] == STATE_FREE;
+    assign released[slot] = is_free[slot] && !was_free_q[slot];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owned_q[slot]     <= 1'b0;
+        closed_q[slot]    <= '0;
+        done_q[slot]      <= 1'b0;
+        commanded_q[slot] <= 1'b0;
+        readout_q[slot]   <= 1'b0;
+        was_free_q[slot]  <= 1'b1;
+      end else begin
+        was_free_q[slot] <= is_free[slot];
+        if (alloc_valid_i && alloc_i.slot == SLOT_W'(slot)) begin
+          owned_q[slot]     <= 1'b1;
+          closed_q[slot]    <= '0;
+          done_q[slot]      <= 1'b0;
+          commanded_q[slot] <= 1'b0;
+          readout_q[slot]   <= 1'b0;
+        end else if (released[slot]) begin
+          owned_q[slot] <= 1'b0;
+        end else begin
+          for (int link = 0; link < LINKS; link++) begin
+            if (close_valid_i[link] && close_i[link].slot_valid
+                && close_i[link].slot == SLOT_W'(slot)) begin
+              closed_q[slot][link] <= 1'b1;
+            end
+          end
+          if (trk_done_valid_i && trk_done_i.slot == SLOT_W'(slot)) begin
+            done_q[slot] <= 1'b1;
+          end
+          if (cmd_accepted && cmd_i.slot_valid && cmd_i.slot == SLOT_W'(slot)) begin
+            commanded_q[slot] <= 1'b1;
+            readout_q[slot]   <= cmd_i.op == MEB_READOUT;
+          end
+        end
+      end
+    end
+  end
+
+  // ENVIRONMENT
+  // The sequencer allocates the offered slot, and the links, the formatter and the sequencer send
+  // one close per link, one track done and one command per allocated slot.
+  /* verilator lint_off PROCASSINIT */  // the initial value marks the first cycle of the proof
+  logic past_valid_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk_i) begin
+    past_valid_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!past_valid_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (alloc_valid_i) begin
+        assume (slot_avail && alloc_i.slot == slot_next);
+      end
+      for (int link = 0; link < LINKS; link++) begin
+        if (close_valid_i[link] && close_i[link].slot_valid) begin
+          assume (int'(close_i[link].slot) < EVENTS);
+          assume (owned_q[close_i[link].slot[SLOT_BITS-1:0]]);
+          assume (!closed_q[close_i[link].slot[SLOT_BITS-1:0]][link]);
+        end
+      end
+      if (trk_done_valid_i) begin
+        assume (int'(trk_done_i.slot) < EVENTS);
+        assume (owned_q[trk_done_i.slot[SLOT_BITS-1:0]] && !done_q[trk_done_i.slot[SLOT_BITS-1:0]]);
+      end
+      if (cmd_valid_i && cmd_i.slot_valid) begin
+        assume (int'(cmd_i.slot) < EVENTS);
+        assume (owned_q[cmd_i.slot[SLOT_BITS-1:0]] && !commanded_q[cmd_i.slot[SLOT_BITS-1:0]]);
+      end
+    end
+    if (past_valid_q && rst_ni && $past(rst_ni) && $past(cmd_valid_i && !cmd_ready)) begin
+      assume (cmd_valid_i && cmd_i == $past(cmd_i));
+    end
+  end
+
+  // PROPERTIES
+  logic [SLOT_W:0] free_total;
+
+  always_comb begin
+    free_total = '0;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      free_total += (SLOT_W + 1)'(is_free[slot]);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // The offered slot is free, so no slot is allocated twice
+      if (slot_avail) begin
+        assert (int'(slot_next) < EVENTS && is_free[slot_next[SLOT_BITS-1:0]]);
+      end
+      assert (slot_avail == (free_total != '0));
+      assert (slots_free == free_total);
+
+      for (int slot = 0; slot < EVENTS; slot++) begin
+        // A slot returns to the pool once per allocation, after its command and its writes
+        if (released[slot]) begin
+          assert (owned_q[slot] && commanded_q[slot]);
+          assert (&closed_q[slot] && done_q[slot]);
+        end
+        assert (is_free[slot] || owned_q[slot]);
+
+        // A readout starts only on a complete slot that was accepted
+        if (u_meb.read_start && u_meb.readout_head.slot_valid && u_meb.readout_head.slot == SLOT_W'(slot)) begin
+          assert (u_meb.state_q[slot] == STATE_READOUT_PENDING);
+          assert (readout_q[slot] && &closed_q[slot] && done_q[slot]);
+        end
+      end
+    end
+  end
+
+`ifndef FORMAL
+  // SIMULATION ASSERTIONS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (slot_avail |-> is_free[slot_next[SLOT_BITS-1:0]])
+  else $error("offered slot is not free");
+
+  assert property (slots_free == free_total)
+  else $error("free slot count differs from the slot states");
+
+  for (genvar slot = 0; slot < EVENTS; slot++) begin : g_check
+    assert property (released[slot] |-> owned_q[slot] && commanded_q[slot] && &closed_q[slot] && done_q[slot])
+    else $error("slot %0d freed without its command or writes", slot);
+
+    assert property (!is_free[slot] |-> owned_q[slot])
+    else $error("slot %0d in use without an allocation", slot);
+  end
+`endif
+
+endmodule
