@@ -105,6 +105,7 @@ candidate slots and fit results  2 banks x 196                                fl
 segment rings                    12 x (16 slots x 64 words x 32 bits)         single-port SRAM, even and odd banks
 track ring                       16 slots x 196 x 64 bits                     single-port SRAM, even and odd banks
 fit tables                       2 banks x 64 masks x 14 coefficients x 16    flops
+merger queue                     200 x 64 bits, with the last flag            two-port register file, flag and head in flops
 ===============================  ==========================================  ===================
 
 Latency budget

@@ -77,20 +77,17 @@ module tt_event_seq
 
   typedef logic [DEPTH-1:0] tt_entry_mask_t;
 
-  // Oldest requesting entry, counting from the head around the ring
-  function automatic tt_entry_mask_t oldest(tt_entry_mask_t request, logic [PTR_W-1:0] first);
-    tt_entry_mask_t from_first;
+  // Oldest requesting entry, counting around the ring from the head, given the entries from the
+  // head to the top of the ring
+  function automatic tt_entry_mask_t oldest(tt_entry_mask_t request, tt_entry_mask_t from_first);
     tt_entry_mask_t pick;
-    from_first = ~((DEPTH'(1) << first) - 1'b1);
     pick = (request & from_first) != '0 ? request & from_first : request;
     return pick & (~pick + 1'b1);
   endfunction
 
   // Entries between the head and a one-hot position, excluding the position
-  function automatic tt_entry_mask_t older(tt_entry_mask_t position, logic [PTR_W-1:0] first);
-    tt_entry_mask_t from_first;
+  function automatic tt_entry_mask_t older(tt_entry_mask_t position, tt_entry_mask_t from_first);
     tt_entry_mask_t below;
-    from_first = ~((DEPTH'(1) << first) - 1'b1);
     below = position - 1'b1;
     return (position & from_first) != '0 ? below & from_first : below | from_first;
   endfunction
@@ -144,17 +141,18 @@ module tt_event_seq
   end
 
   always_ff @(posedge clk_i) begin
-    pre_evnum_q  <= pretrigger_evnum_i;
-    l1_accept_q  <= l1a_i;
-    l1_both_q    <= l1a_i && l1r_i;
-    l1_evnum_q   <= l1_evnum_i;
-    l2_accept_q  <= l2a_i;
-    l2_both_q    <= l2a_i && l2r_i;
-    l2_evnum_q   <= l2_evnum_i;
+    pre_evnum_q <= pretrigger_evnum_i;
+    l1_accept_q <= l1a_i;
+    l1_both_q   <= l1a_i && l1r_i;
+    l1_evnum_q  <= l1_evnum_i;
+    l2_accept_q <= l2a_i;
+    l2_both_q   <= l2a_i && l2r_i;
+    l2_evnum_q  <= l2_evnum_i;
   end
 
   // QUEUE STATE
   logic           [    PTR_W-1:0] head_q;
+  tt_entry_mask_t                 from_head_q;
   logic           [    PTR_W-1:0] tail_q;
   logic           [     QIDX_W:0] count_q;
   tt_entry_mask_t                 valid_q;
@@ -302,10 +300,10 @@ module tt_event_seq
   assign l2_apply = l2_match_valid_q && !l2_match_both_q && (l2_equal_q & wait_l2) != '0;
   assign l1_stray = l1_match_valid_q && !l1_apply;
   assign l2_stray = l2_match_valid_q && !l2_apply;
-  assign l1_hit   = l1_apply ? oldest(l1_equal_q & wait_l1, head_q) : '0;
-  assign l2_hit   = l2_apply ? oldest(l2_equal_q & wait_l2, head_q) : '0;
-  assign l1_lost  = l1_apply ? older(l1_hit, head_q) & wait_l1 : '0;
-  assign l2_lost  = l2_apply ? older(l2_hit, head_q) & wait_l2 : '0;
+  assign l1_hit   = l1_apply ? oldest(l1_equal_q & wait_l1, from_head_q) : '0;
+  assign l2_hit   = l2_apply ? oldest(l2_equal_q & wait_l2, from_head_q) : '0;
+  assign l1_lost  = l1_apply ? older(l1_hit, from_head_q) & wait_l1 : '0;
+  assign l2_lost  = l2_apply ? older(l2_hit, from_head_q) & wait_l2 : '0;
 
   // BUFFER COMMANDS
   tt_entry_mask_t                           cmd_pick;
@@ -315,7 +313,7 @@ module tt_event_seq
   logic                                     cmd_ready;
   tt_meb_cmd_t                              cmd;
 
-  assign cmd_pick  = oldest(cmd_pending_q, head_q);
+  assign cmd_pick  = oldest(cmd_pending_q, from_head_q);
   assign cmd_index = encode(cmd_pick);
   assign cmd_push  = cmd_pending_q != '0;
 
@@ -395,9 +393,12 @@ module tt_event_seq
       && (trig_q[head_q] == TRIG_ACCEPTED || trig_q[head_q] == TRIG_REJECTED);
 
   // QUEUE UPDATE
+  // The head mask moves with the head, so the strobe match and the command pick start from a flop
+  // instead of decoding the head pointer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q        <= '0;
+      from_head_q   <= '1;
       tail_q        <= '0;
       count_q       <= '0;
       dec_ptr_q     <= '0;
@@ -407,7 +408,8 @@ module tt_event_seq
         tail_q <= next_ptr(tail_q);
       end
       if (retire) begin
-        head_q <= next_ptr(head_q);
+        head_q      <= next_ptr(head_q);
+        from_head_q <= head_q == LAST ? '1 : from_head_q << 1;
       end
       if (open_event && !retire) begin
         count_q <= count_q + 1'b1;
@@ -631,6 +633,10 @@ module tt_event_seq
   end
 
   // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      from_head_q == ~((DEPTH'(1) << head_q) - 1'b1))
+  else $error("head mask out of step with the head");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= FULL)
   else $error("event queue count above depth");
 

@@ -283,24 +283,144 @@ module tt_outfmt
   end
 
   // OUTPUT QUEUE
-  logic            slice_valid;
-  logic            slice_ready;
-  tt_merger_beat_t slice_beat;
-  tt_merger_beat_t merger_beat;
+  // The queue behaves as a flop FIFO of OutDepth beats, with the same count and the same cycle
+  // of the first offer. The beats wait in a two-port register file. The head sits in a two-entry
+  // stage or on the register file output, and a beat pushed while the register file is empty and
+  // the stage has room skips the register file, so it is offered in the next cycle.
+  localparam int unsigned RamAddrWidth = $clog2(OutDepth);
+  localparam logic [RamAddrWidth-1:0] RamLast = RamAddrWidth'(OutDepth - 1);
+  localparam int unsigned StageDepth = 2;
+  localparam int unsigned Sources = StageDepth + 2;
 
-  tt_fifo #(
-      .T    (tt_merger_beat_t),
+  logic                                out_accept;
+  logic                                out_pop;
+  logic            [OutCountWidth-1:0] out_count_q;
+  logic            [ RamAddrWidth-1:0] write_ptr_q;
+  logic            [ RamAddrWidth-1:0] read_ptr_q;
+  logic                                ram_empty;
+  logic                                ram_write;
+  logic                                ram_read;
+  logic                                ram_read_q;
+  logic            [       WORD_W-1:0] ram_data;
+  logic                                ram_last;
+  tt_merger_beat_t                     ram_beat;
+  tt_merger_beat_t                     stage_q        [StageDepth];
+  tt_merger_beat_t                     stage_next     [StageDepth];
+  logic            [              1:0] stage_count_q;
+  logic            [              1:0] stage_fill;
+  logic            [              1:0] held_after_pop;
+  logic                                bypass;
+  logic            [      Sources-1:0] source_valid;
+  tt_merger_beat_t                     source_beat    [   Sources];
+  logic                                skip;
+  logic                                slice_valid;
+  logic                                slice_ready;
+  tt_merger_beat_t                     slice_beat;
+  tt_merger_beat_t                     merger_beat;
+
+  assign out_ready      = out_count_q != OutCountWidth'(OutDepth);
+  assign out_count      = out_count_q;
+  assign out_accept     = out_push && out_ready;
+
+  assign ram_beat       = '{last: ram_last, data: ram_data};
+  assign slice_valid    = stage_count_q != '0 || ram_read_q;
+  assign slice_beat     = stage_count_q != '0 ? stage_q[0] : ram_beat;
+  assign out_pop        = slice_valid && slice_ready;
+
+  // Beats held in the stage or on the way to it once the head has left
+  assign held_after_pop = stage_count_q + 2'(ram_read_q) - 2'(out_pop);
+
+  // Equal pointers mean empty, because the head beat is never in the register file, so it holds
+  // at most OutDepth - 1 beats.
+  assign ram_empty      = write_ptr_q == read_ptr_q;
+  assign bypass         = out_accept && ram_empty && held_after_pop < 2'(StageDepth);
+  assign ram_write      = out_accept && !bypass;
+  assign ram_read       = !ram_empty && held_after_pop < 2'(StageDepth);
+
+  // The stage takes, oldest first, what is left of its own beats, the register file output and
+  // the bypassed beat after the head has left.
+  always_comb begin
+    source_valid[0] = stage_count_q != '0;
+    source_beat[0]  = stage_q[0];
+    source_valid[1] = stage_count_q == 2'd2;
+    source_beat[1]  = stage_q[1];
+    source_valid[2] = ram_read_q;
+    source_beat[2]  = ram_beat;
+    source_valid[3] = bypass;
+    source_beat[3]  = out_beat;
+  end
+
+  always_comb begin
+    stage_next = stage_q;
+    stage_fill = '0;
+    skip       = out_pop;
+    for (int source = 0; source < Sources; source++) begin
+      if (source_valid[source]) begin
+        if (skip) begin
+          skip = 1'b0;
+        end else begin
+          for (int entry = 0; entry < StageDepth; entry++) begin
+            if (stage_fill == 2'(entry)) stage_next[entry] = source_beat[source];
+          end
+          stage_fill = stage_fill + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_count_q   <= '0;
+      write_ptr_q   <= '0;
+      read_ptr_q    <= '0;
+      ram_read_q    <= 1'b0;
+      stage_count_q <= '0;
+    end else begin
+      if (out_accept && !out_pop) begin
+        out_count_q <= out_count_q + 1'b1;
+      end else if (out_pop && !out_accept) begin
+        out_count_q <= out_count_q - 1'b1;
+      end
+      if (ram_write) begin
+        write_ptr_q <= write_ptr_q == RamLast ? '0 : write_ptr_q + 1'b1;
+      end
+      if (ram_read) begin
+        read_ptr_q <= read_ptr_q == RamLast ? '0 : read_ptr_q + 1'b1;
+      end
+      ram_read_q    <= ram_read;
+      stage_count_q <= stage_fill;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_q <= stage_next;
+  end
+
+  // The last flag stays in flops, which keeps the data at the width of one register file.
+  tt_ram_1r1w #(
+      .WIDTH(WORD_W),
       .DEPTH(OutDepth)
-  ) u_out_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(out_push),
-      .push_ready_o(out_ready),
-      .push_data_i (out_beat),
-      .pop_valid_o (slice_valid),
-      .pop_ready_i (slice_ready),
-      .pop_data_o  (slice_beat),
-      .count_o     (out_count)
+  ) u_out_data (
+      .clk_i  (clk_i),
+      .we_i   (ram_write),
+      .waddr_i(write_ptr_q),
+      .wdata_i(out_beat.data),
+      .re_i   (ram_read),
+      .raddr_i(read_ptr_q),
+      .rdata_o(ram_data)
+  );
+
+  tt_ram_1r1w #(
+      .WIDTH(1),
+      .DEPTH(OutDepth)
+  ) u_out_last (
+      .clk_i  (clk_i),
+      .we_i   (ram_write),
+      .waddr_i(write_ptr_q),
+      .wdata_i(out_beat.last),
+      .re_i   (ram_read),
+      .raddr_i(read_ptr_q),
+      .rdata_o(ram_last)
   );
 
   tt_axis_slice #(
@@ -350,5 +470,41 @@ module tt_outfmt
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> state_q == StateWalk)
   else $error("walk running outside its state");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_valid == (out_count_q != '0))
+  else $error("output queue head missing while beats are queued");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(stage_count_q) + int'(ram_read_q) <= StageDepth)
+  else $error("output stage overbooked");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(stage_fill) <= StageDepth)
+  else $error("output stage overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ram_empty |-> int'(stage_count_q) + int'(ram_read_q) == int'(out_count_q))
+  else $error("output queue count disagrees with the stage");
+
+`ifndef SYNTHESIS
+  // Order check against a queue of the accepted beats
+  tt_merger_beat_t expected_q[$];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_q.delete();
+    end else begin
+      if (out_pop) begin
+        assert (expected_q.size() != 0 && slice_beat == expected_q[0])
+        else $error("output queue beat out of order");
+        if (expected_q.size() != 0) begin
+          void'(expected_q.pop_front());
+        end
+      end
+      if (out_accept) begin
+        expected_q.push_back(out_beat);
+      end
+    end
+  end
+`endif
 
 endmodule

@@ -14,7 +14,7 @@ export SDC_FILE = $(TT_ROOT)/syn/constraints.sdc
 
 # MACROS
 # Every macro that the RAM wrapper can choose, whether or not this build uses it
-TT_MACROS = fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram_256x128
+TT_MACROS = fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram_256x128 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(TT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(TT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
