@@ -2,6 +2,7 @@ rtl/tt_pkg.sv
 rtl/common/tt_reset_sync.sv
 rtl/common/tt_fifo.sv
 rtl/common/tt_ram_sp.sv
+rtl/common/tt_ram_1r1w.sv
 rtl/common/tt_axis_slice.sv
 rtl/tt_cfg.sv
 rtl/tt_event_seq.sv
