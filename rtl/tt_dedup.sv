@@ -29,6 +29,7 @@ module tt_dedup
   localparam int unsigned LANES = tt_lanes(BUILD);
   localparam logic [MAX_LAYERS-1:0] LAYER_MASK = MAX_LAYERS'((1 << LAYERS) - 1);
   localparam int unsigned CLAIMS = 2 * SEGS;  // claims per layer and bank
+  localparam int unsigned ENTRIES = 2 * CLAIMS;  // claims per layer, both banks
   localparam int unsigned SEG_W = $clog2(SEGS);
   localparam int unsigned CLAIM_W = SEG_W + 1;
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
@@ -42,6 +43,7 @@ module tt_dedup
   typedef logic [SLOT_IDX_W-1:0] slot_t;
   typedef logic [HGEN_W-1:0] hgen_t;
   typedef logic [CLAIM_W-1:0] claim_addr_t;
+  typedef logic [CLAIM_W:0] entry_t;  // bank and claim address
 
   typedef struct packed {
     tt_rank_t rank;
@@ -59,6 +61,10 @@ module tt_dedup
 
   function automatic claim_addr_t claim_addr(tt_segid_t segid);
     return {segid.half, segid.index[SEG_W-1:0]};
+  endfunction
+
+  function automatic entry_t claim_entry(logic bank, tt_segid_t segid);
+    return {bank, claim_addr(segid)};
   endfunction
 
   // BANK CLEAR
@@ -208,8 +214,11 @@ module tt_dedup
   end
 
   // CLAIM STORE
-  logic [1:0][LAYERS-1:0][CLAIMS-1:0] claim_valid_q;
-  claim_t claim_q[2][LAYERS][CLAIMS];
+  // Each claim is a separate register with a decoded write enable and is read through an AND-OR
+  // select. Written as one indexed array, the store is inferred as a memory per bank, far above
+  // the limit for arrays outside macros.
+  logic [LAYERS-1:0][ENTRIES-1:0] claim_valid;
+  claim_t [LAYERS-1:0][ENTRIES-1:0] claim;
 
   logic [CHANNELS-1:0][LAYERS-1:0] write_en;
   claim_t write_data[CHANNELS];
@@ -234,10 +243,15 @@ module tt_dedup
       for (int unsigned layer = 0; layer < LAYERS; layer++) begin
         claim_addr_t address;
         logic bank;
+        logic [ENTRIES-1:0] read_select;
         bank = s1_q[channel].cand.be_bank;
         address = claim_addr(s1_q[channel].cand.segid[layer]);
-        read_valid[channel][layer] = claim_valid_q[bank][layer][address];
-        read_data[channel][layer] = claim_q[bank][layer][address];
+        read_select = ENTRIES'(1) << claim_entry(bank, s1_q[channel].cand.segid[layer]);
+        read_valid[channel][layer] = |(read_select & claim_valid[layer]);
+        read_data[channel][layer] = '0;
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          read_data[channel][layer] |= claim[layer][entry] & {$bits(claim_t) {read_select[entry]}};
+        end
         for (int unsigned other = 0; other < CHANNELS; other++) begin
           if (write_en[other][layer] && s2_q[other].cand.be_bank == bank && claim_addr(
                   s2_q[other].cand.segid[layer]
@@ -325,34 +339,60 @@ module tt_dedup
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      claim_valid_q <= '0;
-    end else begin
-      for (int unsigned bank = 0; bank < 2; bank++) begin
-        if (clear[bank]) begin
-          claim_valid_q[bank] <= '0;
-        end
-      end
+  // CLAIM WRITE
+  logic [LAYERS-1:0][CHANNELS-1:0][ENTRIES-1:0] write_select;
+
+  always_comb begin
+    for (int unsigned layer = 0; layer < LAYERS; layer++) begin
       for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
-        for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-          if (write_en[channel][layer]) begin
-            claim_valid_q[s2_q[channel].cand.be_bank][layer][
-                claim_addr(s2_q[channel].cand.segid[layer])] <= 1'b1;
-          end
+        write_select[layer][channel] = '0;
+        if (write_en[channel][layer]) begin
+          write_select[layer][channel] = ENTRIES'(1) <<
+              claim_entry(s2_q[channel].cand.be_bank, s2_q[channel].cand.segid[layer]);
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
-      for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-        if (write_en[channel][layer]) begin
-          claim_q[s2_q[channel].cand.be_bank][layer][claim_addr(s2_q[channel].cand.segid[layer])] <=
-              write_data[channel];
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_claim_layer
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_claim
+      localparam logic BANK = entry >= CLAIMS;
+      logic   valid_q;
+      claim_t claim_q;
+      logic   write;
+      claim_t data;
+
+      // The highest channel wins, although the rank rule lets only one channel write a claim in
+      // a cycle.
+      always_comb begin
+        write = 1'b0;
+        data  = write_data[0];
+        for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
+          if (write_select[layer][channel][entry]) begin
+            write = 1'b1;
+            data  = write_data[channel];
+          end
         end
       end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          valid_q <= 1'b0;
+        end else if (write) begin
+          valid_q <= 1'b1;
+        end else if (clear[BANK]) begin
+          valid_q <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (write) begin
+          claim_q <= data;
+        end
+      end
+
+      assign claim_valid[layer][entry] = valid_q;
+      assign claim[layer][entry] = claim_q;
     end
   end
 
@@ -581,6 +621,16 @@ module tt_dedup
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) (live_q[bank] & avail_q[bank]) == '0)
     else $error("slot of bank %0d both live and available", bank);
+  end
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_write_check
+    for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
+      for (genvar other = channel + 1; other < CHANNELS; other++) begin : g_other
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            (write_select[layer][channel] & write_select[layer][other]) == '0)
+        else $error("two channels write one claim of layer %0d", layer);
+      end
+    end
   end
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_claim_check

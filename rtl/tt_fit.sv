@@ -159,8 +159,8 @@ module tt_fit
   // STAGE 3: PRODUCTS
   logic signed [PROD_W-1:0] prod_a_q[TERMS];
   logic signed [PROD_W-1:0] prod_b_q[TERMS];
-  word_t k_q[4:13];
-  word_t c2_q[4:9];
+  word_t k_q[4:12];
+  word_t c2_q[4:8];
 
   always_ff @(posedge clk_i) begin
     info_q[4] <= info_q[3];
@@ -172,24 +172,22 @@ module tt_fit
     end
   end
 
-  // STAGES 4 TO 6: SUMS
-  sum_t sum_a4_q[4];
-  sum_t sum_b4_q[4];
+  // STAGES 4 AND 5: SUMS
+  // Stage 4 adds four products at once. The carry-save rows in front of its carry-propagate add
+  // cost less than a multiply, and the stage saved this way goes to the q/pt saturation.
   sum_t sum_a2_q[2];
   sum_t sum_b2_q[2];
   sum_t sum_a;
   sum_t sum_b;
-  word_t a_q[7:8];
-  word_t b_q[7:8];
+  word_t a_q[6:7];
+  word_t b_q[6:7];
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned term = 0; term < 4; term++) begin
-      sum_a4_q[term] <= sum_t'(prod_a_q[2*term]) + sum_t'(prod_a_q[2*term+1]);
-      sum_b4_q[term] <= sum_t'(prod_b_q[2*term]) + sum_t'(prod_b_q[2*term+1]);
-    end
-    for (int unsigned term = 0; term < 2; term++) begin
-      sum_a2_q[term] <= sum_a4_q[2*term] + sum_a4_q[2*term+1];
-      sum_b2_q[term] <= sum_b4_q[2*term] + sum_b4_q[2*term+1];
+    for (int unsigned half = 0; half < 2; half++) begin
+      sum_a2_q[half] <= sum_t'(prod_a_q[4*half]) + sum_t'(prod_a_q[4*half+1]) +
+          sum_t'(prod_a_q[4*half+2]) + sum_t'(prod_a_q[4*half+3]);
+      sum_b2_q[half] <= sum_t'(prod_b_q[4*half]) + sum_t'(prod_b_q[4*half+1]) +
+          sum_t'(prod_b_q[4*half+2]) + sum_t'(prod_b_q[4*half+3]);
     end
   end
 
@@ -197,11 +195,11 @@ module tt_fit
   assign sum_b = sum_b2_q[0] + sum_b2_q[1];
 
   always_ff @(posedge clk_i) begin
-    a_q[7] <= sat16(sum_a >>> 11);
-    b_q[7] <= sat16(sum_b >>> 10);
+    a_q[6] <= sat16(sum_a >>> 11);
+    b_q[6] <= sat16(sum_b >>> 10);
   end
 
-  // STAGE 7: SQUARES
+  // STAGE 6: SQUARES
   /* verilator lint_off UNUSEDSIGNAL */  // only the shifted bits of the squares are kept
   prod_t bb;
   prod_t aa_full;
@@ -209,86 +207,104 @@ module tt_fit
   logic [30:15] bb_q;
   word_t aa_q;
 
-  assign bb      = b_q[7] * b_q[7];
-  assign aa_full = a_q[7] * a_q[7];
+  assign bb      = b_q[6] * b_q[6];
+  assign aa_full = a_q[6] * a_q[6];
 
   always_ff @(posedge clk_i) begin
-    a_q[8] <= a_q[7];
-    b_q[8] <= b_q[7];
+    a_q[7] <= a_q[6];
+    b_q[7] <= b_q[6];
     bb_q   <= bb[30:15];
     aa_q   <= aa_full[31:16];
   end
 
-  // STAGE 8: CURVATURE TERMS
+  // STAGE 7: CURVATURE TERMS
   // b*b >>> 15 exceeds 32767 only for b = -32768, where bit 30 of the square is set.
+  // a*a >>> 16 is at most 16384, so aa*b >>> 15 always fits in 16 bits and is kept without
+  // saturation. This leaves stage 8 with a bare multiply.
   logic [14:0] b2;
   word_t b2_minus;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the shifted bits of the product are kept
+  prod_t ab_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   prod_t t1_full_q;
-  prod_t ab_full_q;
-  logic [14:0] b2_q[9:11];
+  word_t ab_q;
+  logic [14:0] b2_q[8:10];
 
   assign b2       = bb_q[30] ? 15'h7fff : bb_q[29:15];
   assign b2_minus = {1'b1, b2};
+  assign ab_full  = aa_q * b_q[7];
 
   always_ff @(posedge clk_i) begin
-    b2_q[9]   <= b2;
-    t1_full_q <= a_q[8] * b2_minus;
-    ab_full_q <= aa_q * b_q[8];
+    b2_q[8]   <= b2;
+    t1_full_q <= a_q[7] * b2_minus;
+    ab_q      <= ab_full[30:15];
   end
 
-  // STAGE 9: SECOND ORDER TERM
+  // STAGE 8: SECOND ORDER TERM
   word_t t1_q;
   prod_t t2_full_q;
 
   always_ff @(posedge clk_i) begin
-    b2_q[10]  <= b2_q[9];
+    b2_q[9]   <= b2_q[8];
     t1_q      <= sat16(sum_t'(t1_full_q) >>> 15);
-    t2_full_q <= sat16(sum_t'(ab_full_q) >>> 15) * c2_q[9];
+    t2_full_q <= ab_q * c2_q[8];
   end
 
-  // STAGE 10: SERIES SUM
-  word_t s_q[11:12];
+  // STAGE 9: SERIES SUM
+  word_t s_q[10:11];
   word_t t2;
 
   assign t2 = sat16(sum_t'(t2_full_q) >>> 12);
 
   always_ff @(posedge clk_i) begin
-    b2_q[11] <= b2_q[10];
-    s_q[11]  <= sat16(sum_t'(t1_q) + sum_t'(t2));
+    b2_q[10] <= b2_q[9];
+    s_q[10]  <= sat16(sum_t'(t1_q) + sum_t'(t2));
   end
 
-  // STAGE 11: SLOPE CORRECTION PRODUCT
-  prod_t sb_q;
+  // STAGE 10: SLOPE CORRECTION PRODUCT
+  // b2 >> 1 is below 16384, so s*(b2 >> 1) >>> 15 always fits in 16 bits.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the shifted bits of the product are kept
+  prod_t sb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  word_t sb_q;
+
+  assign sb = s_q[10] * $signed({2'b00, b2_q[10][14:1]});
 
   always_ff @(posedge clk_i) begin
-    s_q[12] <= s_q[11];
-    sb_q    <= s_q[11] * $signed({2'b00, b2_q[11][14:1]});
+    s_q[11] <= s_q[10];
+    sb_q    <= sb[30:15];
   end
 
-  // STAGE 12: SLOPE CORRECTION
+  // STAGE 11: SLOPE CORRECTION
+  // p = s - sb lies roughly between s/2 and s, so the 16-bit difference never overflows.
   word_t p_q;
 
   always_ff @(posedge clk_i) begin
-    p_q <= sat16(sum_t'(s_q[12]) - (sum_t'(sb_q) >>> 15));
+    p_q <= s_q[11] - sb_q;
+  end
+
+  // STAGE 12: Q/PT PRODUCT
+  prod_t qpt_full_q;
+
+  always_ff @(posedge clk_i) begin
+    qpt_full_q <= p_q * k_q[12];
   end
 
   // STAGE 13: Q/PT
-  prod_t qpt_full;
-
-  assign qpt_full = p_q * k_q[13];
-
   always_ff @(posedge clk_i) begin
     info_q[14]            <= info_q[13];
-    info_q[14].record.qpt <= sat16(sum_t'(qpt_full) >>> 14);
+    info_q[14].record.qpt <= sat16(sum_t'(qpt_full_q) >>> 14);
   end
 
   // COEFFICIENT AND RECORD DELAY LINES
   always_ff @(posedge clk_i) begin
     for (int unsigned stage = 5; stage <= 13; stage++) begin
       info_q[stage] <= info_q[stage-1];
-      k_q[stage]    <= k_q[stage-1];
     end
-    for (int unsigned stage = 5; stage <= 9; stage++) begin
+    for (int unsigned stage = 5; stage <= 12; stage++) begin
+      k_q[stage] <= k_q[stage-1];
+    end
+    for (int unsigned stage = 5; stage <= 8; stage++) begin
       c2_q[stage] <= c2_q[stage-1];
     end
   end
