@@ -515,6 +515,7 @@ module tt_meb
         .DEPTH(TRK_DEPTH)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .en_i   (write || read),
         .we_i   (write),
         .addr_i (write ? trk_wr_addr_q : trk_base_q + TRK_ADDR_W'(fetch_word_q[bank] >> 1)),

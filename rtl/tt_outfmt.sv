@@ -402,6 +402,7 @@ module tt_outfmt
       .DEPTH(OutDepth)
   ) u_out_data (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (ram_write),
       .waddr_i(write_ptr_q),
       .wdata_i(out_beat.data),
@@ -415,6 +416,7 @@ module tt_outfmt
       .DEPTH(OutDepth)
   ) u_out_last (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (ram_write),
       .waddr_i(write_ptr_q),
       .wdata_i(out_beat.last),

@@ -27,6 +27,7 @@ module tb_ram_check #(
       .DEPTH(DEPTH)
   ) u_dut (
       .clk_i  (clk_i),
+      .rst_ni (enable_i),
       .en_i   (en),
       .we_i   (we),
       .addr_i (addr),
