@@ -42,22 +42,26 @@ module tt_meb_seg_ring
   logic odd;
   logic close_with_raw;
   logic hold_closes;
+  logic hold_take;
 
   assign even = raw_valid_i && !raw_i.index[0];
   assign odd = raw_valid_i && raw_i.index[0];
   assign close_with_raw = close_valid_i && raw_valid_i && close_slot_i == raw_i.slot;
   assign hold_closes = hold_valid_q && close_valid_i && close_slot_i == hold_slot_q;
+  assign hold_take = even && !close_with_raw;
 
+  // The link reports a close a few cycles after its last word, so the close of the held slot can
+  // meet index 0 of the next event. The new even word must stay held while the old one is flushed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_valid_q   <= 1'b0;
       hold_valid_q <= 1'b0;
     end else begin
       wr_valid_q <= odd || (even && (close_with_raw || hold_valid_q)) || hold_closes;
-      if (odd || (even && close_with_raw) || hold_closes) begin
-        hold_valid_q <= 1'b0;
-      end else if (even) begin
+      if (hold_take) begin
         hold_valid_q <= 1'b1;
+      end else if (odd || even || hold_closes) begin
+        hold_valid_q <= 1'b0;
       end
     end
   end
@@ -77,7 +81,7 @@ module tt_meb_seg_ring
       wr_addr_q <= seg_row(hold_slot_q, hold_index_q);
       wr_data_q <= {32'd0, hold_word_q};
     end
-    if (even && !close_with_raw) begin
+    if (hold_take) begin
       hold_slot_q  <= raw_i.slot;
       hold_index_q <= raw_i.index;
       hold_word_q  <= raw_i.word;
@@ -100,6 +104,7 @@ module tt_meb_seg_ring
         .DEPTH(SEG_DEPTH)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .en_i   (write || read_i[bank]),
         .we_i   (write),
         .addr_i (write ? wr_addr_q : read_addr_i[bank]),

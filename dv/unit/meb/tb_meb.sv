@@ -608,6 +608,95 @@ module tb_meb;
     wait_idle();
   endtask
 
+  // A link closes its event three cycles after the marker, so the next event's first words can
+  // reach the buffer before that close. Here the close of the older event meets the newer
+  // event's index 0 while the older event's last even word still waits for its partner.
+  task automatic send_overlap(event_c older, event_c newer, int link, int unsigned older_words,
+                              int unsigned newer_words);
+    logic [31:0] word;
+    if (link < 0 || link >= LINKS) $fatal(1, "no link %0d", link);
+    if (older_words % 2 == 0 || newer_words == 0) $fatal(1, "overlap needs an odd older count");
+    while (link_serving[link] != older.link_ticket[link] || !older.allocated || !newer.allocated)
+      @(posedge clk);
+
+    // Older event, odd count
+    for (int unsigned index = 0; index < older_words; index++) begin
+      @(posedge clk);
+      word = $urandom;
+      older.words[link].push_back(word);
+      link_raw_valid[link] <= 1'b1;
+      link_raw[link].slot  <= older.slot;
+      link_raw[link].index <= INDEX_W'(index);
+      link_raw[link].word  <= word;
+    end
+    @(posedge clk);
+    link_raw_valid[link] <= 1'b0;
+
+    // Newer event, index 0 together with the older close
+    for (int unsigned index = 0; index < newer_words; index++) begin
+      @(posedge clk);
+      word = $urandom;
+      newer.words[link].push_back(word);
+      link_raw_valid[link] <= 1'b1;
+      link_raw[link].slot <= newer.slot;
+      link_raw[link].index <= INDEX_W'(index);
+      link_raw[link].word <= word;
+      link_close_valid[link] <= index == 0;
+      if (index == 0) begin
+        link_close[link] <= close_for(older, COUNT_W'(older_words), older.err[link]);
+      end
+    end
+    @(posedge clk);
+    link_raw_valid[link]   <= 1'b0;
+    link_close_valid[link] <= 1'b0;
+    older.closed[link] = 1'b1;
+    link_serving[link]++;
+
+    // Newer close two cycles after its last word
+    wait_cycles(2);
+    link_close_valid[link] <= 1'b1;
+    link_close[link] <= close_for(newer, COUNT_W'(newer_words), newer.err[link]);
+    @(posedge clk);
+    link_close_valid[link] <= 1'b0;
+    newer.closed[link] = 1'b1;
+    link_serving[link]++;
+  endtask
+
+  // A processed event followed closely by a not-processed one on one link, first with a single
+  // newer word and then with three
+  task automatic run_close_overlap();
+    int unsigned newer_words[2] = '{1, 3};
+    ready_percent = 100;
+    foreach (newer_words[round]) begin
+      event_c older;
+      event_c newer;
+      int target;
+      older  = new_event(1'b1);
+      newer  = new_event(1'b0);
+      target = $urandom_range(LINKS - 1);
+      allocate(older);
+      allocate(newer);
+      for (int link = 0; link < LINKS; link++) begin
+        automatic int l = link;
+        if (l == target) continue;
+        fork
+          begin
+            send_link(older, l, 2, 100, 1'b0);
+            send_link(newer, l, 1, 100, 1'b0);
+          end
+        join_none
+      end
+      fork
+        send_tracks(older, 2, 100);
+        send_tracks(newer, 0, 100);
+      join_none
+      send_overlap(older, newer, target, 2 * round + 3, newer_words[round]);
+      send_command(older, 1'b1);
+      send_command(newer, 1'b1);
+      wait_idle();
+    end
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
@@ -655,6 +744,7 @@ module tb_meb;
     if (test_name inside {"all", "alloc"}) run_alloc_order();
     if (test_name inside {"all", "free"}) run_free_outstanding();
     if (test_name inside {"all", "rate"}) run_rate();
+    if (test_name inside {"all", "overlap"}) run_close_overlap();
     if (test_name inside {"all", "random"}) begin
       ready_percent = 100;
       link_word_percent = 70;
@@ -665,7 +755,7 @@ module tb_meb;
       link_word_percent = 100;
       run_random(max_events);
     end
-    if (!(test_name inside {"all", "alloc", "free", "rate", "random", "backpressure"})) begin
+    if (!(test_name inside {"all", "alloc", "free", "rate", "overlap", "random", "backpressure"})) begin
       $fatal(1, "unknown test %s", test_name);
     end
 
