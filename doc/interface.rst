@@ -13,13 +13,13 @@ Build parameters
 
 The top level ``tt_top`` has three integer parameters. All other sizes follow from them.
 
-================  =======  =========  ==========================================
-parameter         default  range      meaning
-================  =======  =========  ==========================================
-``LAYERS``        6        4 to 8     detector layers, two links each
-``SEGS_PER_LINK`` 64       16 to 128  segment capacity per link and event
-``EVENTS``        16       4 to 32    buffer slots of the multievent buffer
-================  =======  =========  ==========================================
+=================  =======  =========  =====================================
+parameter          default  range      meaning
+=================  =======  =========  =====================================
+``LAYERS``         6        4 to 8     detector layers, two links each
+``SEGS_PER_LINK``  64       16 to 128  segment capacity per link and event
+``EVENTS``         16       4 to 32    buffer slots of the multievent buffer
+=================  =======  =========  =====================================
 
 Derived sizes: ``LINKS = 2 * LAYERS`` (link ``2i`` is half-chamber 0 of layer ``i``, link ``2i+1``
 half-chamber 1), three z-channels, ``LAYERS - 3`` reference lanes per channel, event queue depth
@@ -30,27 +30,27 @@ Ports
 
 All ports are synchronous to ``clk_i`` (384 MHz). Inputs are sampled on the rising edge.
 
-=======================  ===  ===============  =====================================================
-port                     dir  width            description
-=======================  ===  ===============  =====================================================
-``clk_i``                in   1                core clock
-``rst_ni``               in   1                asynchronous reset, active low
-``link_valid_i``         in   LINKS            word present on the link
-``link_data_i``          in   LINKS x 32       segment word or end-of-event marker
-``link_parity_i``        in   LINKS            odd parity over the 32 data bits
-``pretrigger_i``         in   1                pretrigger strobe
-``pretrigger_evnum_i``   in   24               event number of the pretrigger
-``l1a_i``, ``l1r_i``     in   1                L1 accept and L1 reject strobes
-``l1_evnum_i``           in   24               event number of the L1 strobe
-``l2a_i``, ``l2r_i``     in   1                L2 accept and L2 reject strobes
-``l2_evnum_i``           in   24               event number of the L2 strobe
-``busy_o``               out  1                the block asks for no new pretrigger
-``contrib_valid_o``      out  1                contribution word present (one cycle per event)
-``contrib_data_o``       out  64               contribution word
-``merger_t*``            mix  64 data          AXI4-Stream to the sector merger (TVALID, TREADY, TDATA, TLAST)
-``daq_t*``               mix  64 data          AXI4-Stream DAQ readout (TVALID, TREADY, TDATA, TLAST)
-``psel_i`` ... ``pslverr_o``  mix  16 addr, 32 data  APB4 slave (PSEL, PENABLE, PWRITE, PADDR, PWDATA, PSTRB, PPROT, PRDATA, PREADY, PSLVERR)
-=======================  ===  ===============  =====================================================
+======================  ===  ================  ============================================================
+port                    dir  width             description
+======================  ===  ================  ============================================================
+``clk_i``               in   1                 core clock
+``rst_ni``              in   1                 asynchronous reset, active low
+``link_valid_i``        in   LINKS             word present on the link
+``link_data_i``         in   LINKS x 32        segment word or end-of-event marker
+``link_parity_i``       in   LINKS             odd parity over the 32 data bits
+``pretrigger_i``        in   1                 pretrigger strobe
+``pretrigger_evnum_i``  in   24                event number of the pretrigger
+``l1a_i``, ``l1r_i``    in   1                 L1 accept and L1 reject strobes
+``l1_evnum_i``          in   24                event number of the L1 strobe
+``l2a_i``, ``l2r_i``    in   1                 L2 accept and L2 reject strobes
+``l2_evnum_i``          in   24                event number of the L2 strobe
+``busy_o``              out  1                 the block asks for no new pretrigger
+``contrib_valid_o``     out  1                 contribution word present (one cycle per event)
+``contrib_data_o``      out  64                contribution word
+``merger_t*``           mix  64 data           AXI4-Stream to the sector merger (TVALID, TREADY, TDATA, TLAST)
+``daq_t*``              mix  64 data           AXI4-Stream DAQ readout (TVALID, TREADY, TDATA, TLAST)
+``psel_i`` etc.         mix  16 addr, 32 data  APB4 slave (PSEL, PENABLE, PWRITE, PADDR, PWDATA, PSTRB, PPROT, PRDATA, PREADY, PSLVERR)
+======================  ===  ================  ============================================================
 
 The links have no backpressure and the contribution port has no handshake. Both AXI4-Stream ports
 follow the AXI4-Stream rules (TVALID never waits for TREADY, TDATA and TLAST stay stable while TVALID is
@@ -74,14 +74,14 @@ traffic discards every event in flight without a contribution word or readout.
 Segment word and marker
 -----------------------
 
-=======  ==========  ================================================================
-bits     field       meaning
-=======  ==========  ================================================================
-31:24    pid         front-end PID value, unsigned
-23:20    padrow      pad row (0 to 15)
-19:13    defl        deflection, two's complement, 140 um steps
-12:0     y           position, two's complement, 160 um steps
-=======  ==========  ================================================================
+=====  ======  ==========================================
+bits   field   meaning
+=====  ======  ==========================================
+31:24  pid     front-end PID value, unsigned
+23:20  padrow  pad row (0 to 15)
+19:13  defl    deflection, two's complement, 140 um steps
+12:0   y       position, two's complement, 160 um steps
+=====  ======  ==========================================
 
 A word whose y field is ``0x1000`` (-4096) is the end-of-event marker. Its bits 31:16 hold the number
 of words the link sent for the event (bits 31:24 must be zero for counts up to 255). The parity bit
@@ -145,22 +145,22 @@ Contribution word
 Exactly one contribution word leaves per event, in event order, as a one-cycle pulse of
 ``contrib_valid_o``.
 
-=======  ================  ===========================================================
-bits     field             meaning
-=======  ================  ===========================================================
-23:0     evnum             event number
-31:24    cfg_id            configuration ID of the event
-39:32    raw               condition bits before prescaling
-47:40    prescaled         condition bits after prescaling
-48       trigger           OR of the prescaled bits
-49       late              the word left more than ``BUDGET`` cycles after the last input
-50       link_error        parity, framing or capacity error on an enabled link
-51       timeout           an enabled link closed the event by a timer
-52       overflow          the event got no buffer slot
-53       not_processed     the event was not processed (no tracks, condition bits zero)
-55:54    reserved          zero
-63:56    tracks            surviving tracks, saturating at 255
-=======  ================  ===========================================================
+=====  =============  ============================================================
+bits   field          meaning
+=====  =============  ============================================================
+23:0   evnum          event number
+31:24  cfg_id         configuration ID of the event
+39:32  raw            condition bits before prescaling
+47:40  prescaled      condition bits after prescaling
+48     trigger        OR of the prescaled bits
+49     late           the word left more than ``BUDGET`` cycles after the last input
+50     link_error     parity, framing or capacity error on an enabled link
+51     timeout        an enabled link closed the event by a timer
+52     overflow       the event got no buffer slot
+53     not_processed  the event was not processed (no tracks, condition bits zero)
+55:54  reserved       zero
+63:56  tracks         surviving tracks, saturating at 255
+=====  =============  ============================================================
 
 The latency of an event is the number of cycles from the last word or marker of the event on an
 enabled link (the cycle in which it was present at the port) to the cycle in which ``contrib_valid_o``
@@ -271,19 +271,19 @@ count, ``[43:32]`` zero, ``[31:24]`` configuration ID, ``[23:0]`` event number.
 
 Track record beat:
 
-=======  ============  ======================================
-bits     field         meaning
-=======  ============  ======================================
-63:62    kind          ``2'b01``
-61:46    qpt           q/pt, 16-bit signed
-45:35    pid           PID sum
-34:27    mask          layer mask
-26:25    channel       z-channel
-24:22    lane          reference lane
-21       ref_half      half-chamber of the reference segment
-20:14    ref_index     index of the reference segment
-13:0     ref_yproj     projected y of the reference segment
-=======  ============  ======================================
+=====  =========  =====================================
+bits   field      meaning
+=====  =========  =====================================
+63:62  kind       ``2'b01``
+61:46  qpt        q/pt, 16-bit signed
+45:35  pid        PID sum
+34:27  mask       layer mask
+26:25  channel    z-channel
+24:22  lane       reference lane
+21     ref_half   half-chamber of the reference segment
+20:14  ref_index  index of the reference segment
+13:0   ref_yproj  projected y of the reference segment
+=====  =========  =====================================
 
 Summary beat: ``[63:62] = 2'b11``, ``[61:48]`` zero, then three bits per link from bit 0 upwards
 (link ``j`` at ``[3j+2:3j]``: timeout, framing or capacity, parity).
@@ -314,32 +314,32 @@ Registers are 32 bits wide. Unused bits read zero and ignore writes. An access t
 completes with ``PSLVERR``. Direct registers take effect at once. Banked registers and tables are read
 and written in the shadow bank.
 
-==========  =================  ====  ==========  ==================================================
-address     name               kind  reset       fields
-==========  =================  ====  ==========  ==================================================
-0x0000      ``ID``             RO    0x54545031  block identifier
-0x0004      ``BUILD``          RO    build       see below
-0x0008      ``STATUS``         RO    0           ``[0]`` active bank, ``[1]`` shadow locked, ``[2]`` commit pending, ``[3]`` busy, ``[15:8]`` active configuration ID
-0x000C      ``COMMIT``         WO    0           write 1 to ``[0]`` to request a commit
-0x0010      ``THRESH``         RW    0x0000_0101 ``[5:0]`` ``SLOT_THRESH``, ``[14:8]`` ``QUEUE_THRESH``
-0x0014      ``FREE``           RO    build       ``[5:0]`` free buffer slots, ``[14:8]`` free queue entries
-0x0018      ``CNT_CLEAR``      WO    0           write 1 to ``[0]`` to clear every counter
-0x0040+4n   event counters     RO    0           see below, 32 bits each, wrapping
-0x0100+32j+4n link counters   RO    0           link ``j``, see below
-0x1000      ``CFG_ID``         B     0           ``[7:0]`` configuration ID
-0x1004      ``LINK_ENABLE``    B     links       one bit per link, reset to ones for the build's links
-0x1008      ``TIMEOUT``        B     256         ``[15:0]`` inactivity timeout in cycles, 0 disables
-0x100C      ``EVENT_LIMIT``    B     4096        ``[15:0]`` event limit in cycles, 0 disables
-0x1010      ``BUDGET``         B     192         ``[15:0]`` latency budget in cycles
-0x1040+4i   ``PROJ[i]``        B     0           ``[11:0]`` ``YPROJ_C[i]``, ``[27:16]`` ``ALPHA_C[i]``
-0x1080+4i   ``WINDOW[i]``      B     0           ``[11:0]`` ``DY[i]``, ``[27:16]`` ``DA[i]``
-0x1100+16k  ``COND[k]``        B     0           ``[31]`` enable, ``[30]`` pair, ``[29:28]`` charge, ``[15:8]`` ``PID_THR``, ``[7:0]`` ``MIN_COUNT``
-0x1104+16k  ``COND_QPT[k]``    B     0           ``[15:0]`` ``QPT_LIMIT``
-0x1108+16k  ``COND_PRESCALE[k]`` B   0           ``[15:0]`` ``PRESCALE``
-0x1400+64i+4p ``ZSEL[i][p]``   B     0           channel ``c`` in ``[4c+3:4c]``: ``[4c+3]`` member, ``[4c+2:4c]`` subchannel
-0x4000+64i+4p ``TILT[i][p]``   T     0           ``[15:0]`` signed
-0x8000+128m+4j ``FIT[m][j]``   T     0           ``[15:0]`` signed: ``j`` 0..7 ``A[m][j]``, 8..15 ``B[m][j-8]``, 16 ``K[m]``, 17 ``C2[m]``
-==========  =================  ====  ==========  ==================================================
+==============  ====================  ====  ===========  ============================================================
+address         name                  kind  reset        fields
+==============  ====================  ====  ===========  ============================================================
+0x0000          ``ID``                RO    0x54545031   block identifier
+0x0004          ``BUILD``             RO    build        see below
+0x0008          ``STATUS``            RO    0            ``[0]`` active bank, ``[1]`` shadow locked, ``[2]`` commit pending, ``[3]`` busy, ``[15:8]`` active configuration ID
+0x000C          ``COMMIT``            WO    0            write 1 to ``[0]`` to request a commit
+0x0010          ``THRESH``            RW    0x0000_0101  ``[5:0]`` ``SLOT_THRESH``, ``[14:8]`` ``QUEUE_THRESH``
+0x0014          ``FREE``              RO    build        ``[5:0]`` free buffer slots, ``[14:8]`` free queue entries
+0x0018          ``CNT_CLEAR``         WO    0            write 1 to ``[0]`` to clear every counter
+0x0040+4n       event counters        RO    0            see below, 32 bits each, wrapping
+0x0100+32j+4n   link counters         RO    0            link ``j``, see below
+0x1000          ``CFG_ID``            B     0            ``[7:0]`` configuration ID
+0x1004          ``LINK_ENABLE``       B     links        one bit per link, reset to ones for the build's links
+0x1008          ``TIMEOUT``           B     256          ``[15:0]`` inactivity timeout in cycles, 0 disables
+0x100C          ``EVENT_LIMIT``       B     4096         ``[15:0]`` event limit in cycles, 0 disables
+0x1010          ``BUDGET``            B     192          ``[15:0]`` latency budget in cycles
+0x1040+4i       ``PROJ[i]``           B     0            ``[11:0]`` ``YPROJ_C[i]``, ``[27:16]`` ``ALPHA_C[i]``
+0x1080+4i       ``WINDOW[i]``         B     0            ``[11:0]`` ``DY[i]``, ``[27:16]`` ``DA[i]``
+0x1100+16k      ``COND[k]``           B     0            ``[31]`` enable, ``[30]`` pair, ``[29:28]`` charge, ``[15:8]`` ``PID_THR``, ``[7:0]`` ``MIN_COUNT``
+0x1104+16k      ``COND_QPT[k]``       B     0            ``[15:0]`` ``QPT_LIMIT``
+0x1108+16k      ``COND_PRESCALE[k]``  B     0            ``[15:0]`` ``PRESCALE``
+0x1400+64i+4p   ``ZSEL[i][p]``        B     0            channel ``c`` in ``[4c+3:4c]``: ``[4c+3]`` member, ``[4c+2:4c]`` subchannel
+0x4000+64i+4p   ``TILT[i][p]``        T     0            ``[15:0]`` signed
+0x8000+128m+4j  ``FIT[m][j]``         T     0            ``[15:0]`` signed: ``j`` 0..7 ``A[m][j]``, 8..15 ``B[m][j-8]``, 16 ``K[m]``, 17 ``C2[m]``
+==============  ====================  ====  ===========  ============================================================
 
 Kind RO is read-only, WO write-only (reads zero), RW a direct register, B a banked register and T a
 banked table entry reached over the internal table bus. Layer ``i``, pad row ``p``, condition ``k``,
@@ -360,9 +360,9 @@ every word or marker with bad parity. A marker is recognised by its y field even
 Where requests meet
 -------------------
 
-========================================================  =====================================================
+========================================================  =========================================================
 case                                                      outcome
-========================================================  =====================================================
+========================================================  =========================================================
 pretrigger in the access cycle of the commit write        the event keeps the old bank
 pretrigger in the cycle after the commit write            the event takes the new bank if the shadow was unlocked
 commit request and end-of-event marker in one cycle       no interaction, the event keeps its bank
@@ -375,4 +375,4 @@ pretrigger and a link word in one cycle                   the word can belong to
 two channels' candidates claim one segment in one cycle   outcome is the rank rule, independent of arrival
 track records within an event                             order is free, on both streams
 buffer write and readout on one SRAM bank                 the write goes first, the read waits one cycle
-========================================================  =====================================================
+========================================================  =========================================================

@@ -1,0 +1,93 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had only the requirements and
+the plan. Each finding below was worked as a concrete case through the plan, and the plan was fixed
+before the RTL was written. A second reading of the plan added the R2 rows. The last column names the
+test or run that covers the case. The lifecycle models (``doc/lifecycle_model.rst``) found four more
+cases, which are listed there with their rule changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 30 30 28
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-1
+     - high
+     - A link goes silent in event A and B's pretrigger arrives while A is open, so B's words land in A and B's pretrigger restarts A's timer. The same happens when a commit enables a link whose tail of A is still arriving.
+     - Every word belongs to the oldest event its link has not closed, and the timer belongs to that event. A disabled link still closes its events to keep attribution. An event is processed only if the front end is free at its pretrigger.
+     - top_dr1_silent_link, top_dr1_mask_change, top_broken_links
+   * - DR-2
+     - high
+     - With every slot taken, strobes matched through slot descriptors apply event 100's strobes to event 101. An L1 arriving while the slot fills was dropped.
+     - One event queue with an entry for every event. Strobes match by event number. A later number rejects the skipped events as lost. A strobe may precede the decision.
+     - top_dr2_buffer_full, top_dr2_early_l1, top_dr2_lost_l2, event_seq
+   * - DR-3
+     - high
+     - A dense event frees its back-end bank at its contribution word, and a one-segment event overwrites its records while the formatter still sends them.
+     - An event holds its back-end bank until the formatter has copied its last record.
+     - top_dr3_dense_then_single, outfmt_flow
+   * - DR-4
+     - high
+     - 44 six-layer tracks give 132 candidates, over the 128 slots, and which are lost depends on arrival order.
+     - Per-segment claims give the survivor rule in any order. Slots are segments / 4 plus margin, reused with a generation count.
+     - top_dr4_dense_tracks, dedup_dense
+   * - DR-5
+     - high
+     - Back-to-back events at 32 segments per link: the second waits for the first walk, near 292 cycles.
+     - One event in the front end at a time. An event is processed only when the previous walk has ended, and busy covers this.
+     - top_dr5_back_to_back
+   * - DR-6
+     - high
+     - A non-reference layer puts 61 entries between two reference windows, so the walk reaches 169 cycles at eight layers.
+     - Entries below the window are skipped up to eight per cycle while the reference waits. The walk bound is E plus ceil(E/8) per non-reference layer.
+     - finder_l6_*, finder_l8_* (walk cycles checked against W), top_dr6_turn
+   * - DR-7
+     - medium
+     - A not-processed event's bank is copied over while one of its links is still open.
+     - Each bank counts every event tagged with it, processed or not, until every link has closed it and its contribution word has left.
+     - top_dr7_unprocessed_commit, formal job cfg_lock (bounded, depth 10)
+   * - DR-8
+     - medium
+     - The DAQ reads a link's ring while the same link receives 64 words, and the readout drops to half rate.
+     - Even and odd word banks per ring, so a clash costs one cycle.
+     - top_dr8_daq_rate, meb_readout_rate
+   * - DR-9
+     - medium
+     - With strict ring-order allocation one held slot blocks every new event.
+     - Allocate the next free slot in ring order.
+     - top_dr9_oldest_held, meb_alloc_order, formal job meb_slots
+   * - DR-10
+     - medium
+     - Header and trailer for every event while the merger stalls needs unbounded storage.
+     - A packet goes out whole or not at all, and the next header counts the dropped packets.
+     - top_dr10_merger_stall, outfmt_stall
+   * - R2-1
+     - high
+     - Ranks A > B > C, A and B share s1, B and C share s2. In order A, B, C the dropped B takes no claims, so C survives. A stale claim can also drop an unrelated candidate that reused the slot.
+     - Every arriving candidate, dropped or not, takes every claim it outranks. A claim names its holder with the slot generation, and a holder is dropped only when the generation matches.
+     - dedup_chain (every arrival order), dedup_random, dedup_reuse
+   * - R2-2
+     - high
+     - A noise segment on a lower lane's reference layer suppresses a five-layer track in both upper lanes while the lower lane finds only three layers.
+     - The lane reporting rule is removed. Every lane reports, and the duplicate remover resolves the candidates by rank.
+     - top_r2_lane_noise, finder tests against the set without suppression
+   * - R2-3
+     - high
+     - A link that keeps sending words without a marker restarts its inactivity timer forever and hangs the chip.
+     - An event limit per link, started when the event becomes the link's oldest open one and never restarted, closes the event with the timeout flag.
+     - top_broken_links (babbling link), link_input
+   * - R2-4
+     - medium
+     - Shadow writes between the commit write and the next pretrigger change the committed configuration.
+     - The swap happens in the first cycle after the commit write in which the shadow is unlocked. Banked writes wait while a commit is pending.
+     - cfg tests, top_reconfig_quick, top_reconfig_acceptance
+   * - R2-5
+     - medium
+     - Three lanes each reporting every track of a dense channel give 192 candidates, and one candidate per channel per cycle takes 192 cycles of intake alone.
+     - Not fixed. The remover still takes one candidate per channel per cycle. Listed as a known issue.
+     - top_r2_dense_lanes (a known failure while the latency exceeds 192)
