@@ -52,8 +52,11 @@ word: processed, slotted and (from the tracker) which links closed by a timer. I
 * the contribution word (every field except ``late``), the merger packet and the DAQ packet.
 
 The configuration of an event is found from the configuration ID of its contribution word. Every
-commit the testbench makes uses a new ID, and the testbench records the cycle of each ``COMMIT``
-write and the cycle in which the next banked write completed, which bounds the swap.
+commit the testbench makes uses a new ID, and the testbench records the access cycle of each
+``COMMIT`` write and the cycle in which the next banked write completed, which bounds the swap. An
+event pretriggered in the access cycle of the commit write or earlier must carry the old
+configuration. An event pretriggered later may carry either until the next banked write has
+completed, because the swap waits while the shadow is locked.
 
 Checks
 ------
@@ -70,6 +73,14 @@ DAQ packet                         header, link blocks with stored words, record
 readout order                      one packet per L2-accepted event, in event order
 configuration                      the ID in the contribution word, merger header and readout header
                                    agree and name a configuration in force at the pretrigger
+pinned commit                      a pretrigger placed in the access cycle of a ``COMMIT`` write
+                                   carries the old ID, one placed in the cycle after carries the new
+                                   ID (the banked writes before that commit have completed, so the
+                                   shadow was unlocked)
+held bank                          while an event of the old bank is open after a swap, ``STATUS``
+                                   shows the new ID and the shadow locked, banked registers read the
+                                   old values, and a banked write completes after the event's
+                                   contribution word and at most 32 cycles later
 processed                          an event whose pretrigger saw ``busy_o`` low for three cycles, at
                                    least six cycles after the previous pretrigger, is processed
 front end                          an event pretriggered before the previous processed event closed
@@ -94,48 +105,85 @@ Tests
 Seeds are named. ``+seed=<name>`` and the test name are hashed into the seed of ``$urandom``, so a
 line of ``dv/tests.txt`` always replays the same stimulus.
 
-=========================  ==============================================================  =========
-test                       what it does                                                    review
-=========================  ==============================================================  =========
-top_smoke                  20 small events with a few straight tracks, no backpressure
-top_random_bp              200 events, backpressure on both streams, random strobes with
-                           lost and stray ones, some pretriggers ignore busy
-top_reconfig_quick         300 events with 10 random rewrites and commits                 DR-7
-top_reconfig_acceptance    2,000 events with 50 rewrites of windows, coefficients,        DR-7
-                           conditions and link masks
-top_broken_links           parity and framing errors, missing markers, silent and         DR-1
-                           babbling links with short timers
-top_dr1_silent_link        a link falls silent in A while B is pretriggered, with B's     DR-1
-                           words before and after A's timer
-top_dr1_mask_change        a commit enables a link while A's tail still arrives           DR-1, DR-7
-top_dr2_buffer_full        all slots wait for L2, later events have no slot, then all     DR-2
-                           strobes arrive
-top_dr2_early_l1           L1 and L2 strobes before the input of the event closes         DR-2
-top_dr2_lost_l2            skipped L1 and L2 strobes and stray numbers                    DR-2
-top_dr3_dense_then_single  a dense event followed at once by one-segment events, slow      DR-3
-                           merger
-top_dr4_dense_tracks       63 tracks crossing all six layers at 32 segments per link      DR-4
-top_dr5_back_to_back       two events at 32 segments per link back to back, with and      DR-5
-                           without busy
-top_dr8_daq_rate           readout of full links while the same links take the next       DR-8
-                           event, rate measured
-top_dr9_oldest_held        the oldest slot waits for L2 while 28 later events are         DR-9
-                           rejected and their slots reused
-top_dr10_merger_stall      merger stalled across 60 events, then released                 DR-10
-top_busy_ignored           pretriggers that ignore busy (not-processed events)
-top_pt_saturation          fit tables that saturate q/pt at both charges
-top_commit_at_marker       ``COMMIT`` in the same cycle as the end-of-event markers
-top_reset_mid_traffic      three resets in the middle of traffic
-top_reset_first_cycle      pretrigger, link word and APB write in the first cycle after
-                           reset, APB read started during reset
-top_case_hand_small        a hand-written case file read from ``dv/tests/cases``
-top_l4_*, top_l8_*         smoke and random tests at LAYERS=4 SEGS_PER_LINK=16 EVENTS=4
-                           and LAYERS=8 SEGS_PER_LINK=128 EVENTS=32
-=========================  ==============================================================  =========
+==========================  ============================================================  ===========
+test                        what it does                                                  review
+==========================  ============================================================  ===========
+top_smoke                   20 small events with a few straight tracks, no backpressure
+top_random_bp               200 events, backpressure on both streams, random strobes
+                            with lost and stray ones, some pretriggers ignore busy
+top_reconfig_quick          300 events with 10 random rewrites and commits, some with a   DR-7, R2-4
+                            pretrigger pinned to the commit
+top_reconfig_acceptance     2,000 events with 50 rewrites of windows, coefficients,       DR-7, R2-4
+                            conditions and link masks
+top_broken_links            parity and framing errors, missing markers, silent and        DR-1, R2-3
+                            babbling links with short timers
+top_dr1_silent_link         a link falls silent in A while B is pretriggered, with B's    DR-1
+                            words before and after A's timer
+top_dr1_mask_change         a commit enables a link while A's tail still arrives          DR-1, DR-7
+top_dr2_buffer_full         all slots wait for L2, later events have no slot, then all    DR-2
+                            strobes arrive
+top_dr2_early_l1            L1 and L2 strobes before the input of the event closes        DR-2
+top_dr2_lost_l2             skipped L1 and L2 strobes and stray numbers                   DR-2
+top_dr3_dense_then_single   a dense event followed at once by one-segment events, slow    DR-3
+                            merger
+top_dr4_dense_tracks        63 tracks crossing all six layers at 32 segments per link     DR-4
+top_dr5_back_to_back        two events at 32 segments per link back to back, with and     DR-5
+                            without busy
+top_dr6_turn                a non-reference layer with 61 entries between two             DR-6
+                            consecutive reference windows while two other layers hit
+                            every reference entry, 32 segments per link
+top_dr7_unprocessed_commit  a not-processed event keeps link 7 open across a commit       DR-7, R2-4
+                            while the processed events drain, with a banked write
+                            issued during the wait
+top_dr8_daq_rate            readout of full links while the same links take the next      DR-8
+                            event, rate measured
+top_dr9_oldest_held         the oldest slot waits for L2 while 28 later events are        DR-9
+                            rejected and their slots reused
+top_dr10_merger_stall       merger stalled across 60 events, then released                DR-10
+top_r2_lane_noise           a five-layer track without its lane-0 reference segment and   R2-2
+                            a noise segment on that layer
+top_r2_dense_lanes          64 clusters in one subchannel, each found by all three        R2-5
+                            lanes, 192 candidates in one channel
+top_busy_ignored            pretriggers that ignore busy (not-processed events)
+top_pt_saturation           fit tables that saturate q/pt at both charges
+top_commit_at_marker        ``COMMIT`` in the same cycle as the end-of-event markers      R2-4
+top_reset_mid_traffic       three resets in the middle of traffic
+top_reset_first_cycle       pretrigger, link word and APB write in the first cycle after
+                            reset, APB read started during reset
+top_case_*                  hand-written and generated case files
+top_l4_*, top_l8_*          smoke and random tests at LAYERS=4 SEGS_PER_LINK=16 EVENTS=4
+                            and LAYERS=8 SEGS_PER_LINK=128 EVENTS=32
+top_l8_dr6_turn             the turn pattern at eight layers, 32 segments per link        DR-6
+==========================  ============================================================  ===========
 
-DR-6 (the turn pattern of the walk bound) has no directed test yet. The latency of every event is
-measured in all tests, which covers DR-6 only for the patterns the random generator happens to
-produce.
+R2-1 (claims of dropped candidates) has no directed test at the top level. The random and dense
+tests reach it only where their candidates happen to form such a chain.
+
+Directed patterns
+-----------------
+
+The directed tests of the review cases load zero projection constants and use pad row 0, which
+joins channel 0 with subchannel 0 only. The projected y of a segment is then its y, and its alpha
+is its deflection, so every distance in a pattern is exact.
+
+* ``r2_lane_noise`` sets DY = 10 and DA = 2047 on every layer. The track has +3 on the lane-1 and
+  lane-2 reference layers and -3 on the other layers, and the noise segment sits at +9 on the
+  lane-0 reference layer. The sign is flipped every other event. Lane 0 finds three layers only,
+  lanes 1 and 2 find six layers with the noise segment, and the test expects a record that holds
+  all five track segments.
+* ``r2_dense_lanes`` sets DY = DA = 10. Layers 0, 4 and 5 sit at the cluster centre and the
+  reference layers 2, 3 and 1 at (-8, -8), (+8, +8) and (-8, +8) in (y, alpha). Clusters are 60
+  apart in y. Each lane finds four layers per cluster, which gives 192 candidates and 64 tracks.
+* ``dr6_turn`` gives the reference layers alphas 10 apart with DA = 0 on them, so they never hit
+  each other, and DA = 30 on the two hitting layers. The turning layer has its entries in the gap
+  after the first, the middle or the second-to-last reference entry, one event each. Three
+  six-layer tracks beyond the walk give the only candidates.
+* ``dr7_unprocessed_commit`` pretriggers the held event two or three cycles after a dense
+  processed event, so the front end is busy. Link 7 of the held event pauses after four words,
+  and the commit changes ``TIMEOUT`` between 300 and 100. In even rounds the old timeout is 300 and
+  the link resumes after 200 cycles with two words and its marker. In odd rounds the old timeout
+  is 100 and the timer closes the link, while the next event's words arrive before 300 cycles. An
+  event that took the new timeout would move words between events in either case.
 
 Cover points
 ------------
@@ -185,38 +233,67 @@ The runner builds each testbench folder once and runs the lines of ``dv/tests.tx
 Results
 -------
 
-First integration run of the default build. Tests marked as failing are kept in the list.
+Run of every ``top_*`` line on the RTL as it stood when the testbenches were built, with the
+binaries of the runner and the plusargs and seeds of ``dv/tests.txt``. Failing tests stay in the
+list, and ``dv/known_failures.txt`` names those that wait for a design change.
 
-=========================  =======  ==========================================================
-test                       result   notes
-=========================  =======  ==========================================================
-top_smoke                  pass
-top_random_bp              pass     an earlier seed hit the segment ring assertion below
-top_reconfig_quick         fail     an event pretriggered one cycle after the ``COMMIT`` write
-                                    ran with the new configuration
-top_reconfig_acceptance    fail     the same, four times in 2,000 events, nothing else
-top_broken_links           pass
-top_dr1_silent_link        pass
-top_dr1_mask_change        fail     ``tt_meb_seg_ring`` assertion "odd segment without its
-                                    even partner" when an event that is not processed follows
-                                    closely
-top_dr2_buffer_full        pass
-top_dr2_early_l1           pass
-top_dr2_lost_l2            pass
-top_dr3_dense_then_single  pass
-top_dr4_dense_tracks       pass     maximum latency 114 cycles
-top_dr5_back_to_back       pass     maximum latency 69 cycles
-top_dr8_daq_rate           pass     1.00 beats per cycle
-top_dr9_oldest_held        fail     stopped by the queue depth, test shortened since
-top_dr10_merger_stall      pass
-top_busy_ignored           fail     segment ring assertion, and wrong stored words before it
-top_pt_saturation          fail     the tables did not saturate q/pt, tables changed since
-top_commit_at_marker       pass
-top_reset_mid_traffic      fail     testbench fault after reset, fixed since
-top_reset_first_cycle      pass
-top_case_*                 pass     hand-written and generated case files at the default build
-top_l4_*, top_l8_*         not run
-=========================  =======  ==========================================================
+==========================  =======  ========================================================
+test                        result   notes
+==========================  =======  ========================================================
+top_smoke                   pass
+top_random_bp               pass
+top_reconfig_quick          pass     seven pretriggers pinned to a commit, two in the access
+                                     cycle (old ID) and five in the cycle after (new ID)
+top_reconfig_acceptance     pass
+top_broken_links            pass
+top_dr1_silent_link         pass
+top_dr1_mask_change         pass
+top_dr2_buffer_full         pass
+top_dr2_early_l1            pass
+top_dr2_lost_l2             pass
+top_dr3_dense_then_single   pass
+top_dr4_dense_tracks        fail     ``tt_ram_1r1w`` assertion "read address out of range" in
+                                     the formatter's output FIFO at the first clock edge in
+                                     reset, before any stimulus
+top_dr5_back_to_back        fail     the same assertion at the first clock edge
+top_dr6_turn                pass     latency 111 cycles for each of the three turn positions
+top_dr7_unprocessed_commit  pass     after a testbench fix, on a later build of the RTL. The
+                                     banked write waited 85 to 189 cycles and completed three
+                                     cycles after the held event's contribution word
+top_dr8_daq_rate            pass
+top_dr9_oldest_held         pass
+top_dr10_merger_stall       pass
+top_r2_lane_noise           pass
+top_r2_dense_lanes          known    192 candidates and 64 tracks as in the model, latency
+                                     225 cycles against 192
+top_busy_ignored            fail     the same assertion at the first clock edge
+top_pt_saturation           pass
+top_commit_at_marker        pass
+top_reset_mid_traffic       pass
+top_reset_first_cycle       pass
+top_case_*                  pass     hand-written and generated case files at the default
+                                     build and at four layers
+top_l4_*                    pass
+top_l8_smoke                pass
+top_l8_random_bp            pass
+top_case_layers8            pass
+top_case_occupancy_128      pass
+top_l8_dr6_turn             fail     the same assertion at the first clock edge. With the
+                                     Verilator seeds 2 and 3 it passed at 117 cycles, and seed 1
+                                     hit the write address check of the same FIFO
+==========================  =======  ========================================================
 
-The largest latency seen at up to 32 segments per link was 114 cycles (DR-4), against the limit of
-192.
+The assertion at the first edge depends on the random initial state that the seed gives the
+registers, which is why it hits only four tests. It fires while reset is held, so it points at the
+formatter (``tt_outfmt``), whose output FIFO is addressed before its registers have taken their
+reset values (interface specification, section "Reset").
+
+The first run of ``top_dr7_unprocessed_commit`` failed in its even rounds with stray words on link
+7. The testbench had delayed the next event's first word on that link by 110 cycles in every round,
+so with the new timeout of 100 that event's own timer closed the link first. The delay is now
+applied only in the odd rounds. The design agreed with the link tracker throughout.
+
+The largest latency at up to 32 segments per link was 225 cycles, in ``top_r2_dense_lanes`` (R2-5,
+192 candidates in one channel). Without that pattern the largest was 117 cycles, in
+``top_l8_dr6_turn`` at eight layers, and 111 cycles in ``top_dr6_turn`` at six layers, against the
+limit of 192.

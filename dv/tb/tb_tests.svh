@@ -54,13 +54,19 @@ task automatic rewrite(bit on_pretrigger);
   end
   foreach (writes[n]) apb_write(writes[n].addr, writes[n].data);
   if (on_pretrigger) begin
-    longint target;
+    tt_tb_pin pin;
+    longint setup;
     do @(negedge clk_i); while (busy || cycle + 3 < next_pretrigger_cycle);
-    // With the shadow free, a pretrigger two cycles after the setup phase is the first to see the
-    // new bank.
-    target = cycle + 3 + longint'(urange(0, 1));
-    pinned_pretrigger_cycle = target;
-    apb_write(ADDR_COMMIT, 1, target - 2);
+    // The pretrigger lands in the access cycle of the commit or in the cycle after it.
+    setup = cycle + 2;
+    pin.cycle = setup + 1 + longint'(urange(0, 1));
+    pin.done = -1;
+    pin.old_id = commits[commits.size()-1].cfg.cfg_id();
+    pin.new_id = shadow.cfg_id();
+    pinned_pretrigger_cycle = pin.cycle;
+    apb_write(ADDR_COMMIT, 1, setup);
+    pin.done = commits[commits.size()-1].done;
+    pins.push_back(pin);
   end else apb_write(ADDR_COMMIT, 1);
 endtask
 
@@ -111,7 +117,8 @@ task automatic test_reconfig();
       rewrite(chance(knobs.commit_on_pretrigger_percent));
     end
   join
-  $display("commits pinned to a pretrigger: %0d landed", pretrigger_on_commit);
+  $display("commits pinned to a pretrigger: %0d landed, %0d in the access cycle, %0d in the cycle after",
+           pretrigger_on_commit, pins_old_bank, pins_new_bank);
 endtask
 
 task automatic test_broken_links();
@@ -499,6 +506,329 @@ task automatic test_case();
   next_evnum = file.items.size() > 0 ? file.items[file.items.size()-1].evnum + 1 : next_evnum;
 endtask
 
+// DIRECTED PATTERNS
+// Projection constants of zero make yproj equal to y and alpha equal to the deflection.
+task automatic flat_config(int dy[$], int da[$]);
+  tt_apb_write_t writes[$];
+  generator.make_config(writes, take_cfg_id(), 32'hFFFF, 0);
+  for (int i = 0; i < LAYERS; i++) begin
+    generator.add(writes, ADDR_PROJ + 4 * i, 0);
+    generator.add(writes, ADDR_WINDOW + 4 * i, {4'd0, 12'(da[i]), 4'd0, 12'(dy[i])});
+  end
+  configure(writes);
+endtask
+
+// Pad row 0 joins channel 0 with subchannel 0 only.
+function automatic logic [31:0] flat_segment(int y, int alpha);
+  return make_segment(int'(urange(20, 200)), 0, alpha, y);
+endfunction
+
+function automatic bit is_reference_layer(int layer);
+  foreach (generator.lanes[l]) if (generator.lanes[l] == layer) return 1;
+  return 0;
+endfunction
+
+task automatic send_pattern(tt_tb_event ev, ref logic [31:0] data[MAX_LINKS][$], input bit honour_busy);
+  tt_tb_knobs steady = new();
+  steady.word_gap_percent = 0;
+  generator.plan_links(ev, data, steady);
+  send_event(ev, honour_busy);
+endtask
+
+task automatic wait_for_contribution(tt_tb_event ev, int limit);
+  for (int n = 0; n < limit && !ev.contrib_seen; n++) @(negedge clk_i);
+  if (!ev.contrib_seen) fail($sformatf("%s: no contribution within %0d cycles", event_name(ev), limit));
+endtask
+
+// R2-2: a five-layer track without a segment on the lane-0 reference layer, and a noise segment there.
+task automatic test_r2_lane_noise();
+  int dy[$];
+  int da[$];
+  int rounds = plusarg_int("events", 8);
+  int track_mask = 0;
+  for (int i = 0; i < LAYERS; i++) begin
+    dy.push_back(10);
+    da.push_back(2047);
+    if (i != generator.lanes[0]) track_mask |= 1 << i;
+  end
+  flat_config(dy, da);
+  for (int round = 0; round < rounds; round++) begin
+    tt_tb_event ev = new_event();
+    logic [31:0] data[MAX_LINKS][$];
+    int base = int'(urange(0, 6000)) - 3000;
+    int sign = round % 2 == 0 ? 1 : -1;
+    bit found = 0;
+    for (int i = 0; i < LAYERS; i++) begin
+      int link = 2 * i + int'(urange(0, 1));
+      if (i == generator.lanes[0]) data[link].push_back(flat_segment(base + 9 * sign, 0));
+      else if (is_reference_layer(i)) data[link].push_back(flat_segment(base + 3 * sign, 0));
+      else data[link].push_back(flat_segment(base - 3 * sign, 0));
+    end
+    send_pattern(ev, data, 1);
+    wait_for_contribution(ev, 2000);
+    if (!ev.contrib_seen) continue;
+    foreach (ev.result.records[n]) if ((int'(ev.result.records[n][34:27]) & track_mask) == track_mask) found = 1;
+    if (!found || ev.contrib[63:56] == 0)
+      fail($sformatf("%s: the five-layer track was not reported (%0d tracks, model found it: %0d)",
+                     event_name(ev), ev.contrib[63:56], found));
+    wait_cycles(200);
+  end
+endtask
+
+// R2-5: 64 separated clusters in one subchannel, each reported by all three lanes.
+task automatic test_r2_dense_lanes();
+  int dy[$];
+  int da[$];
+  int per_link = SEGS_PER_LINK < 32 ? SEGS_PER_LINK : 32;
+  int clusters = 2 * per_link;
+  // Offsets in eighths of (DY, DA) = (10, 10), lanes 0, 1 and 2
+  int lane_dy[3] = '{-8, 8, -8};
+  int lane_da[3] = '{-8, 8, 8};
+  for (int i = 0; i < LAYERS; i++) begin
+    dy.push_back(10);
+    da.push_back(10);
+  end
+  flat_config(dy, da);
+  for (int round = 0; round < 2; round++) begin
+    tt_tb_event ev = new_event();
+    logic [31:0] data[MAX_LINKS][$];
+    int base = -2000 + 7 * round;
+    for (int c = 0; c < clusters; c++) begin
+      int half = (c + round) % 2;
+      for (int i = 0; i < LAYERS; i++) begin
+        int y = base + 60 * c;
+        int alpha = 0;
+        foreach (generator.lanes[l])
+          if (generator.lanes[l] == i && l < 3) begin
+            y += lane_dy[l];
+            alpha += lane_da[l];
+          end
+        data[2*i+half].push_back(flat_segment(y, alpha));
+      end
+    end
+    for (int j = 0; j < LINKS; j++) data[j].shuffle();
+    send_pattern(ev, data, 1);
+    wait_for_contribution(ev, 5000);
+    if (!ev.contrib_seen) continue;
+    $display("R2-5 event %0d: %0d candidates, %0d tracks, latency %0d cycles", ev.evnum,
+             ev.result.candidates, ev.result.survivors, ev.latency);
+    if (ev.result.candidates != 3 * clusters || ev.result.survivors != clusters)
+      fail($sformatf("%s: the pattern gives %0d candidates and %0d tracks, meant %0d and %0d",
+                     event_name(ev), ev.result.candidates, ev.result.survivors, 3 * clusters, clusters));
+    if (ev.latency > 192)
+      fail($sformatf("%s: latency %0d cycles for %0d candidates in one channel, limit 192",
+                     event_name(ev), ev.latency, ev.result.candidates));
+    wait_cycles(600);
+  end
+endtask
+
+// DR-6: a non-reference layer puts its entries between two consecutive reference windows while two
+// other layers hit every reference entry.
+task automatic test_dr6_turn();
+  int dy[$];
+  int da[$];
+  int others[$];
+  int per_link = SEGS_PER_LINK < 32 ? SEGS_PER_LINK : 32;
+  int entries = 2 * per_link;
+  int tracks = 3;
+  int walk = entries - tracks;
+  int lanes = generator.lanes.size();
+  int worst = 0;
+  for (int i = 0; i < LAYERS; i++) if (!is_reference_layer(i)) others.push_back(i);
+  // Reference layers never hit each other (DA 0, alphas 10 apart) and reach the hitting layers (DA 30).
+  for (int i = 0; i < LAYERS; i++) begin
+    dy.push_back(10);
+    da.push_back(i == others[1] || i == others[2] ? 30 : 0);
+  end
+  flat_config(dy, da);
+  for (int round = 0; round < 3; round++) begin
+    tt_tb_event ev = new_event();
+    logic [31:0] data[MAX_LINKS][$];
+    int turn_at = round == 0 ? 0 : round == 1 ? walk / 2 : walk - 2;
+    int gap = 2 * (entries - tracks) + 40;
+    int position[$];
+    int y = -1200;
+    for (int k = 0; k < walk; k++) begin
+      position.push_back(y);
+      y += k == turn_at ? gap : 30;
+    end
+    for (int i = 0; i < LAYERS; i++) begin
+      int count = 0;
+      if (i == others[0]) begin
+        for (int m = 0; m < walk; m++) begin
+          data[2*i+count%2].push_back(flat_segment(position[turn_at] + 20 + 2 * m, 40));
+          count++;
+        end
+      end else begin
+        int alpha = 0;
+        foreach (generator.lanes[l]) if (generator.lanes[l] == i) alpha = 10 * l - 5 * (lanes - 1);
+        foreach (position[k]) begin
+          data[2*i+count%2].push_back(flat_segment(position[k], alpha));
+          count++;
+        end
+      end
+      for (int t = 0; t < tracks; t++) begin
+        data[2*i+count%2].push_back(flat_segment(y + 100 * (t + 1), 0));
+        count++;
+      end
+    end
+    for (int j = 0; j < LINKS; j++) data[j].shuffle();
+    send_pattern(ev, data, 1);
+    wait_for_contribution(ev, 5000);
+    if (!ev.contrib_seen) continue;
+    $display("DR-6 event %0d: turn after reference entry %0d, %0d entries per stream, %0d tracks, latency %0d cycles",
+             ev.evnum, turn_at, entries, ev.result.survivors, ev.latency);
+    if (ev.latency > worst) worst = ev.latency;
+    if (ev.result.candidates != tracks * lanes)
+      fail($sformatf("%s: the pattern gives %0d candidates, meant %0d", event_name(ev),
+                     ev.result.candidates, tracks * lanes));
+    if (ev.latency > 192)
+      fail($sformatf("%s: latency %0d cycles at %0d segments per link, limit 192", event_name(ev),
+                     ev.latency, per_link));
+    wait_cycles(600);
+  end
+  $display("DR-6 maximum latency %0d cycles", worst);
+endtask
+
+// DR-7: a not-processed event keeps its bank while one of its links stays open across a commit.
+// Even rounds pause the link past the new timeout and then send its marker, odd rounds let the old
+// timeout close it while the next event's words arrive before the new timeout would expire.
+task automatic test_dr7_unprocessed_commit();
+  int j = test_link();
+  tt_tb_knobs dense = new();
+  tt_tb_knobs sparse = new();
+  dense.max_segments = 24;
+  dense.min_segments = 24;
+  dense.tracks_max = 4;
+  dense.word_gap_percent = 0;
+  sparse.max_segments = 6;
+  sparse.min_segments = 4;
+  sparse.word_gap_percent = 0;
+  knobs.pretrigger_gap_min = 2;
+  knobs.pretrigger_gap_max = 3;
+  generated_config();
+  for (int round = 0; round < 4; round++) begin
+    bit by_timer = round % 2 == 1;
+    int old_timeout = by_timer ? 100 : 300;
+    int new_timeout = by_timer ? 300 : 100;
+    int old_id;
+    int new_id;
+    int before_pause;
+    longint last;
+    longint start;
+    longint commit_cycle;
+    logic [31:0] value;
+    tt_tb_event a = new_event();
+    tt_tb_event held = new_event();
+    tt_tb_event later[$];
+
+    set_timers(old_timeout, 4000);
+    old_id = shadow.cfg_id();
+    wait_cycles(50);
+
+    // A is processed, the held event follows while the front end is busy
+    generator.make_event(a, shadow, dense);
+    generator.make_event(held, shadow, sparse);
+    held.force_pretrigger = 1;
+    held.l1_plan = STROBE_ACCEPT;
+    held.l2_plan = STROBE_ACCEPT;
+    held.plan[j].delete();
+    before_pause = 4;
+    for (int k = 0; k < 6; k++) begin
+      tt_link_item_t it;
+      it.data = generator.random_segment();
+      it.parity = ~^it.data;
+      it.gap = k == before_pause ? 200 : 0;
+      it.event_index = held.index;
+      if (by_timer && k >= before_pause) break;
+      held.plan[j].push_back(it);
+    end
+    if (!by_timer) begin
+      tt_link_item_t it;
+      it.data = make_marker(held.plan[j].size());
+      it.parity = ~^it.data;
+      it.gap = 0;
+      it.event_index = held.index;
+      held.plan[j].push_back(it);
+    end
+    send_event(a, 1);
+    send_event(held, 0);
+
+    // Wait until only the paused link keeps the held event open
+    start = cycle;
+    forever begin
+      bit others_closed = 1;
+      @(negedge clk_i);
+      for (int k = 0; k < LINKS; k++) if (k != j && !held.closed[k]) others_closed = 0;
+      if (others_closed && held.words[j].size() >= before_pause) break;
+      if (cycle - start > 2000) break;
+    end
+    last = cycle;
+    wait_cycles(10);
+
+    // Commit while the link is open
+    new_id = take_cfg_id();
+    apb_write(ADDR_CFG_ID, new_id);
+    apb_write(ADDR_TIMEOUT, new_timeout);
+    apb_write(ADDR_COMMIT, 1);
+    commit_cycle = commits[commits.size()-1].done;
+    if (commit_cycle - last >= 80) fail("the commit did not land within 80 cycles of the pause");
+    if (held.closed[j]) fail($sformatf("%s: link %0d closed before the commit", event_name(held), j));
+
+    fork
+      begin
+        longint issued;
+        apb_read(ADDR_STATUS, value);
+        if (value[15:8] != 8'(new_id) || !value[1])
+          fail($sformatf("STATUS %08h after the commit, expected configuration %0d and the shadow locked",
+                         value, new_id));
+        apb_read(ADDR_TIMEOUT, value);
+        if (value != 32'(old_timeout))
+          fail($sformatf("TIMEOUT reads %0d while the old bank is held, expected the old value %0d",
+                         value, old_timeout));
+        // The banked write must wait until the held event has left
+        issued = cycle;
+        apb_write(ADDR_CFG_ID, take_cfg_id());
+        $display("DR-7 round %0d: banked write waited %0d cycles, held event contribution %0d cycles after the commit",
+                 round, apb_cycle - issued, held.contrib_cycle - commit_cycle);
+        if (!held.contrib_seen || apb_cycle <= held.contrib_cycle || apb_cycle <= held.close_cycle[j])
+          fail($sformatf("%s: banked write completed in cycle %0d, before the held event left (link %0d closed %0d, contribution %0d)",
+                         event_name(held), apb_cycle, j, held.close_cycle[j], held.contrib_cycle));
+        else if (apb_cycle > held.contrib_cycle + 32)
+          fail($sformatf("%s: banked write completed %0d cycles after the held event left",
+                         event_name(held), apb_cycle - held.contrib_cycle));
+        apb_read(ADDR_TIMEOUT, value);
+        if (value != 32'(new_timeout))
+          fail($sformatf("TIMEOUT reads %0d after the copy, expected %0d", value, new_timeout));
+      end
+      for (int e = 0; e < 2; e++) begin
+        tt_tb_event ev = new_event();
+        generator.make_event(ev, shadow, sparse);
+        // Lands between the two timeouts of the held event's link. With the short new timeout the
+        // gap would let this event's own timer close the link first.
+        if (by_timer && e == 0 && ev.plan[j].size() > 0) ev.plan[j][0].gap = 110;
+        later.push_back(ev);
+        send_event(ev, 1);
+      end
+    join
+
+    wait_cycles(1500);
+    if (!held.contrib_seen) continue;
+    if (!held.contrib[53]) fail($sformatf("%s: processed although the front end was busy", event_name(held)));
+    if (held.contrib[31:24] != 8'(old_id))
+      fail($sformatf("%s: configuration %0d, expected its own %0d", event_name(held),
+                     held.contrib[31:24], old_id));
+    if (held.contrib[51] != by_timer || held.timer_close[j] != by_timer)
+      fail($sformatf("%s: timeout flag %0d, link %0d closed by its timer %0d, expected %0d",
+                     event_name(held), held.contrib[51], j, held.timer_close[j], by_timer));
+    if (!held.daq_done) fail($sformatf("%s: no readout", event_name(held)));
+    foreach (later[n])
+      if (later[n].contrib_seen && later[n].contrib[31:24] != 8'(new_id))
+        fail($sformatf("%s: pretriggered after the commit with configuration %0d, expected %0d",
+                       event_name(later[n]), later[n].contrib[31:24], new_id));
+  end
+endtask
+
 task automatic run_test();
   wait_cycles(5);
   check_identity();
@@ -524,6 +854,10 @@ task automatic run_test();
     "reset_mid_traffic": test_reset_mid_traffic();
     "reset_first_cycle": test_reset_first_cycle();
     "case": test_case();
+    "r2_lane_noise": test_r2_lane_noise();
+    "r2_dense_lanes": test_r2_dense_lanes();
+    "dr6_turn": test_dr6_turn();
+    "dr7_unprocessed_commit": test_dr7_unprocessed_commit();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   drain();

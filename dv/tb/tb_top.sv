@@ -134,6 +134,9 @@ module tb_top #(
   int readouts_expected[$];
   longint next_pretrigger_cycle;
   longint pinned_pretrigger_cycle;
+  tt_tb_pin pins[$];
+  int pins_old_bank;
+  int pins_new_bank;
   longint last_pretrigger_cycle;
   int busy_low_run;
 
@@ -222,6 +225,28 @@ module tb_top #(
     for (int n = commits.size() - 1; n >= 0; n--)
     if (commits[n].cfg.cfg_id() == cfg_id) return commits[n].cfg;
     return null;
+  endfunction
+
+  // A pretrigger pinned next to a commit takes the old bank in the access cycle and the new one after
+  // it. The banked writes before such a commit have completed, so the shadow was unlocked.
+  function automatic void check_pinned(tt_tb_event ev, int cfg_id);
+    foreach (pins[n]) begin
+      int expected;
+      if (pins[n].cycle != ev.pre_cycle || pins[n].done < 0) continue;
+      expected = ev.pre_cycle <= pins[n].done ? pins[n].old_id : pins[n].new_id;
+      if (ev.pre_cycle <= pins[n].done) pins_old_bank++;
+      else pins_new_bank++;
+      if (cfg_id != expected)
+        fail($sformatf(
+             "%s: pretrigger %0d cycle(s) after the commit access cycle took configuration %0d, expected %0d",
+             event_name(
+                 ev
+             ),
+             ev.pre_cycle - pins[n].done,
+             cfg_id,
+             expected
+             ));
+    end
   endfunction
 
   // Timer settings of an event at its pretrigger. Tests only change timers while no event runs.
@@ -336,6 +361,7 @@ module tb_top #(
            ev.pre_cycle
            ));
     if (cfg == null) cfg = commits[commits.size()-1].cfg;
+    check_pinned(ev, int'(word[31:24]));
 
     input_data = new();
     input_data.evnum = ev.evnum;
@@ -1096,6 +1122,8 @@ module tb_top #(
     next_evnum = 100;
     pinned_marker_event = -1;
     pinned_pretrigger_cycle = -1;
+    pins_old_bank = 0;
+    pins_new_bank = 0;
     last_pretrigger_cycle = -100;
     last_processed_close = -1;
     daq_min_rate = 1.0;

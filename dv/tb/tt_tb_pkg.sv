@@ -413,6 +413,14 @@ package tt_tb_pkg;
     bit settled_known;
   endclass
 
+  // PRETRIGGER PINNED TO A COMMIT
+  typedef struct {
+    longint cycle;
+    longint done;
+    int old_id;
+    int new_id;
+  } tt_tb_pin;
+
   // OUTPUT PACKET
   class tt_tb_packet;
     logic [63:0] beats[$];
