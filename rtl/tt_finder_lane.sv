@@ -176,11 +176,13 @@ module tt_finder_lane
       end
 
       // Window compares
+      // The last reference steps with next_q and its window loaded from past the end of the
+      // stream, so below_next is qualified with next_valid_q and the final step skips nothing.
       for (genvar k = 0; k < VIEW; k++) begin : g_view
         assign below_ref[k] = view_valid_q[k] && below(
             view_q[k].sub, view_q[k].yproj, ref_q.sub, ref_window_q.y_lo
         );
-        assign below_next[k] = view_valid_q[k] && below(
+        assign below_next[k] = view_valid_q[k] && next_valid_q && below(
             view_q[k].sub, view_q[k].yproj, next_q.sub, next_window_q.y_lo
         );
       end

@@ -116,7 +116,8 @@ module tt_fit
     assign tilt_rd_padrow_o[layer] = hit[layer].padrow;
   end
 
-  assign tilt_rd_bank_o = cfg_bank_q[1];
+  // The bank is forced low between tracks so the table read mux never sees an unknown select
+  assign tilt_rd_bank_o = valid_q[1] && cfg_bank_q[1];
 
   always_ff @(posedge clk_i) begin
     info_q[2]     <= info_q[1];
@@ -131,7 +132,7 @@ module tt_fit
   logic signed [YPROJ_W-1:0] yp_q[TERMS];
   logic [PIDSUM_W-1:0] pid_sum;
 
-  assign coef_rd_bank_o = cfg_bank_q[2];
+  assign coef_rd_bank_o = valid_q[2] && cfg_bank_q[2];
   assign coef_rd_mask_o = info_q[2].record.mask;
 
   always_comb begin
