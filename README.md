@@ -1,0 +1,112 @@
+# Timmins-TTP
+
+Timmins-TTP is a Level-1 track trigger processor block for one sector stack of a six-layer
+drift-chamber tracker. It takes track segments from twelve front-end links, rebuilds tracks in
+z-channels, reconstructs their transverse momentum and sends one trigger contribution word per event.
+It buffers the raw segments and tracks of up to 16 events for the DAQ and is configured over APB,
+with shadow banks so that tables can be rewritten while beam is taken. The RTL is SystemVerilog for
+ASAP7 at 384 MHz.
+
+```
+ link[0..11] ──> link inputs ──> z-channel sorters ──> track finders x3 ──> duplicate remover
+   (32 bit)      (parity, timers,   (6 layers x 3       (reference lanes,     (per-segment claims)
+                  projection,        channels)           windows)                   │
+                  segment store) <────────── hit reads ──────────── fit and pt x3 <─┘
+                      │                                                 │
+                      │ raw words                              trigger decision ──> contribution word
+                      v                                                 │
+ strobes ──> event sequencer             multievent buffer <── output formatter ──> merger AXI4-Stream
+             (queue, busy, close)        (SRAM rings) ──> DAQ AXI4-Stream
+ APB ──> register file (active and shadow banks) ──> table bus ──> fit tables
+```
+
+## Features
+
+- Twelve link inputs with odd parity, marker count check, capacity limit, inactivity timer and event
+  limit, link disable, and projection of every segment to the common plane.
+- Event queue with processed and not-processed events, busy, and L1 and L2 strobes matched by event
+  number with lost and stray strobe handling.
+- Three overlapping z-channels per layer with insertion sorters taking two words per cycle.
+- One track finder per channel with `LAYERS - 3` reference lanes, forward-only pointers and a walk
+  bound of E plus ceil(E/8) per non-reference layer.
+- Duplicate removal by per-segment claims, independent of arrival order.
+- Three fit pipelines: tilted-pad correction, straight-line fit from tables indexed by layer mask,
+  and q/pt from the circle through the vertex without a divider.
+- Eight trigger conditions with pt, PID and charge selections, opposite-charge pair mode, masks and
+  prescalers.
+- Merger stream with whole-packet drop and a dropped-packet count, and a multievent buffer with DAQ
+  readout at one beat per cycle under backpressure.
+- APB4 register file with active and shadow banks, a commit point that swaps banks between events,
+  and a configuration ID carried by every event.
+
+The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the review
+of the plan `doc/design_review.rst`, the lifecycle models `doc/lifecycle_model.rst` and the test
+plan `doc/verification.rst`. Software uses `sw/tt_regs.h`.
+
+## Build and test
+
+The test command is `make test`. CI runs `.ci/run`, which installs what it needs and runs
+`make lint`, `make test`, `make elab` and `make formal`. Known failures are listed with their reason
+in `dv/known_failures.txt` and do not fail the run.
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the default, small and large builds |
+| `make test` | generator self-check, every unit and top-level test of `dv/tests.txt`, then the accuracy and efficiency checks |
+| `make elab` | synthesis lint with the chip rules (no latch, loop, undriven or multiply driven net) |
+| `make formal` | SymbiYosys proofs of `formal/` at small sizes |
+| `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests (outside CI) |
+| `make sim-alt` | the tests in the second simulator (outside CI) |
+| `make physics` | the two physics cases and their accuracy and efficiency checks alone |
+| `make model` | the Murphi models of the event lifecycle and the commit pipeline (outside CI) |
+| `make coverage` | line and branch coverage of the test suite |
+| `make synth`, `make synth-unit-MODULE` | synthesis at the slow corner (outside CI) |
+| `make pnr`, `make eqcheck`, `make gls` | layout, equivalence and gate-level runs (outside CI) |
+
+The tools behind each step, their versions and their options are listed in `tools/README.rst`.
+Debian's `rumur` is needed for `make model` only. The Python scripts use the standard library and
+NumPy, which the machine provides.
+The synthesis and layout flow is described in `syn/README.rst`.
+
+## Measured results
+
+Each figure names the target that measured it. Targets of the requirements are given beside them.
+
+| figure | result | target | measured by |
+|---|---|---|---|
+| latency, last input word to contribution word, up to 32 segments per link | 117 cycles at most (111 at six layers) outside the dense-lanes pattern below | 192 | `make test` (`top_dr6_turn`, `top_l8_dr6_turn`, every top-level test measures it) |
+| latency at 128 segments per link | 407 cycles at most, late flag set | 1,600 with the late flag | `make test` (`top_case_occupancy_128`) |
+| q/pt against a NumPy float64 version of the same fit, pt >= 1 GeV/c | max abs(delta(1/pt)) 0.0014 c/GeV over 360 tracks | 0.01 c/GeV | `make physics` (`physics_accuracy`) |
+| efficiency, pt >= 3 GeV/c, five or more layers, 200 noise segments per event | 97.9% (504 of 515, misses printed) | 95% | `make physics` (`physics_noise200`) |
+| DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
+| formal proofs (FIFO, stream slice, buffer slots, configuration lock) | 5 of 5 pass, `cfg_lock` bounded at depth 10 | | `make formal` |
+| mutants | 27 of 30 killed, 2 waived as equivalent, 1 survivor | 30 drawn, at most 2 waived | `make mutants` |
+| synthesis per unit at the slow corner | every unit meets 2.60 ns alone, see `syn/README.rst` | 384 MHz | `make synth-unit-MODULE` |
+| layout of `tt_event_seq` and `tt_meb` | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | | `make pnr`, `make eqcheck` |
+
+## Known issues
+
+- The dense-lanes pattern of the second review (192 candidates in one channel at 32 segments per
+  link) takes 225 cycles against 192, because the duplicate remover takes one candidate per channel
+  per cycle. The result is correct. `top_r2_dense_lanes` is kept as a known failure.
+- Event queue entries are freed in event order. An event held at L2 keeps `busy_o` high once
+  `2 * EVENTS` later events have arrived, even with free buffer slots, until its L2 strobe (or a
+  later one that marks it lost) arrives.
+- `make mutants` fails: mutant m09 (`tt_outfmt`) survives. It only changes `trk_done_o` while
+  `trk_done_valid_o` is low, so no test at the interface can see it, and two waivers are already
+  used. The mutant run is therefore not part of CI yet.
+- Line and branch coverage is not part of CI yet, and the 90% target has not been shown.
+- The whole default build has not been synthesized in one run. Units were synthesized alone, and
+  the small build misses the clock by up to 53 ps on two 16x16 multiplies of the fit path at the
+  slow corner (`syn/README.rst`).
+- Layout was run for `tt_event_seq` and `tt_meb` only. The other units and the top have not been
+  laid out, and no netlist has run a full top-level test.
+- Only part of the suite has been run in the four-state simulator (`make sim-alt`): the finder
+  tests and six top-level tests pass there.
+- The lifecycle Murphi model took 306 s on a loaded machine, over its five-minute target.
+- q/pt itself cannot reach saturation with tables built from the detector geometry. Saturation is
+  exercised on the intermediate values of the fit (`top_case_saturation`, `top_pt_saturation`).
+- The link input takes 5 cycles and the decision 8, against 4 and 5 in the plan's budget. The
+  measured latencies above include this.
+- The later-work items of the requirements (neighbour-sector exchange, charge-based PID, displaced
+  tracks, SECDED and triplicated configuration, deflection-offset histograms) are not built.
