@@ -65,7 +65,7 @@ in `dv/known_failures.txt` and do not fail the run.
 
 The tools behind each step, their versions and their options are listed in `tools/README.rst`.
 Debian's `rumur` is needed for `make model` only. The Python scripts use the standard library and
-NumPy, which the machine provides.
+NumPy 2.4.6, which `.ci/run` installs when it is missing.
 The synthesis and layout flow is described in `syn/README.rst`.
 
 ## Measured results
