@@ -73,13 +73,18 @@ test:
 	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
 	$(MAKE) --no-print-directory physics-check
 
+# The figures count the RTL alone. Testbenches, formal harnesses, the macro models and the
+# simulator's own packages are instrumented as well and are filtered out of rtl.dat.
 coverage:
 	rm -rf build/cov
-	$(PYTHON) dv/run_tests.py --coverage $(TEST_ARGS)
-	verilator_coverage --write build/cov/merged.dat build/cov/*.dat
+	status=0; $(PYTHON) dv/run_tests.py --coverage $(TEST_ARGS) || status=$$?; \
+	verilator_coverage --write build/cov/merged.dat build/cov/*.dat; \
+	grep -a -e '^#' -e $$'\x01f\x02rtl/' build/cov/merged.dat \
+	  | grep -av $$'\x01f\x02rtl/common/macros/' > build/cov/rtl.dat; \
 	verilator_coverage --annotate build/cov/annotated --write-info build/cov/coverage.info \
-	  build/cov/merged.dat
-	verilator_coverage --report summary build/cov/merged.dat
+	  build/cov/rtl.dat; \
+	verilator_coverage --report summary build/cov/rtl.dat; \
+	exit $$status
 
 # FORMAL AND MUTANTS
 # FORMAL_ARGS and MUTANT_ARGS pass options to the scripts, for example MUTANT_ARGS='--units fifo,meb'.

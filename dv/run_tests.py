@@ -27,7 +27,8 @@ VERILATOR_FLAGS = [
     "--timescale", "1ns/1ps",
     "--quiet",
 ]
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# Coverage counters keep Verilator from splitting the finder arbiter, which it then reports as a loop.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
 FAILURE_PATTERN = r"%(Error|Fatal)"
 PASS_LINE = "TEST PASSED"
 

@@ -79,6 +79,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | q/pt against a NumPy float64 version of the same fit, pt >= 1 GeV/c | max abs(delta(1/pt)) 0.0014 c/GeV over 360 tracks | 0.01 c/GeV | `make physics` (`physics_accuracy`) |
 | efficiency, pt >= 3 GeV/c, five or more layers, 200 noise segments per event | 97.9% (504 of 515, misses printed) | 95% | `make physics` (`physics_noise200`) |
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
+| line and branch coverage of the RTL | 99.6% of lines, 98.3% of branches (97.9% and 96.1% counted per instance) | 90% | `make coverage` commands, merged by hand on a snapshot (`doc/coverage.rst`) |
 | formal proofs (FIFO, stream slice, buffer slots, configuration lock) | 5 of 5 pass, `cfg_lock` bounded at depth 10 | | `make formal` |
 | mutants | 27 of 30 killed, 2 waived as equivalent, 1 survivor | 30 drawn, at most 2 waived | `make mutants` |
 | synthesis per unit at the slow corner | every unit meets 2.60 ns alone, see `syn/README.rst` | 384 MHz | `make synth-unit-MODULE` |
@@ -95,7 +96,10 @@ Each figure names the target that measured it. Targets of the requirements are g
 - `make mutants` fails: mutant m09 (`tt_outfmt`) survives. It only changes `trk_done_o` while
   `trk_done_valid_o` is low, so no test at the interface can see it, and two waivers are already
   used. The mutant run is therefore not part of CI yet.
-- Line and branch coverage is not part of CI yet, and the 90% target has not been shown.
+- Coverage is not part of CI yet. The figures above come from a run whose top-level builds and
+  merge were done by hand. `make coverage` has since been changed to count the RTL alone and to
+  build the top-level testbenches, but it has not been run again. Nine unreachable points have no
+  written exclusion yet (`doc/coverage.rst`).
 - The whole default build has not been synthesized in one run. Units were synthesized alone, and
   the small build misses the clock by up to 53 ps on two 16x16 multiplies of the fit path at the
   slow corner (`syn/README.rst`).
