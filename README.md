@@ -98,8 +98,10 @@ Each figure names the target that measured it. Targets of the requirements are g
   used. The mutant run is therefore not part of CI yet.
 - Coverage is not part of CI yet. The figures above come from a run whose top-level builds and
   merge were done by hand. `make coverage` has since been changed to count the RTL alone and to
-  build the top-level testbenches, but it has not been run again. Nine unreachable points have no
-  written exclusion yet (`doc/coverage.rst`).
+  build the top-level testbenches, but it has not been run again. Six unreachable points and two
+  points that the simulator does not count have no written exclusion yet, and three reachable
+  points (slot-class exhaustion in the remover, timer saturation in the link input) have no test
+  (`doc/coverage.rst`).
 - The whole default build has not been synthesized in one run. Units were synthesized alone, and
   the small build misses the clock by up to 53 ps on two 16x16 multiplies of the fit path at the
   slow corner (`syn/README.rst`).
