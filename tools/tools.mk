@@ -75,7 +75,7 @@ EQCHECK := eqcheck
 build_by_name = $(filter $(1):%,$(BUILDS))
 synth_dir = $(FLOW_ROOT)/synth/$(1)
 
-.PHONY: synth synth-run pnr eqcheck gls
+.PHONY: synth synth-run pnr equiv gls
 
 # SYNTHESIS
 # synth-NAME synthesizes one shipped build at the slow corner; synth is the default build.
@@ -130,11 +130,11 @@ pnr: synth-$(PNR_RUN)
 	  RUN_LOG_NAME_STEM=signoff run 2>&1 | tee $(PNR_DIR)/signoff.log
 	@cat $(PNR_DIR)/signoff/signoff.rpt
 	@grep -qx 'result pass' $(PNR_DIR)/signoff/signoff.rpt || { echo "pnr: sign-off checks failed" >&2; exit 1; }
-	$(MAKE) --no-print-directory eqcheck
+	$(MAKE) --no-print-directory equiv
 
 # EQUIVALENCE
 # The routed netlist is proved against a flat reference written from the RTL of the same build.
-EQ_DIR := $(PNR_DIR)/eqcheck
+EQ_DIR := $(PNR_DIR)/equiv
 EQ_JOB := $(EQ_DIR)/job.yaml
 EQ_BUDGET_S ?= 1800
 # Where the reference holds an x (a read past the end of an array, say), the netlist may give any
@@ -143,8 +143,8 @@ EQ_X_FINDINGS := ^(x|undriven|full_case|parallel_case)\b
 empty :=
 space := $(empty) $(empty)
 
-eqcheck:
-	@test -f $(PNR_RESULTS)/6_final.v || { echo "eqcheck: no routed netlist, run make pnr" >&2; exit 1; }
+equiv:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist, run make pnr" >&2; exit 1; }
 	rm -rf $(EQ_DIR)
 	mkdir -p $(EQ_DIR)/in
 	$(GATESYN) ref --top $(PNR_TOP) $(addprefix -G,$(PNR_PARAMS)) \
