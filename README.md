@@ -61,7 +61,7 @@ in `dv/known_failures.txt` and do not fail the run.
 | `make model` | the Murphi models of the event lifecycle and the commit pipeline (outside CI) |
 | `make coverage` | line and branch coverage of the test suite |
 | `make synth`, `make synth-unit-MODULE` | synthesis at the slow corner (outside CI) |
-| `make pnr`, `make eqcheck`, `make gls` | layout, equivalence and gate-level runs (outside CI) |
+| `make pnr`, `make equiv`, `make gls` | layout, equivalence and gate-level runs (outside CI) |
 
 The tools behind each step, their versions and their options are listed in `tools/README.rst`.
 Debian's `rumur` is needed for `make model` only. The Python scripts use the standard library and
@@ -83,7 +83,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | formal proofs (FIFO, stream slice, buffer slots, configuration lock) | 5 of 5 pass, `cfg_lock` bounded at depth 10 | | `make formal` |
 | mutants | 27 of 30 killed, 2 waived as equivalent, 1 survivor | 30 drawn, at most 2 waived | `make mutants` |
 | synthesis per unit at the slow corner | every unit meets 2.60 ns alone, see `syn/README.rst` | 384 MHz | `make synth-unit-MODULE` |
-| layout of `tt_event_seq` and `tt_meb` | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | | `make pnr`, `make eqcheck` |
+| layout of `tt_event_seq` and `tt_meb` | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | | `make pnr`, `make equiv` |
 
 ## Known issues
 
