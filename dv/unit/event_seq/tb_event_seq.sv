@@ -222,7 +222,6 @@ module tb_event_seq;
   bit                         pretrigger_last;
   bit                         expect_drop_last;
   logic         [EVNUM_W-1:0] pretrigger_evnum_last;
-  bit                         active_bank_last;
   bit                         expect_drop;
 
   function automatic void add_command(int serial, tt_meb_op_e op);
@@ -528,7 +527,6 @@ module tb_event_seq;
     pretrigger_last = pretrigger;
     expect_drop_last = expect_drop;
     pretrigger_evnum_last = pretrigger_evnum;
-    active_bank_last = active_bank;
     strobe_l1_valid = l1a || l1r;
     strobe_l1_accept = l1a;
     strobe_l1_both = l1a && l1r;
