@@ -66,9 +66,9 @@ signal                              from, to                   contract
 ``stream``, ``count``               zsel to finder             a ``proj`` word presented in cycle t is in the stream from cycle t+2; stable from ``fe_start`` to ``fe_done``; empty after ``fe_done``
 ``fe_start``                        seq to finders             at least one cycle after the last enabled link's ``close`` of the processed event
 ``walk_done``                       finder to top              one pulse per event, after the finder's last stream read
-``cand``                            finder to dedup            valid/ready, one per channel per cycle
-``event_done``                      finder to dedup            one pulse per event and channel, after its last ``cand`` was accepted
-``fit_req``                         dedup to fit               one per pipeline per cycle, no backpressure
+``cand``                            finder to dedup            valid/ready, one port per lane and channel, one candidate per port and cycle, each port in the order of its reference entries
+``event_done``                      finder to dedup            one pulse per event and channel, after the last ``cand`` of every lane of the channel was accepted
+``fit_req``                         dedup to fit               one per lane port and cycle, to the fit pipeline of that port, no backpressure
 ``seg_rd``, ``coef``, ``tilt``      fit to link, tables        data one cycle after the address
 ``res``                             fit to decision            fixed latency, no backpressure
 ``live``, ``gen``, ``final``        dedup to decision, outfmt  ``final[b]`` rises when every channel's ``event_done`` of bank b is in and every accepted candidate is settled; ``live[b]`` and ``gen[b]`` are stable while ``final[b]`` is high; ``final[b]`` falls at the ``ev_open`` of the next processed event on bank b
@@ -100,13 +100,140 @@ storage (default build)          size                                       kept
 ===============================  =========================================  ==============================================
 sorted streams                   18 x 128 entries x 37 bits                 flops
 segment store                    12 links x 2 banks x 64 x 25 bits          flops
-segment claims                   2 banks x 768 claims                       flops
-candidate slots and fit results  2 banks x 196                              flops
+segment claims                   2 banks x 768 claims of 36 bits            flops
+candidate slots and fit results  2 banks x 228                              flops
 segment rings                    12 x (16 slots x 64 words x 32 bits)       single-port SRAM, even and odd banks
 track ring                       16 slots x 196 x 64 bits                   single-port SRAM, even and odd banks
 fit tables                       2 banks x 64 masks x 14 coefficients x 16  flops
 merger queue                     200 x 64 bits, with the last flag          two-port register file, flag and head in flops
 ===============================  =========================================  ==============================================
+
+Duplicate remover
+-----------------
+
+The remover applies the survivor rule of the specification with one claim per segment and bank. A
+claim holds the highest rank of any candidate of the event that has used its segment so far. A
+candidate is live on arrival when it outranks the claim and every same-cycle peer on each of its
+segments. Every arriving candidate, live or not, takes each claim it outranks, and a live holder of
+a claim it takes is dropped. At the end the live set is exactly the survivor set, whatever the
+arrival order (rows R2-1 and R2-5 of the design review).
+
+Intake width
+~~~~~~~~~~~~
+
+Each lane queue of each finder is an intake port of its own, so the remover has
+``P = 3 * (LAYERS - 3)`` ports (3, 6, 9, 12 and 15 at four to eight layers). A port takes one
+candidate per cycle and is ready whenever it holds a reserved slot for the candidate's bank, which
+the slot allocation below guarantees. The lanes therefore never wait on the remover, and the walk
+bound W of the finder holds unchanged. The round-robin arbiter of the finder is gone.
+
+Compact rank
+~~~~~~~~~~~~
+
+A lane reports its candidates in the order of its reference entries, and the stream is in strictly
+increasing key order, so within one lane the arrival order is the reference key order. The remover
+counts arrivals per bank, channel and lane (``seq``, cleared with the bank) and ranks by
+``{hits, ~channel, ~lane, ~seq}``. This orders every pair of candidates exactly as the rank of the
+specification, because the reference key is compared only between candidates of the same channel
+and lane. The rank is 16 bits at the default build (hits 4, channel 2, lane 3, seq 7) against 37
+for the full key, and it is unique within an event. An assertion checks that the reference keys of
+one port strictly increase within an event.
+
+A claim holds the compact rank, a held flag (the writer was live on arrival), and the writer's slot
+and slot generation. That is 36 bits at the default build (57 before).
+
+Pipeline
+~~~~~~~~
+
+==========  =======================================================================================
+stage       work
+==========  =======================================================================================
+S0          accept on every port with a reservation, compute the compact rank, take the reserved slot
+S1          read the claim of every hit segment for every port (``P x LAYERS`` reads of the
+            ``2 x 2 x SEGS_PER_LINK`` claims of the layer), forward the claims written by S2 in the
+            same cycle, compare every pair of S1 candidates (shared segment per layer, rank order)
+S2          a port wins a segment when it outranks the claim and every S1 peer that shares the
+            segment; it is live when it wins all of its segments; write every won claim; request a
+            drop of every held claim taken
+S3          drop the holders whose generation still matches, make live or give back the slot,
+            issue the fit of a live candidate to the port's own fit pipeline
+==========  =======================================================================================
+
+Claim reads and writes per layer and cycle are at most ``P`` each. Forwarding covers every pair of
+ports in back-to-back cycles (an S2 write is forwarded into every S1 read of the same bank, layer
+and segment) and in the same cycle (the pairwise compare of S1). Candidates two or more cycles apart
+see each other through the claim registers. Two ports never write one claim in one cycle, because
+the rank rule lets only the highest-ranked of the sharing peers win the segment. When several S2
+writes of one cycle match an S1 read, they are for different claims unless they are the same
+winner, so the forward is a one-hot select.
+
+A stale claim (its holder was dropped on another segment, or its writer was not live) cannot drop a
+later occupant of the slot: a held claim carries the generation, a slot's generation is raised on
+every drop, and a claim without the held flag requests no drop. The generation counts past the
+largest number of candidates of one event and does not wrap within an event.
+
+Fit issue
+~~~~~~~~~
+
+There is one fit pipeline per port, and S3 issues the fit of every candidate that is live on
+arrival in the cycle after. Candidates that are live on arrival and dropped later can outnumber
+the survivors many times over, for example when arrivals come in rising rank order. Because
+every port has its own pipeline, these fits cost no intake cycles. A fit result carries the slot
+and generation of its request, and the decision keeps it only while they still match the slot, so
+the result of a dropped candidate is ignored, and so is a late result whose slot was reused.
+
+Each fit pipeline reads one segment per layer from the segment stores, so each link store has
+``P`` read ports, and the fit tables have ``P`` read ports. The decision takes ``P`` results per
+cycle into its slot table. Its survivor counts run on the live set after ``final``, as before, so
+neither the fit issue nor the counts limit the remover.
+
+Slot allocation
+~~~~~~~~~~~~~~~
+
+Every port holds one reserved slot per bank. A consumed reservation is refilled in the same cycle
+from the free slots of the bank: the k-th port that needs a slot takes the k-th lowest free slot,
+found by a prefix count over the free vector. The pool has ``SLOTS = LINKS * SEGS_PER_LINK / 4 + 4P``
+slots per bank (228 at the default build). Live candidates hold disjoint claims on at least four
+layers, so at most ``LINKS * SEGS_PER_LINK / 4`` are live. At most ``3P`` slots are in S1 to S3 and
+``P`` are reserved. A refill therefore always finds a free slot, and an intake port never waits.
+The pool can only run short if these counts are exceeded, which an assertion checks. A refill that
+finds no slot holds the port until a slot is given back or dropped, so an exhausted pool stalls
+but never loses a candidate.
+
+Latency bound
+~~~~~~~~~~~~~
+
+With the intake at the lane rate, the last candidate of a channel enters S0 one cycle after the
+lane's queue received it, and its fit result leaves the fit pipeline 4 + F cycles later, where F is
+the fit latency. The bound at 32 segments per link (E = 64 stream entries) is then the sum of the
+measured stages and the walk bound W = E + (LAYERS - 1) * ceil(E/8):
+
+=======  ====  ==================================================================
+layers   W     latency bound (link input 5, close and prefetch 4, queue 1, remover 4, fit F, decision 8)
+=======  ====  ==================================================================
+4        88    110 + F
+5        96    118 + F
+6        104   126 + F
+7        112   134 + F
+8        120   142 + F
+=======  ====  ==================================================================
+
+With F = 14 to 16 every row is below 192. ``top_r2_dense_lanes`` and its four-, five-, seven- and
+eight-layer versions measure it.
+
+Cost and clock
+~~~~~~~~~~~~~~
+
+The claim registers shrink from 57 to 36 bits each, but the reads grow from 3 to P per layer. At
+the default build that is 54 reads of 256 claims of 36 bits, against 18 reads of 57 bits. The drop
+requests grow to ``P x LAYERS`` per cycle, each checked against the live bit and generation of its
+slot. The cells and registers of ``tt_dedup`` are measured by ``make synth-unit-tt_dedup`` and
+recorded in ``syn/README.rst`` beside the earlier 632,000 cells and 92,625 registers.
+
+The widest compare-and-forward path runs from the S2 rank compares through the AND over the sharing
+peers (the write enables) to the one-hot forward select into the S1 claim read, and on to the S2
+claim registers. At eight layers it ends in a 15-way select per read. The pairwise rank compares of
+S1 are registered, so the S2 part of the path is one 16-bit compare, a 15-input AND and the select.
 
 Latency budget
 --------------
@@ -117,18 +244,18 @@ most W = E + the sum over non-reference layers of ceil(E/8) cycles (104 at six l
 ===============================  ======
 stage                            cycles
 ===============================  ======
-link input (parity, projection)  4
+link input (parity, projection)  5
 last insert, close, prefetch     4
 finder walk                      104
-last candidate into the claims   3
+lane queue and remover           5
 fit pipeline                     14
-decision and contribution port   5
-total                            134
+decision and contribution port   8
+total                            140
 ===============================  ======
 
-The remover takes one candidate per channel per cycle. Every lane reports its candidates, so a
-six-layer track gives up to three candidates per channel. An event whose channel reports more
-candidates than its walk has cycles finishes its intake after the walk.
+The remover takes one candidate per lane port and cycle and never stalls a lane (see below), so
+the last candidate enters the claims a fixed number of cycles after the walk ends, at every layer
+count.
 
 Clock budget
 ------------

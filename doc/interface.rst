@@ -23,7 +23,7 @@ parameter          default  range      meaning
 
 Derived sizes: ``LINKS = 2 * LAYERS`` (link ``2i`` is half-chamber 0 of layer ``i``, link ``2i+1``
 half-chamber 1), three z-channels, ``LAYERS - 3`` reference lanes per channel, event queue depth
-``2 * EVENTS``, candidate slots ``LINKS * SEGS_PER_LINK / 4 + 4``. A track needs at least four layers.
+``2 * EVENTS``, candidate slots ``LINKS * SEGS_PER_LINK / 4 + 12 * (LAYERS - 3)``. A track needs at least four layers.
 
 Ports
 -----
@@ -372,7 +372,7 @@ L1 or L2 strobe before the contribution word              recorded, decision sti
 pretrigger and L1/L2 strobes in one cycle                 the pretrigger is entered first, then strobes match
 L1 accept and L2 strobe of one event in one cycle         both match the state before the cycle, so the L2 is stray
 pretrigger and a link word in one cycle                   the word can belong to the new event
-two channels' candidates claim one segment in one cycle   outcome is the rank rule, independent of arrival
+candidates of several lanes claim one segment in a cycle  outcome is the rank rule, independent of arrival
 track records within an event                             order is free, on both streams
 buffer write and readout on one SRAM bank                 the write goes first, the read waits one cycle
 ========================================================  =========================================================
