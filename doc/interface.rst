@@ -5,8 +5,8 @@ Timmins-TTP is the Level-1 track trigger processor of one sector stack of a drif
 It takes track segments from two links per layer, rebuilds tracks, reconstructs their transverse
 momentum and sends one trigger contribution word per event. It also buffers the raw segments and
 tracks of several events for the DAQ. Everything seen at the ports and registers is specified here.
-The algorithm follows "A Track Reconstructing Low-latency Trigger Processor for High-energy Physics"
-(chapters 5 to 8), cited below as the thesis.
+The algorithm follows the thesis "A Track Reconstructing Low-latency Trigger Processor for
+High-energy Physics", chapters 5 to 8. Its sections are cited below by number and title.
 
 Build parameters
 ----------------
@@ -23,7 +23,8 @@ parameter          default  range      meaning
 
 Derived sizes: ``LINKS = 2 * LAYERS`` (link ``2i`` is half-chamber 0 of layer ``i``, link ``2i+1``
 half-chamber 1), three z-channels, ``LAYERS - 3`` reference lanes per channel, event queue depth
-``2 * EVENTS``, candidate slots ``LINKS * SEGS_PER_LINK / 4 + 12 * (LAYERS - 3)``. A track needs at least four layers.
+``2 * EVENTS``, candidate slots ``LINKS * SEGS_PER_LINK / 4 + 12 * (LAYERS - 3)``. A track needs at
+least four layers.
 
 Ports
 -----
@@ -194,22 +195,25 @@ Arithmetic
 
 All shifts are arithmetic (floor). ``sat16(x)`` clamps to -32768..32767, ``sat12`` to -2048..2047.
 
-Projection (thesis sections 7.2.1 and 7.2.2), per segment of layer ``i``::
+Projection (sections 7.2.1 "Projecting the Y Coordinate" and 7.2.2 "Computing the Deflection
+Angle" of the thesis), per segment of layer ``i``::
 
     yproj = y + ((YPROJ_C[i] * defl + 32) >>> 6)              14-bit signed, cannot overflow
     alpha = sat12(defl + ((ALPHA_C[i] * y + 2048) >>> 12))   12-bit signed
 
 ``YPROJ_C`` and ``ALPHA_C`` are 12-bit signed per layer.
 
-Z-channels (thesis section 7.3). The table ``ZSEL[i][padrow][c]`` holds a member bit and a 3-bit
-subchannel. A segment of layer ``i`` joins the stream of channel ``c`` with that subchannel when the
-member bit is set, so it can join up to three channels. Within a stream the order is by the key
-``{subchannel, yproj, half-chamber, segment index}`` (yproj compared as signed), which is total.
+Z-channels (section 7.3 "Matching by Selecting: The Z-Channels"). The table ``ZSEL[i][padrow][c]``
+holds a member bit and a 3-bit subchannel. A segment of layer ``i`` joins the stream of channel
+``c`` with that subchannel when the member bit is set, so it can join up to three channels. Within a
+stream the order is by the key ``{subchannel, yproj, half-chamber, segment index}`` (yproj compared
+as signed), which is total.
 
-Track finding (thesis section 7.4). The reference layer of lane ``l`` is the ``l``-th layer in the
-order of increasing distance from the middle layer, lower layer first on a tie (6 layers: 2, 3, 1; 4
-layers: 1; 5 layers: 2, 1; 7 layers: 3, 2, 4, 1; 8 layers: 3, 4, 2, 5, 1). For channel ``c``, lane
-``l`` with reference layer ``r`` and every entry ``R`` of the stream of layer ``r``:
+Track finding (section 7.4 "Finding Tracks in Streams of Track Segments"). The reference layer of
+lane ``l`` is the ``l``-th layer in the order of increasing distance from the middle layer, lower
+layer first on a tie (6 layers: 2, 3, 1; 4 layers: 1; 5 layers: 2, 1; 7 layers: 3, 2, 4, 1; 8
+layers: 3, 4, 2, 5, 1). For channel ``c``, lane ``l`` with reference layer ``r`` and every entry
+``R`` of the stream of layer ``r``:
 
 * for every other layer ``i``, the window holds the entries ``E`` of layer ``i`` with the same
   subchannel and ``|E.yproj - R.yproj| <= DY[i]``, in stream order;
@@ -225,8 +229,9 @@ both. Rank order is more layers, then lower channel, then lower lane, then lower
 ``{subchannel, yproj, half-chamber, index}`` of ``R``. A candidate survives when no higher-ranked
 candidate of its event shares a segment with it, whether that candidate survives or not.
 
-Fit (thesis sections 7.2.3, 8.1 and 8.2.1). For a survivor with layer mask ``m`` and hits
-``(y_i, padrow_i, pid_i)``::
+Fit (sections 7.2.3 "Precomputing Reconstruction Parameters", 8.1 "Fitting a Straight Line to the
+Track Segments" and 8.2.1 "Optimizing the Computation for Online Processing"). For a survivor with
+layer mask ``m`` and hits ``(y_i, padrow_i, pid_i)``::
 
     yp_i  = y_i + TILT[i][padrow_i]                      14-bit signed
     a     = sat16((sum_i A[m][i] * yp_i) >>> 11)         sum over the hit layers
@@ -244,8 +249,8 @@ Fit (thesis sections 7.2.3, 8.1 and 8.2.1). For a survivor with layer mask ``m``
 ``A``, ``B``, ``C2``, ``K`` and ``TILT`` are 16-bit signed table entries. ``qpt`` is q/pt in units of
 1/4096 c/GeV. The tables are loaded so that ``a`` is the intercept in 160 um units, ``b`` the slope in
 units of 2^-15, ``K = -1/(0.3 B x_A x_B / 2)`` and ``C2 = (x_A + x_B)/(x_A x_B)`` scaled to these units,
-with ``x_A`` and ``x_B`` from thesis equation 8.14. A positive charge bends towards negative y as x
-grows, which gives a positive ``a``. ``K`` is loaded negative so that a positive charge gives a
+with ``x_A`` and ``x_B`` from equation 8.14 of section 8.2 "Computation of the Track Radius". A
+positive charge bends towards negative y as x grows, which gives a positive ``a``. ``K`` is loaded negative so that a positive charge gives a
 positive ``qpt``.
 
 Trigger conditions. A survivor passes condition ``k`` when ``|qpt| <= QPT_LIMIT[k]``,
