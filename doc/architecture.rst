@@ -9,7 +9,7 @@ serves the DAQ.
 
 .. code-block:: text
 
-   link[0..L-1] -> tt_link_input xL -> tt_zsel xLAYERS -> tt_finder x3 -> tt_dedup -> tt_fit x3 -> tt_decision -> contribution
+   link[0..L-1] -> tt_link_input xL -> tt_zsel xLAYERS -> tt_finder x3 -> tt_dedup -> tt_fit xP -> tt_decision -> contribution
         |             | segment store <------------------------------------ hit reads     |
         |             +-> raw words -> tt_meb (segment rings)                                +-> tt_outfmt -> merger stream
         |                                   ^ track ring <------------------------------------------+
@@ -28,7 +28,7 @@ unit               instances  job
 ``tt_zsel``        LAYERS     channel lookup and three insertion sorters
 ``tt_finder``      3          reference lanes walking the sorted streams
 ``tt_dedup``       1          per-segment claims and candidate slots
-``tt_fit``         3          hit reads, line fit and q/pt
+``tt_fit``         P          hit reads, line fit and q/pt, one per remover port
 ``tt_fit_tables``  1          fit and tilt tables behind the table bus
 ``tt_decision``    1          condition bits, counts, prescalers, contribution word
 ``tt_outfmt``      1          merger packets, track ring writes, bank release
@@ -100,8 +100,8 @@ storage (default build)          size                                       kept
 ===============================  =========================================  ==============================================
 sorted streams                   18 x 128 entries x 37 bits                 flops
 segment store                    12 links x 2 banks x 64 x 25 bits          flops
-segment claims                   2 banks x 768 claims of 36 bits            flops
-candidate slots and fit results  2 banks x 228                              flops
+segment claims                   2 banks x 768 claims of 35 bits            flops
+candidate slots and fit results  2 banks x 237                              flops
 segment rings                    12 x (16 slots x 64 words x 32 bits)       single-port SRAM, even and odd banks
 track ring                       16 slots x 196 x 64 bits                   single-port SRAM, even and odd banks
 fit tables                       2 banks x 64 masks x 14 coefficients x 16  flops
@@ -135,12 +135,14 @@ increasing key order, so within one lane the arrival order is the reference key 
 counts arrivals per bank, channel and lane (``seq``, cleared with the bank) and ranks by
 ``{hits, ~channel, ~lane, ~seq}``. This orders every pair of candidates exactly as the rank of the
 specification, because the reference key is compared only between candidates of the same channel
-and lane. The rank is 16 bits at the default build (hits 4, channel 2, lane 3, seq 7) against 37
-for the full key, and it is unique within an event. An assertion checks that the reference keys of
+and lane. The rank is 16 bits at the default build (hits 4, channel 2, lane 3, seq 7) against 34
+with the full key (key 25: subchannel 3, yproj 14, half-chamber 1, index 7), and it is unique
+within an event. An assertion checks that the reference keys of
 one port strictly increase within an event.
 
-A claim holds the compact rank, a held flag (the writer was live on arrival), and the writer's slot
-and slot generation. That is 36 bits at the default build (57 before).
+A claim holds the compact rank and the writer's slot and slot generation. That is 35 bits at the
+default build (rank 16, slot 8, generation 11), against 54 before (full rank 34, held flag 1, slot
+8, generation 11).
 
 Pipeline
 ~~~~~~~~
@@ -154,23 +156,25 @@ S1          read the claim of every hit segment for every port (``P x LAYERS`` r
             same cycle, compare every pair of S1 candidates (shared segment per layer, rank order)
 S2          a port wins a segment when it outranks the claim and every S1 peer that shares the
             segment; it is live when it wins all of its segments; write every won claim; request a
-            drop of every held claim taken
-S3          drop the holders whose generation still matches, make live or give back the slot,
-            issue the fit of a live candidate to the port's own fit pipeline
+            drop of the writer of every claim taken
+S3          drop the writers that are live and whose generation still matches, make live or give
+            back the slot, issue the fit of a live candidate to the port's own fit pipeline
 ==========  =======================================================================================
 
 Claim reads and writes per layer and cycle are at most ``P`` each. Forwarding covers every pair of
 ports in back-to-back cycles (an S2 write is forwarded into every S1 read of the same bank, layer
 and segment) and in the same cycle (the pairwise compare of S1). Candidates two or more cycles apart
 see each other through the claim registers. Two ports never write one claim in one cycle, because
-the rank rule lets only the highest-ranked of the sharing peers win the segment. When several S2
-writes of one cycle match an S1 read, they are for different claims unless they are the same
-winner, so the forward is a one-hot select.
+the rank rule lets only the highest-ranked of the sharing peers win the segment. So at most one S2
+write matches an S1 read, and the forward is a one-hot select.
 
-A stale claim (its holder was dropped on another segment, or its writer was not live) cannot drop a
-later occupant of the slot: a held claim carries the generation, a slot's generation is raised on
-every drop, and a claim without the held flag requests no drop. The generation counts past the
-largest number of candidates of one event and does not wrap within an event.
+A stale claim (its writer was dropped on another segment, or was not live on arrival) cannot drop a
+later occupant of the slot. A claim carries the writer's generation, and a slot's generation is
+raised whenever the slot returns to the pool, on a drop and on a give-back alike. A drop request
+is applied only when the slot is live and its generation still matches. The generation counts past
+the largest number of candidates of one event and does not wrap within an event. The claim needs
+no held flag, so the live decision of a writer (an AND over its layers) stays out of the claim data
+and of the forward path.
 
 Fit issue
 ~~~~~~~~~
@@ -192,10 +196,12 @@ Slot allocation
 
 Every port holds one reserved slot per bank. A consumed reservation is refilled in the same cycle
 from the free slots of the bank: the k-th port that needs a slot takes the k-th lowest free slot,
-found by a prefix count over the free vector. The pool has ``SLOTS = LINKS * SEGS_PER_LINK / 4 + 4P``
-slots per bank (228 at the default build). Live candidates hold disjoint claims on at least four
-layers, so at most ``LINKS * SEGS_PER_LINK / 4`` are live. At most ``3P`` slots are in S1 to S3 and
-``P`` are reserved. A refill therefore always finds a free slot, and an intake port never waits.
+found by a prefix count over the free vector. The pool has ``SLOTS = LINKS * SEGS_PER_LINK / 4 + 5P``
+slots per bank (237 at the default build). Live candidates hold disjoint claims on at least four
+layers, so at most ``LINKS * SEGS_PER_LINK / 4`` are live. In the cycle of a refill at most ``P``
+slots are taken in S0 and ``3P`` are in S1 to S3, and ``P`` are reserved, because the slots given
+back or dropped in S3 join the free vector only in the next cycle. A refill therefore always finds
+a free slot, and an intake port never waits.
 The pool can only run short if these counts are exceeded, which an assertion checks. A refill that
 finds no slot holds the port until a slot is given back or dropped, so an exhausted pool stalls
 but never loses a candidate.
@@ -224,16 +230,31 @@ eight-layer versions measure it.
 Cost and clock
 ~~~~~~~~~~~~~~
 
-The claim registers shrink from 57 to 36 bits each, but the reads grow from 3 to P per layer. At
-the default build that is 54 reads of 256 claims of 36 bits, against 18 reads of 57 bits. The drop
+The claim registers shrink from 54 to 35 bits each, but the reads grow from 3 to P per layer. At
+the default build that is 54 reads of 256 claims of 35 bits, against 18 reads of 54 bits. The drop
 requests grow to ``P x LAYERS`` per cycle, each checked against the live bit and generation of its
-slot. The cells and registers of ``tt_dedup`` are measured by ``make synth-unit-tt_dedup`` and
-recorded in ``syn/README.rst`` beside the earlier 632,000 cells and 92,625 registers.
+slot.
+
+Around the remover, P sets the size of four more units:
+
+* ``P`` fit pipelines, each with ``2 x LAYERS + 7`` multiplies (19 at six layers, 23 at eight), so
+  171 multipliers at the default build and 345 at eight layers;
+* ``P`` read ports on each of the link segment stores (12 stores of 2 x 64 x 25 bits at the default
+  build);
+* ``P`` read ports on the fit tables, which stay in flops because a macro has one read port
+  (``2^LAYERS x 18 x 16`` bits per bank, 36,864 bits in both banks at six layers, 147,456 at
+  eight);
+* ``P`` result writes per cycle into the decision's slot table.
+
+The cells and registers of ``tt_dedup``, ``tt_fit``, ``tt_fit_tables``, ``tt_link_input`` and
+``tt_decision`` are measured by ``make synth-unit-MODULE`` and recorded in ``syn/README.rst``
+beside the earlier figures (``tt_dedup`` 632,000 cells and 92,625 registers).
 
 The widest compare-and-forward path runs from the S2 rank compares through the AND over the sharing
 peers (the write enables) to the one-hot forward select into the S1 claim read, and on to the S2
 claim registers. At eight layers it ends in a 15-way select per read. The pairwise rank compares of
 S1 are registered, so the S2 part of the path is one 16-bit compare, a 15-input AND and the select.
+The write data of a claim is the writer's rank, slot and generation, which are all registers.
 
 Latency budget
 --------------

@@ -3,8 +3,9 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had only the requirements and
 the plan. Each finding below was worked as a concrete case through the plan, and the plan was fixed
-before the RTL was written. A second reading of the plan added the R2 rows. The last column names the
-test or run that covers the case. The lifecycle models (``doc/lifecycle_model.rst``) found four more
+before the RTL was written. A second reading of the plan added the R2 rows, and a reading of the
+remover at the lane rate added the R3 rows. The last column names the test or run that covers the
+case. The lifecycle models (``doc/lifecycle_model.rst``) found four more
 cases, which are listed there with their rule changes.
 
 .. list-table::
@@ -89,5 +90,30 @@ cases, which are listed there with their rule changes.
    * - R2-5
      - medium
      - Three lanes each reporting every track of a dense channel give 192 candidates, and one candidate per channel per cycle takes 192 cycles of intake alone.
-     - Not fixed. The remover still takes one candidate per channel per cycle. Listed as a known issue.
-     - top_r2_dense_lanes (a known failure while the latency exceeds 192)
+     - The remover takes one candidate per lane and cycle, with one fit pipeline per lane port, so no lane waits on it (section "Duplicate remover" of the microarchitecture).
+     - top_r2_dense_lanes and its versions at four, five, seven and eight layers, dedup unit tests
+   * - R3-1
+     - medium
+     - Default build, 192 disjoint live candidates and 27 dead copies in S1 to S3. All nine ports accept in one cycle and their refills find the 228-slot pool empty, because the slots taken in S0 were not counted. The ports stall and the walk bound no longer holds.
+     - The pool is ``LINKS * SEGS_PER_LINK / 4 + 5P`` slots (237 at the default build), counting the slots taken in S0. An exhausted pool stalls a port and loses nothing.
+     - dedup_exhaust, the pool assertion of the remover
+   * - R3-2
+     - medium
+     - A claim forwarded from S2 carried the held flag, which is the writer's live decision, an AND over all its layers. At eight layers that AND sat in the forward path and in the claim write data.
+     - The held flag is gone. A slot's generation is raised on every give-back as well as on every drop, so a claim of a writer that was not live can no longer match its slot.
+     - dedup_reuse, dedup_chain
+   * - R3-3
+     - medium
+     - The cost section counted the claims only. With one fit pipeline per port there are 171 multipliers at the default build and 345 at eight layers, and the link stores, fit tables and decision result table get P ports.
+     - The cost section lists every unit that scales with P, and synthesis measures each of them.
+     - ``make synth-unit-MODULE`` figures in ``syn/README.rst``
+   * - R3-4
+     - low
+     - The sentence on the one-hot forward contradicted itself.
+     - Reworded: at most one S2 write matches an S1 read.
+     - none needed
+   * - R3-5
+     - low
+     - The full rank was given as 37 bits, which the fields of the specification do not give.
+     - Corrected to 34 bits with its fields, and the old claim to 54 bits.
+     - none needed

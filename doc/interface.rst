@@ -23,7 +23,7 @@ parameter          default  range      meaning
 
 Derived sizes: ``LINKS = 2 * LAYERS`` (link ``2i`` is half-chamber 0 of layer ``i``, link ``2i+1``
 half-chamber 1), three z-channels, ``LAYERS - 3`` reference lanes per channel, event queue depth
-``2 * EVENTS``, candidate slots ``LINKS * SEGS_PER_LINK / 4 + 12 * (LAYERS - 3)``. A track needs at
+``2 * EVENTS``, candidate slots ``LINKS * SEGS_PER_LINK / 4 + 15 * (LAYERS - 3)``. A track needs at
 least four layers.
 
 Ports

@@ -75,10 +75,10 @@ package tt_pkg;
     return build.channels * tt_lanes(build);
   endfunction
 
-  // Live candidates hold disjoint claims on at least four layers, and each port can hold four more
-  // slots in its reservation and the three stages behind it.
+  // Live candidates hold disjoint claims on at least four layers, and each port can hold five more
+  // slots: its reservation, the one it is taking in S0 and the three stages behind it.
   function automatic int unsigned tt_cand_slots(tt_build_t build);
-    return tt_links(build) * build.segs_per_link / 4 + 4 * tt_ports(build);
+    return tt_links(build) * build.segs_per_link / 4 + 5 * tt_ports(build);
   endfunction
 
   function automatic int unsigned tt_queue_depth(tt_build_t build);
