@@ -11,6 +11,7 @@ set tie_high $::env(SYNTH_TIE_HIGH)
 set tie_low $::env(SYNTH_TIE_LOW)
 set memory_max_bits $::env(SYNTH_MEMORY_MAX_BITS)
 set threads $::env(SYNTH_THREADS)
+set keep_modules [expr {[info exists ::env(SYNTH_KEEP)] ? $::env(SYNTH_KEEP) : ""}]
 
 proc read_file_list {path} {
   set sources {}
@@ -38,6 +39,11 @@ set_memory_limit $memory_max_bits
 set_thread_count $threads
 
 # DESIGN
+# Repeated units named in SYNTH_KEEP are built once with their own ports, which keeps the memory of
+# a whole-build run within the machine.
+if {$keep_modules ne ""} {
+  set_keep_hierarchy -ports {*}$keep_modules
+}
 set parameter_args {}
 foreach assignment $params {
   lappend parameter_args -parameter $assignment
