@@ -32,6 +32,7 @@ module tt_fit
   localparam int unsigned TERMS = 8;  // adder tree inputs, layers padded with zero
   localparam int unsigned PROD_W = 30;
   localparam int unsigned SUM_W = 34;
+  localparam int unsigned QPT_PART_W = 25;  // 16-bit by 9-bit signed product
 
   typedef logic signed [15:0] word_t;
   typedef logic signed [31:0] prod_t;
@@ -90,7 +91,7 @@ module tt_fit
   end
 
   // STAGE 0: SEGMENT READ
-  logic cfg_bank_q[1:3];
+  logic cfg_bank_q;
   logic [LAYERS-1:0] half_q;
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_seg_rd
@@ -99,14 +100,14 @@ module tt_fit
   end
 
   always_ff @(posedge clk_i) begin
-    info_q[1]     <= info_in;
-    cfg_bank_q[1] <= be_cfg_bank_i[fit_req_i.cand.be_bank];
+    info_q[1]  <= info_in;
+    cfg_bank_q <= be_cfg_bank_i[fit_req_i.cand.be_bank];
     for (int unsigned layer = 0; layer < LAYERS; layer++) begin
       half_q[layer] <= fit_req_i.cand.segid[layer].half;
     end
   end
 
-  // STAGE 1: HIT SELECT AND TILT READ
+  // STAGE 1: HIT SELECT, TILT READ AND COEFFICIENT READ
   tt_stored_seg_t [LAYERS-1:0] hit;
   logic signed [Y_W-1:0] y_q[LAYERS];
   logic [PID_W-1:0] pid_q[LAYERS];
@@ -117,23 +118,27 @@ module tt_fit
   end
 
   // The bank is forced low between tracks so the table read mux never sees an unknown select
-  assign tilt_rd_bank_o = valid_q[1] && cfg_bank_q[1];
+  assign tilt_rd_bank_o = valid_q[1] && cfg_bank_q;
+  assign coef_rd_bank_o = valid_q[1] && cfg_bank_q;
+  assign coef_rd_mask_o = info_q[1].record.mask;
 
   always_ff @(posedge clk_i) begin
-    info_q[2]     <= info_q[1];
-    cfg_bank_q[2] <= cfg_bank_q[1];
+    info_q[2] <= info_q[1];
     for (int unsigned layer = 0; layer < LAYERS; layer++) begin
       y_q[layer]   <= hit[layer].y;
       pid_q[layer] <= hit[layer].pid;
     end
   end
 
-  // STAGE 2: TILT CORRECTION, PID SUM AND COEFFICIENT READ
+  // STAGE 2: TILT CORRECTION, PID SUM AND COEFFICIENT REGISTER
+  // The coefficients are read a cycle ahead and registered here, so the products of stage 3 start
+  // from local flops rather than from the table read mux.
   logic signed [YPROJ_W-1:0] yp_q[TERMS];
   logic [PIDSUM_W-1:0] pid_sum;
-
-  assign coef_rd_bank_o = valid_q[2] && cfg_bank_q[2];
-  assign coef_rd_mask_o = info_q[2].record.mask;
+  word_t coef_a_q[TERMS];
+  word_t coef_b_q[TERMS];
+  word_t k_q[3:12];
+  word_t c2_q[3:8];
 
   always_comb begin
     pid_sum = '0;
@@ -148,11 +153,18 @@ module tt_fit
   always_ff @(posedge clk_i) begin
     info_q[3]                <= info_q[2];
     info_q[3].record.pid_sum <= pid_sum;
-    cfg_bank_q[3]            <= cfg_bank_q[2];
+    k_q[3]                   <= coef_i.k;
+    c2_q[3]                  <= coef_i.c2;
     for (int unsigned term = 0; term < TERMS; term++) begin
-      yp_q[term] <= '0;
-      if (term < LAYERS && info_q[2].record.mask[term]) begin
-        yp_q[term] <= YPROJ_W'(YPROJ_W'(y_q[term]) + tilt_i[term][YPROJ_W-1:0]);
+      yp_q[term]     <= '0;
+      coef_a_q[term] <= '0;
+      coef_b_q[term] <= '0;
+      if (term < LAYERS) begin
+        coef_a_q[term] <= coef_i.a[term];
+        coef_b_q[term] <= coef_i.b[term];
+        if (info_q[2].record.mask[term]) begin
+          yp_q[term] <= YPROJ_W'(YPROJ_W'(y_q[term]) + tilt_i[term][YPROJ_W-1:0]);
+        end
       end
     end
   end
@@ -160,16 +172,14 @@ module tt_fit
   // STAGE 3: PRODUCTS
   logic signed [PROD_W-1:0] prod_a_q[TERMS];
   logic signed [PROD_W-1:0] prod_b_q[TERMS];
-  word_t k_q[4:12];
-  word_t c2_q[4:8];
 
   always_ff @(posedge clk_i) begin
     info_q[4] <= info_q[3];
-    k_q[4]    <= coef_i.k;
-    c2_q[4]   <= coef_i.c2;
+    k_q[4]    <= k_q[3];
+    c2_q[4]   <= c2_q[3];
     for (int unsigned term = 0; term < TERMS; term++) begin
-      prod_a_q[term] <= PROD_W'($signed(coef_i.a[term]) * yp_q[term]);
-      prod_b_q[term] <= PROD_W'($signed(coef_i.b[term]) * yp_q[term]);
+      prod_a_q[term] <= PROD_W'(coef_a_q[term] * yp_q[term]);
+      prod_b_q[term] <= PROD_W'(coef_b_q[term] * yp_q[term]);
     end
   end
 
@@ -284,17 +294,30 @@ module tt_fit
     p_q <= s_q[11] - sb_q;
   end
 
-  // STAGE 12: Q/PT PRODUCT
-  prod_t qpt_full_q;
+  // STAGE 12: Q/PT PARTIAL PRODUCTS
+  // K is split into a signed high byte and an unsigned low byte. The two short products are faster
+  // than one 16x16 multiply, and stage 13 has room for their add ahead of the saturation.
+  logic signed [QPT_PART_W-1:0] qpt_high_q;
+  logic signed [QPT_PART_W-1:0] qpt_low_q;
+  logic signed [7:0] k_high;
+  logic signed [8:0] k_low;
+
+  assign k_high = k_q[12][15:8];
+  assign k_low  = $signed({1'b0, k_q[12][7:0]});
 
   always_ff @(posedge clk_i) begin
-    qpt_full_q <= p_q * k_q[12];
+    qpt_high_q <= QPT_PART_W'(p_q * k_high);
+    qpt_low_q  <= QPT_PART_W'(p_q * k_low);
   end
 
   // STAGE 13: Q/PT
+  sum_t qpt_full;
+
+  assign qpt_full = (sum_t'(qpt_high_q) <<< 8) + sum_t'(qpt_low_q);
+
   always_ff @(posedge clk_i) begin
     info_q[14]            <= info_q[13];
-    info_q[14].record.qpt <= sat16(sum_t'(qpt_full_q) >>> 14);
+    info_q[14].record.qpt <= sat16(qpt_full >>> 14);
   end
 
   // COEFFICIENT AND RECORD DELAY LINES
