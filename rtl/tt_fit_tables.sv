@@ -5,8 +5,8 @@ module tt_fit_tables
     parameter tt_build_t BUILD = TT_BUILD_DEFAULT,
     parameter type tbl_req_t = tt_tbl_req_t,
     parameter type tbl_rsp_t = tt_tbl_rsp_t,
-    localparam int unsigned LAYERS = BUILD.layers,
-    localparam int unsigned PIPES = MAX_CHANNELS
+    parameter int unsigned PIPES = MAX_CHANNELS,
+    localparam int unsigned LAYERS = BUILD.layers
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,

@@ -353,7 +353,8 @@ module tt_top
   tt_fit_tables #(
       .BUILD    (BUILD),
       .tbl_req_t(tt_tbl_req_t),
-      .tbl_rsp_t(tt_tbl_rsp_t)
+      .tbl_rsp_t(tt_tbl_rsp_t),
+      .PIPES    (CHANNELS)
   ) u_fit_tables (
       .clk_i           (clk_i),
       .rst_ni          (rst_sync_n),
