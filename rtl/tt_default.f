@@ -1,6 +1,7 @@
 rtl/tt_pkg.sv
 rtl/common/tt_reset_sync.sv
 rtl/common/tt_fifo.sv
+rtl/common/tt_ram_row_select.sv
 rtl/common/tt_ram_sp.sv
 rtl/common/tt_ram_1r1w.sv
 rtl/common/tt_axis_slice.sv

@@ -64,14 +64,12 @@ module tt_ram_1r1w #(
     localparam int unsigned PaddedWidth = Columns * TileWidth;
     localparam int unsigned RowWidth = Rows > 1 ? AddrWidth - TileAddrWidth : 1;
 
-    logic [TileAddrWidth-1:0] tile_waddr;
-    logic [TileAddrWidth-1:0] tile_raddr;
-    logic [  PaddedWidth-1:0] tile_wdata;
-    logic [  PaddedWidth-1:0] row_rdata  [Rows];
-    logic [  PaddedWidth-1:0] read_word;
-    logic [     RowWidth-1:0] write_row;
-    logic [     RowWidth-1:0] read_row;
-    logic [     RowWidth-1:0] read_row_q;
+    logic [TileAddrWidth-1:0]                  tile_waddr;
+    logic [TileAddrWidth-1:0]                  tile_raddr;
+    logic [  PaddedWidth-1:0]                  tile_wdata;
+    logic [         Rows-1:0][PaddedWidth-1:0] row_rdata;
+    logic [     RowWidth-1:0]                  write_row;
+    logic [     RowWidth-1:0]                  read_row;
 
     // ADDRESS SPLIT
     assign tile_waddr = TileAddrWidth'(waddr_i);
@@ -81,16 +79,9 @@ module tt_ram_1r1w #(
     if (Rows > 1) begin : gen_row
       assign write_row = waddr_i[AddrWidth-1:TileAddrWidth];
       assign read_row  = raddr_i[AddrWidth-1:TileAddrWidth];
-
-      always_ff @(posedge clk_i) begin
-        if (re_i) begin
-          read_row_q <= read_row;
-        end
-      end
     end else begin : gen_single_row
-      assign write_row  = '0;
-      assign read_row   = '0;
-      assign read_row_q = '0;
+      assign write_row = '0;
+      assign read_row  = '0;
     end
 
     // TILES
@@ -124,20 +115,18 @@ module tt_ram_1r1w #(
     end
 
     // READ SELECT
-    always_comb begin
-      read_word = '0;
-      for (int unsigned r = 0; r < Rows; r++) begin
-        read_word |= row_rdata[r] & {PaddedWidth{read_row_q == RowWidth'(r)}};
-      end
-    end
-
-    assign rdata_o = read_word[WIDTH-1:0];
-
-    if (PaddedWidth > WIDTH) begin : gen_padding
-      logic unused_padding;
-
-      assign unused_padding = ^read_word[PaddedWidth-1:WIDTH];
-    end
+    tt_ram_row_select #(
+        .ROWS     (Rows),
+        .ROW_WIDTH(PaddedWidth),
+        .WIDTH    (WIDTH)
+    ) u_row_select (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .read_i     (re_i),
+        .row_i      (read_row),
+        .row_rdata_i(row_rdata),
+        .rdata_o    (rdata_o)
+    );
 
   end
 

@@ -92,12 +92,10 @@ module tt_ram_sp #(
     localparam int unsigned PaddedWidth = Columns * TileWidth;
     localparam int unsigned RowWidth = Rows > 1 ? AddrWidth - TileAddrWidth : 1;
 
-    logic [TileAddrWidth-1:0] tile_addr;
-    logic [  PaddedWidth-1:0] tile_wdata;
-    logic [  PaddedWidth-1:0] row_rdata  [Rows];
-    logic [  PaddedWidth-1:0] read_word;
-    logic [     RowWidth-1:0] row;
-    logic [     RowWidth-1:0] read_row_q;
+    logic [TileAddrWidth-1:0]                  tile_addr;
+    logic [  PaddedWidth-1:0]                  tile_wdata;
+    logic [         Rows-1:0][PaddedWidth-1:0] row_rdata;
+    logic [     RowWidth-1:0]                  row;
 
     // ADDRESS SPLIT
     assign tile_addr  = TileAddrWidth'(addr_i);
@@ -105,15 +103,8 @@ module tt_ram_sp #(
 
     if (Rows > 1) begin : gen_row
       assign row = addr_i[AddrWidth-1:TileAddrWidth];
-
-      always_ff @(posedge clk_i) begin
-        if (en_i && !we_i) begin
-          read_row_q <= row;
-        end
-      end
     end else begin : gen_single_row
       assign row = '0;
-      assign read_row_q = '0;
     end
 
     // TILES
@@ -170,20 +161,18 @@ module tt_ram_sp #(
     end
 
     // READ SELECT
-    always_comb begin
-      read_word = '0;
-      for (int unsigned r = 0; r < Rows; r++) begin
-        read_word |= row_rdata[r] & {PaddedWidth{read_row_q == RowWidth'(r)}};
-      end
-    end
-
-    assign rdata_o = read_word[WIDTH-1:0];
-
-    if (PaddedWidth > WIDTH) begin : gen_padding
-      logic unused_padding;
-
-      assign unused_padding = ^read_word[PaddedWidth-1:WIDTH];
-    end
+    tt_ram_row_select #(
+        .ROWS     (Rows),
+        .ROW_WIDTH(PaddedWidth),
+        .WIDTH    (WIDTH)
+    ) u_row_select (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .read_i     (en_i && !we_i),
+        .row_i      (row),
+        .row_rdata_i(row_rdata),
+        .rdata_o    (rdata_o)
+    );
 
   end
 

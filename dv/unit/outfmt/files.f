@@ -2,6 +2,7 @@ rtl/lint_waivers.vlt
 dv/unit/outfmt/waivers.vlt
 rtl/tt_pkg.sv
 rtl/common/tt_fifo.sv
+rtl/common/tt_ram_row_select.sv
 rtl/common/tt_ram_1r1w.sv
 rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/tt_axis_slice.sv
