@@ -133,6 +133,9 @@ candidates than its walk has cycles finishes its intake after the walk.
 Clock budget
 ------------
 
-Each pipeline stage holds at most one 16x16 multiply or one 32-bit add at the slow corner. The loops
+Each pipeline stage holds at most one 16x16 multiply or one 32-bit add at the slow corner. The fit
+pipeline reads its coefficients one cycle before it needs them and registers them itself, so no
+multiply starts from the table read mux, and it takes the q/pt product as two shorter products
+that the next stage adds. The loops
 that set the clock are the finder lane step, the sorter insert with its broadcast to every entry, and
 the claim look-up with its same-cycle conflicts between channels.
