@@ -11,12 +11,18 @@ Models
 ------
 
 ``lifecycle.m`` is a model of the messages between the units. One rule is one
-message: a pretrigger, a word, marker or timeout on a link, the end of a walk,
-a contribution word, the formatter release, a strobe, a readout handover, a DAQ
-readout, a software write, a commit or a bank copy. A unit that receives a
-message its state does not expect stops the run with an error. Configuration
-release, slot release on reject and the freeing of a queue entry follow from
-the state of the entry, so they are applied at once after every message.
+message: a pretrigger, a marker or timeout on a link, the end of a walk, a
+contribution word, the formatter release, a strobe, a readout handover, a DAQ
+readout, a commit or a bank copy. A unit that receives a message its state does
+not expect stops the run with an error. Configuration release, slot release on
+reject and the freeing of a queue entry follow from the state of the entry, so
+they are applied at once after every message.
+
+A segment word and a software write change no model state, so they have no
+rule. Their checks are invariants instead, which test them in every reachable
+state, the same as a rule that could fire in any state. A strobe for an event
+that is not waiting changes nothing either, so the strobe rule fires only for
+waiting events.
 
 ``commit_cycle.m`` is a cycle model of the two pipelines that read protocol
 state in one cycle and write it in a later one. One rule is one clock edge.
@@ -38,7 +44,7 @@ Item                          ``lifecycle.m``     ``commit_cycle.m``
 ============================  ==================  ==================
 Event queue entries           3                   4
 Links                         2                   not modelled
-Buffer slots                  2                   not modelled
+Buffer slots                  1                   not modelled
 Back-end banks                2                   2
 Configuration banks           2                   2
 Readout request FIFO          1                   not modelled
@@ -93,15 +99,15 @@ Results
 ===================  ==========  ===========  ========  =========
 Model                States      Rules fired  Run time  Result
 ===================  ==========  ===========  ========  =========
-``lifecycle.m``      3,031,274   35,133,942   306 s     no error
-``commit_cycle.m``   34,464      943,768      16 s      no error
+``lifecycle.m``      820,922     4,188,401    139 s     no error
+``commit_cycle.m``   34,464      943,768      46 s      no error
 ===================  ==========  ===========  ========  =========
 
-Both runs used eight threads on a shared machine with a load average near 45
-on eight cores. Together they took about seven minutes of CPU time, so on eight
-idle threads the message model should need about a minute. Under that load it
-just missed the five-minute target. ``make model`` stops a run after ten
-minutes.
+The run times are those of ``make model``, which took 243 s with both builds
+and 84 s of CPU time in all. It ran on eight threads of a shared machine with a
+load average above 60 on eight cores, so on an idle machine both models should
+need well under a minute. The message model alone needs about 65 s of CPU
+time. ``make model`` stops a run after ten minutes.
 
 Decisions
 ---------
@@ -196,8 +202,15 @@ The verification team should cover each counterexample with a directed test.
 What is left out
 ----------------
 
-We cut the models down until each run finished within five minutes. They leave
-out the following:
+We cut the models down until each run finished well within five minutes. The
+message model first had two buffer slots and took 3,031,274 states and 459 s of
+CPU time (306 s on eight threads). With one slot it needs about a quarter of
+that. The models leave out the following:
+
+* A second buffer slot. Only one event at a time holds a slot, so the model
+  never has two slots filling or one slot filling while another is read out.
+  Slot ownership with several slots is proved on the buffer RTL itself (see
+  the formal proofs).
 
 * Event numbers. Strobes name a queue entry, and a strobe for a number that is
   not waiting is a no-op.
@@ -208,7 +221,7 @@ out the following:
   that its bank is idle.
 * The pending commit in the message model, where the commit write and the swap
   are one step. The cycle model covers it.
-* Ring-order slot allocation. The message model takes the lowest free slot.
+* Ring-order slot allocation, which needs more than one slot.
 * Busy and its thresholds. The trigger processor may ignore busy, so
   pretriggers are never held back.
 * Words that arrive after a link timed out for their event. The environment

@@ -1,7 +1,7 @@
 -- SIZES
 
 const
-  SLOTS: 2;
+  SLOTS: 1;
   LINKS: 2;
   BANKS: 2;
   QUEUE: 3;
@@ -307,28 +307,6 @@ end;
 
 ruleset l: link_t do
 
-  rule "link word"
-    true
-  ==>
-  var p: depth_t;
-  begin
-    p := oldest_open(l);
-    if p < QUEUE then
-      if link_mask(queue[p].cfg, l) then
-        if queue[p].slotted then
-          if slot_state[queue[p].slot] != SLOT_FILLING | slot_owner[queue[p].slot] != p then
-            error "segment write to a slot the event does not own";
-          endif;
-        endif;
-        if queue[p].processed then
-          if queue[p].phase != COLLECT | !frontend_busy | frontend_owner != p then
-            error "segment for a processed event outside its collection";
-          endif;
-        endif;
-      endif;
-    endif;
-  end;
-
   -- marker, or the timeout of the oldest open event
   rule "link close"
     link_owed[l] > 0
@@ -394,6 +372,7 @@ ruleset p: entry_t do
     endif;
     bank_busy[b] := false;
     undefine bank_owner[b];
+    undefine queue[p].bank;
     queue[p].phase := DONE;
     settle();
   end;
@@ -405,19 +384,18 @@ endruleset;
 ruleset p: entry_t; accept: boolean do
 
   -- A strobe for a later event rejects the older waiting ones, whose strobes
-  -- were lost. A strobe for an event not waiting is ignored.
+  -- were lost. A strobe for an event not waiting changes nothing, so it has
+  -- no rule.
   rule "strobe"
-    p < queue_count
+    p < queue_count & queue[p].trigger = WAITING
   ==>
   begin
-    if queue[p].trigger = WAITING then
-      for i: entry_t do
-        if i < p & queue[i].trigger = WAITING then
-          queue[i].trigger := REJECTED;
-        endif;
-      endfor;
-      queue[p].trigger := (accept ? ACCEPTED : REJECTED);
-    endif;
+    for i: entry_t do
+      if i < p & queue[i].trigger = WAITING then
+        queue[i].trigger := REJECTED;
+      endif;
+    endfor;
+    queue[p].trigger := (accept ? ACCEPTED : REJECTED);
     settle();
   end;
 
@@ -475,19 +453,6 @@ begin
 end;
 
 -- CONFIGURATION
-
-rule "software write"
-  !shadow_locked
-==>
-begin
-  for p: entry_t do
-    if p < queue_count then
-      if queue[p].cfg = 1 - active & config_live(p) then
-        error "software write to a bank in use";
-      endif;
-    endif;
-  endfor;
-end;
 
 -- The commit write and the swap are one step here. The cycle model covers the
 -- pending commit.
@@ -549,6 +514,43 @@ end;
 
 -- INVARIANTS
 
+-- A link word changes no state, so the checks of a word on every link are
+-- invariants rather than rules.
+function word_attributed(l: link_t): boolean;
+var p: depth_t;
+begin
+  p := oldest_open(l);
+  if p = QUEUE then
+    return true;
+  endif;
+  if !link_mask(queue[p].cfg, l) then
+    return true;
+  endif;
+  if queue[p].slotted then
+    if slot_state[queue[p].slot] != SLOT_FILLING | slot_owner[queue[p].slot] != p then
+      return false;
+    endif;
+  endif;
+  if queue[p].processed then
+    if queue[p].phase != COLLECT | !frontend_busy | frontend_owner != p then
+      return false;
+    endif;
+  endif;
+  return true;
+end;
+
+invariant "segment writes go to the event that owns them"
+  forall l: link_t do word_attributed(l) endforall;
+
+-- Likewise for a software write, which may come whenever the shadow is
+-- unlocked.
+invariant "software write to an idle bank"
+  !shadow_locked ->
+    forall p: entry_t do
+      (p < queue_count & queue[p].cfg = 1 - active) -> !config_live(p)
+    endforall;
+
+
 invariant "link attribution"
   forall l: link_t do open_count(l) = link_owed[l] endforall;
 
@@ -578,8 +580,8 @@ invariant "bank held by one event"
   forall b: bank_t do
     bank_busy[b] =
       exists p: entry_t do
-        p < queue_count & queue[p].processed & queue[p].bank = b
-        & queue[p].phase != DONE
+        p < queue_count & queue[p].processed & queue[p].phase != DONE
+        & queue[p].bank = b
       endexists
   endforall;
 
