@@ -76,10 +76,6 @@ module tt_event_seq_formal
   tt_event_count_t            event_count;
   logic                       unused_outputs;
 
-  assign unused_outputs = ^{busy, now, bank_acquire, bank_acquire_bank, bank_release,
-      bank_release_bank, alloc_valid, alloc, queue_free, ev_tag, fe_start, fe_be_bank, fe_cfg_bank,
-      be_cfg_bank, dec_req, meb_cmd_valid, meb_cmd, event_count, cmd};
-
   tt_event_seq #(
       .BUILD(BUILD)
   ) u_seq (
@@ -201,15 +197,19 @@ module tt_event_seq_formal
     end
   end
 
-  assign open      = pre_q && int'(count) < DEPTH;
-  assign tail      = u_seq.tail_q;
-  assign head      = u_seq.head_q;
-  assign retire    = u_seq.retire;
-  assign dec_take  = dec_req_valid && dec_req_ready_i;
+  assign open = pre_q && int'(count) < DEPTH;
+  assign tail = u_seq.tail_q;
+  assign head = u_seq.head_q;
+  assign retire = u_seq.retire;
+  assign dec_take = dec_req_valid && dec_req_ready_i;
   assign dec_index = dec_req.qidx[PTR_W-1:0];
-  assign cmd_push  = u_seq.cmd_push && u_seq.cmd_ready;
+  assign cmd_push = u_seq.cmd_push && u_seq.cmd_ready;
   assign cmd_index = u_seq.cmd_index;
-  assign cmd       = u_seq.cmd;
+  assign cmd = u_seq.cmd;
+
+  assign unused_outputs = ^{busy, now, bank_acquire, bank_acquire_bank, bank_release,
+      bank_release_bank, alloc_valid, alloc, queue_free, ev_tag, fe_start, fe_be_bank, fe_cfg_bank,
+      be_cfg_bank, dec_req, meb_cmd_valid, meb_cmd, event_count, cmd};
 
   function automatic logic [LINKS-1:0] enabled_links(logic bank);
     return evcfg_i[bank].link_enable[LINKS-1:0];
@@ -321,11 +321,21 @@ module tt_event_seq_formal
 
   // ENVIRONMENT
   /* verilator lint_off PROCASSINIT */  // the initial value marks the first cycle of the proof
-  logic past_valid_q = 1'b0;
+  logic                         past_valid_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
+  // Inputs of the previous cycle
+  logic                         was_running_q;
+  logic [       1:0][LINKS-1:0] enables_q;
+  logic                         dec_take_q;
+  logic [QIDX_W-1:0]            dec_qidx_q;
+
   always_ff @(posedge clk_i) begin
-    past_valid_q <= 1'b1;
+    past_valid_q  <= 1'b1;
+    was_running_q <= rst_ni;
+    enables_q     <= {enabled_links(1'b1), enabled_links(1'b0)};
+    dec_take_q    <= dec_take;
+    dec_qidx_q    <= dec_req.qidx;
   end
 
   always_comb begin
@@ -366,20 +376,16 @@ module tt_event_seq_formal
       end
 
       // The link enables of a bank stay put while an event holds it
-      for (int bank = 0; bank < 2; bank++) begin
-        if (past_valid_q && $past(rst_ni)) begin
-          for (int entry = 0; entry < DEPTH; entry++) begin
-            if (valid_q[entry] && bank_q[entry] == bank[0]) begin
-              assume (enabled_links(bank[0]) == $past(enabled_links(bank[0])));
-            end
-          end
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (past_valid_q && was_running_q && valid_q[entry]) begin
+          assume (enabled_links(bank_q[entry]) == enables_q[bank_q[entry]]);
         end
       end
 
       if (PROGRESS) begin
         assume (dec_req_ready_i && meb_cmd_ready_i);
-        assume (dec_done_i == (past_valid_q && $past(dec_take)));
-        assume (dec_done_qidx_i == $past(dec_req.qidx));
+        assume (dec_done_i == (past_valid_q && dec_take_q));
+        assume (dec_done_qidx_i == dec_qidx_q);
       end
     end
   end

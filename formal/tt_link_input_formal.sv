@@ -141,8 +141,16 @@ module tt_link_input_formal
   logic past_valid_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
+  logic [3:0][TIMER_W-1:0] timers;
+  logic [3:0][TIMER_W-1:0] timers_q;
+
+  assign timers = {
+    evcfg_i[1].timeout, evcfg_i[1].event_limit, evcfg_i[0].timeout, evcfg_i[0].event_limit
+  };
+
   always_ff @(posedge clk_i) begin
     past_valid_q <= 1'b1;
+    timers_q     <= timers;
   end
 
   always_comb begin
@@ -156,10 +164,7 @@ module tt_link_input_formal
       assume (int'(open_q) < DEPTH);
     end
     if (past_valid_q) begin
-      for (int bank = 0; bank < 2; bank++) begin
-        assume (evcfg_i[bank].timeout == $past(evcfg_i[bank].timeout));
-        assume (evcfg_i[bank].event_limit == $past(evcfg_i[bank].event_limit));
-      end
+      assume (timers == timers_q);
     end
   end
 
