@@ -4,9 +4,13 @@ rtl/common/tt_fifo.sv
 rtl/common/tt_ram_sp.sv
 rtl/common/tt_axis_slice.sv
 rtl/tt_cfg.sv
+rtl/tt_event_seq.sv
+rtl/tt_link_input.sv
 rtl/tt_meb_seg_ring.sv
 rtl/tt_meb.sv
 formal/tt_fifo_formal.sv
 formal/tt_axis_slice_formal.sv
 formal/tt_meb_formal.sv
 formal/tt_cfg_formal.sv
+formal/tt_event_seq_formal.sv
+formal/tt_link_input_formal.sv

@@ -130,6 +130,161 @@ module tb_formal;
     apb_done_q <= apb_sel && apb_enable && u_cfg.pready;
   end
 
+  // EVENT SEQUENCER
+  // One instance sees a stalling decision unit and buffer, the other a prompt one for the retire
+  // bound. Bank 0 enables both links and bank 1 masks link 1.
+  localparam int unsigned SEQ_EVENTS = 4;
+  localparam int unsigned SEQ_LINKS = 2;
+  localparam int unsigned SEQ_DEPTH = 2 * SEQ_EVENTS;
+
+  logic                                                  seq_pretrigger = 1'b0;
+  logic      [EVNUM_W-1:0]                               seq_pretrigger_evnum = '0;
+  logic                                                  seq_l1a = 1'b0;
+  logic                                                  seq_l1r = 1'b0;
+  logic      [EVNUM_W-1:0]                               seq_l1_evnum = '0;
+  logic                                                  seq_l2a = 1'b0;
+  logic                                                  seq_l2r = 1'b0;
+  logic      [EVNUM_W-1:0]                               seq_l2_evnum = '0;
+  logic                                                  seq_active_bank = 1'b0;
+  tt_evcfg_t [        1:0]                               seq_evcfg;
+  logic                                                  seq_slot_avail = 1'b0;
+  logic      [ SLOT_W-1:0]                               seq_slot_next = '0;
+  logic      [        1:0][SEQ_LINKS-1:0]                seq_close_valid = '0;
+  tt_close_t [        1:0][SEQ_LINKS-1:0]                seq_close = '0;
+  logic      [        1:0]                               seq_fe_done = '0;
+  logic      [        1:0]                               seq_be_release = '0;
+  logic      [        1:0]                               seq_be_release_bank = '0;
+  logic                                                  seq_dec_ready = 1'b0;
+  logic      [        1:0]                               seq_dec_done = '0;
+  logic      [        1:0][   QIDX_W-1:0]                seq_dec_done_qidx = '0;
+  logic                                                  seq_cmd_ready = 1'b0;
+  logic      [        1:0][SEQ_DEPTH-1:0]                seq_valid;
+  logic      [        1:0][SEQ_DEPTH-1:0][SEQ_LINKS-1:0] seq_closed;
+  logic      [        1:0][SEQ_DEPTH-1:0]                seq_requested;
+  logic      [        1:0][SEQ_DEPTH-1:0]                seq_decided;
+  logic      [        1:0]                               seq_fe_waiting;
+  logic      [        1:0][          1:0]                seq_bank_busy;
+  logic                                                  seq_dec_take;
+  logic      [ QIDX_W-1:0]                               seq_dec_qidx;
+
+  always_comb begin
+    seq_evcfg = '0;
+    seq_evcfg[0].cfg_id = 8'd1;
+    seq_evcfg[0].link_enable = '1;
+    seq_evcfg[1].cfg_id = 8'd2;
+    seq_evcfg[1].link_enable = ~MAX_LINKS'(2);
+  end
+
+  for (genvar mode = 0; mode < 2; mode++) begin : g_seq
+    tt_event_seq_formal #(
+        .EVENTS  (SEQ_EVENTS),
+        .LAYERS  (SEQ_LINKS / 2),
+        .PROGRESS(mode == 1)
+    ) u_seq (
+        .clk_i             (clk),
+        .rst_ni            (rst_n),
+        .pretrigger_i      (seq_pretrigger),
+        .pretrigger_evnum_i(seq_pretrigger_evnum),
+        .l1a_i             (seq_l1a),
+        .l1r_i             (seq_l1r),
+        .l1_evnum_i        (seq_l1_evnum),
+        .l2a_i             (seq_l2a),
+        .l2r_i             (seq_l2r),
+        .l2_evnum_i        (seq_l2_evnum),
+        .ctrl_i            ('0),
+        .active_bank_i     (seq_active_bank),
+        .evcfg_i           (seq_evcfg),
+        .slot_avail_i      (seq_slot_avail),
+        .slot_next_i       (seq_slot_next),
+        .slots_free_i      ('0),
+        .close_valid_i     (seq_close_valid[mode]),
+        .close_i           (seq_close[mode]),
+        .fe_done_i         (seq_fe_done[mode]),
+        .be_release_i      (seq_be_release[mode]),
+        .be_release_bank_i (seq_be_release_bank[mode]),
+        .dec_req_ready_i   (mode == 1 || seq_dec_ready),
+        .dec_done_i        (seq_dec_done[mode]),
+        .dec_done_qidx_i   (seq_dec_done_qidx[mode]),
+        .meb_cmd_ready_i   (mode == 1 || seq_cmd_ready)
+    );
+
+    // Model state that the drivers read
+    assign seq_valid[mode]      = u_seq.valid_q;
+    assign seq_closed[mode]     = u_seq.closed_q;
+    assign seq_requested[mode]  = u_seq.requested_q;
+    assign seq_decided[mode]    = u_seq.decided_q;
+    assign seq_fe_waiting[mode] = u_seq.u_seq.fe_active_q && u_seq.u_seq.fe_started_q;
+    assign seq_bank_busy[mode]  = u_seq.u_seq.bank_busy_q;
+
+    // Readout commands and retired events, so a run that reaches neither fails
+    int unsigned readouts;
+    int unsigned retired;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        readouts <= 0;
+        retired  <= 0;
+      end else begin
+        if (u_seq.cmd_push && u_seq.cmd.op == MEB_READOUT) readouts <= readouts + 1;
+        if (u_seq.retire) retired <= retired + 1;
+      end
+    end
+
+    if (mode == 1) begin : g_prompt
+      assign seq_dec_take = u_seq.dec_take;
+      assign seq_dec_qidx = u_seq.dec_req.qidx;
+    end
+  end
+
+  // The prompt decision unit answers in the cycle after the request is taken
+  logic              seq_dec_taken_q;
+  logic [QIDX_W-1:0] seq_dec_taken_qidx_q;
+
+  always_ff @(posedge clk) begin
+    seq_dec_taken_q      <= seq_dec_take;
+    seq_dec_taken_qidx_q <= seq_dec_qidx;
+  end
+
+  // LINK INPUT
+  // Bank 0 has both timers, bank 1 the event limit alone.
+  logic             link_valid = 1'b0;
+  logic      [31:0] link_data = '0;
+  logic             link_parity = 1'b0;
+  logic             link_open = 1'b0;
+  tt_tag_t          link_tag = '0;
+  tt_evcfg_t [ 1:0] link_evcfg;
+  tt_time_t         link_now = '0;
+
+  always_comb begin
+    link_evcfg = '0;
+    link_evcfg[0].link_enable = '1;
+    link_evcfg[0].timeout = 16'd6;
+    link_evcfg[0].event_limit = 16'd20;
+    link_evcfg[1].event_limit = 16'd9;
+  end
+
+  int unsigned link_expiries;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) link_expiries <= 0;
+    else if (u_link.close_now && !u_link.marker) link_expiries <= link_expiries + 1;
+  end
+
+  tt_link_input_formal #(
+      .EVENTS(EVENTS)
+  ) u_link (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .link_valid_i (link_valid),
+      .link_data_i  (link_data),
+      .link_parity_i(link_parity),
+      .ev_open_i    (link_open),
+      .ev_tag_i     (link_tag),
+      .evcfg_i      (link_evcfg),
+      .now_i        (link_now),
+      .store_rd_i   ('0)
+  );
+
   // DRIVERS
   // Inputs change on the falling edge, from the state the rising edge left.
   function automatic logic chance(int unsigned percent);
@@ -218,6 +373,59 @@ module tb_formal;
     cfg_release_bank = 1'(pick);
   endtask
 
+  task automatic drive_seq();
+    int unsigned entry;
+
+    seq_pretrigger = chance(15);
+    seq_pretrigger_evnum = EVNUM_W'($urandom_range(3));
+    seq_l1a = chance(8);
+    seq_l1r = chance(5);
+    seq_l1_evnum = EVNUM_W'($urandom_range(3));
+    seq_l2a = chance(8);
+    seq_l2r = chance(5);
+    seq_l2_evnum = EVNUM_W'($urandom_range(3));
+    if (chance(2)) seq_active_bank = !seq_active_bank;
+    seq_slot_avail = chance(80);
+    seq_slot_next  = SLOT_W'($urandom_range(SEQ_EVENTS - 1));
+    seq_dec_ready  = chance(60);
+    seq_cmd_ready  = chance(60);
+
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int link = 0; link < SEQ_LINKS; link++) begin
+        entry = $urandom_range(SEQ_DEPTH - 1);
+        seq_close_valid[mode][link] = seq_valid[mode][entry] && !seq_closed[mode][entry][link]
+            && chance(20);
+        seq_close[mode][link] = '0;
+        seq_close[mode][link].qidx = QIDX_W'(entry);
+      end
+      seq_fe_done[mode] = seq_fe_waiting[mode] && chance(30);
+      entry = $urandom_range(1);
+      seq_be_release[mode] = seq_bank_busy[mode][entry] && chance(20);
+      seq_be_release_bank[mode] = 1'(entry);
+      if (mode == 1) begin
+        seq_dec_done[mode] = seq_dec_taken_q;
+        seq_dec_done_qidx[mode] = seq_dec_taken_qidx_q;
+      end else begin
+        entry = $urandom_range(SEQ_DEPTH - 1);
+        seq_dec_done[mode] = seq_requested[mode][entry] && !seq_decided[mode][entry] && chance(40);
+        seq_dec_done_qidx[mode] = QIDX_W'(entry);
+      end
+    end
+  endtask
+
+  task automatic drive_link();
+    link_valid = chance(30);
+    link_data  = $urandom;
+    if (chance(25)) link_data[Y_W-1:0] = MARKER_Y;
+    link_parity = 1'($urandom);
+    link_open = int'(u_link.open_q) < 2 * EVENTS && chance(10);
+    link_tag = '0;
+    link_tag.cfg_bank = 1'($urandom);
+    link_tag.slot_valid = 1'b1;
+    link_tag.processed = 1'($urandom);
+    link_now = link_now + 1'b1;
+  endtask
+
   always @(negedge clk) begin
     if (rst_n) begin
       unique case (test)
@@ -225,6 +433,8 @@ module tb_formal;
         "slice": drive_slice();
         "meb":   drive_meb();
         "cfg":   drive_cfg();
+        "seq":   drive_seq();
+        "link":  drive_link();
         default: ;
       endcase
     end
@@ -240,6 +450,18 @@ module tb_formal;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (CYCLES) @(posedge clk);
+    if (test == "seq") begin
+      $display("seq: %0d and %0d readout commands, %0d and %0d retired", g_seq[0].readouts,
+               g_seq[1].readouts, g_seq[0].retired, g_seq[1].retired);
+      if (g_seq[0].readouts == 0 || g_seq[1].readouts == 0 || g_seq[0].retired == 0
+          || g_seq[1].retired == 0) begin
+        $fatal(1, "seq: no readout command or no retired event");
+      end
+    end
+    if (test == "link") begin
+      $display("link: %0d closes at an expiry", link_expiries);
+      if (link_expiries == 0) $fatal(1, "link: no close at an expiry");
+    end
     $display("TEST PASSED");
     $finish;
   end
