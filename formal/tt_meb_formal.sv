@@ -2,6 +2,7 @@
 module tt_meb_formal
   import tt_pkg::*;
 #(
+    parameter bit ORDER = 1'b0,  // adds the readout order, for the bounded job
     localparam tt_build_t BUILD = '{
         layers: 4,
         channels: 3,
@@ -87,18 +88,41 @@ module tt_meb_formal
 
   assign cmd_accepted = cmd_valid_i && cmd_ready;
 
+  // Readout commands are numbered as they are taken, and readouts as they leave the queue. A slot
+  // keeps the number of its own command.
+  localparam int unsigned ORDER_W = 4;
+
+  logic [ORDER_W-1:0]              read_command_number_q;
+  logic [ORDER_W-1:0]              read_done_number_q;
+  logic [ EVENTS-1:0][ORDER_W-1:0] read_number_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_command_number_q <= '0;
+      read_done_number_q    <= '0;
+    end else begin
+      if (cmd_accepted && cmd_i.op == MEB_READOUT) begin
+        read_command_number_q <= read_command_number_q + 1'b1;
+      end
+      if (u_meb.readout_pop) begin
+        read_done_number_q <= read_done_number_q + 1'b1;
+      end
+    end
+  end
+
   for (genvar slot = 0; slot < EVENTS; slot++) begin : g_ghost
     assign is_free[slot]  = u_meb.state_q[slot] == STATE_FREE;
     assign released[slot] = is_free[slot] && !was_free_q[slot];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        owned_q[slot]     <= 1'b0;
-        closed_q[slot]    <= '0;
-        done_q[slot]      <= 1'b0;
-        commanded_q[slot] <= 1'b0;
-        readout_q[slot]   <= 1'b0;
-        was_free_q[slot]  <= 1'b1;
+        owned_q[slot]       <= 1'b0;
+        closed_q[slot]      <= '0;
+        done_q[slot]        <= 1'b0;
+        commanded_q[slot]   <= 1'b0;
+        readout_q[slot]     <= 1'b0;
+        read_number_q[slot] <= '0;
+        was_free_q[slot]    <= 1'b1;
       end else begin
         was_free_q[slot] <= is_free[slot];
         if (alloc_valid_i && alloc_i.slot == SLOT_W'(slot)) begin
@@ -120,8 +144,9 @@ module tt_meb_formal
             done_q[slot] <= 1'b1;
           end
           if (cmd_accepted && cmd_i.slot_valid && cmd_i.slot == SLOT_W'(slot)) begin
-            commanded_q[slot] <= 1'b1;
-            readout_q[slot]   <= cmd_i.op == MEB_READOUT;
+            commanded_q[slot]   <= 1'b1;
+            readout_q[slot]     <= cmd_i.op == MEB_READOUT;
+            read_number_q[slot] <= read_command_number_q;
           end
         end
       end
@@ -198,10 +223,15 @@ module tt_meb_formal
         end
         assert (is_free[slot] || owned_q[slot]);
 
-        // A readout starts only on a complete slot that was accepted
+        // A readout starts only on a complete slot that was accepted, in command order
         if (u_meb.read_start && u_meb.readout_head.slot_valid && u_meb.readout_head.slot == SLOT_W'(slot)) begin
           assert (u_meb.state_q[slot] == STATE_READOUT_PENDING);
           assert (readout_q[slot] && &closed_q[slot] && done_q[slot]);
+        end
+
+        // Readouts start in the order of their commands
+        if (ORDER && u_meb.read_start && u_meb.readout_head.slot == SLOT_W'(slot)) begin
+          assert (read_number_q[slot] == read_done_number_q);
         end
       end
     end
@@ -226,6 +256,10 @@ module tt_meb_formal
 
     assert property (!is_free[slot] |-> owned_q[slot])
     else $error("slot %0d in use without an allocation", slot);
+
+    assert property (u_meb.read_start && u_meb.readout_head.slot_valid
+        && u_meb.readout_head.slot == SLOT_W'(slot) |-> read_number_q[slot] == read_done_number_q)
+    else $error("slot %0d read out ahead of an earlier readout command", slot);
   end
 `endif
 

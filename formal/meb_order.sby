@@ -1,0 +1,14 @@
+[options]
+mode bmc
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -G ORDER=1 --top tt_meb_formal -f rtl.f tt_meb_formal.sv
+prep -top tt_meb_formal
+
+[files]
+rtl.f
+tt_meb_formal.sv
