@@ -520,10 +520,39 @@ module tt_event_seq_formal
   assert property (open |-> ev_open && !valid_q[tail])
   else $error("event opened over a live entry");
 
+  assert property (ev_open == open)
+  else $error("event open differs from the event model");
+
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_check
     assert property (valid_q[entry] |-> 2'(u_seq.trig_q[entry]) == 2'(trigger_q[entry]))
     else $error("entry %0d: strobe state differs from the strobe rules", entry);
+
+    assert property (valid_q[entry] |-> int'(age_q[entry]) < int'(count))
+    else $error("entry %0d: age past the queue count", entry);
+
+    for (genvar other = 0; other < DEPTH; other++) begin : g_pair
+      if (other != entry) begin : g_distinct
+        assert property (valid_q[entry] && valid_q[other] |-> age_q[entry] != age_q[other])
+        else $error("entries %0d and %0d have one age", entry, other);
+      end
+    end
+
+    assert property (valid_q[entry] |-> u_seq.evnum_q[entry] == EVNUM_W'(evnum_q[entry])
+        && u_seq.slot_valid_q[entry] == slot_valid_q[entry]
+        && u_seq.cfg_bank_q[entry] == bank_q[entry])
+    else $error("entry %0d: event number, slot or bank differs from the event model", entry);
   end
+
+  assert property (dec_take |-> dec_req.evnum == EVNUM_W'(evnum_q[dec_index]))
+  else $error("decision request carries another event number");
+
+  assert property (cmd_push |-> cmd.evnum == EVNUM_W'(evnum_q[cmd_index])
+      && cmd.slot_valid == slot_valid_q[cmd_index])
+  else $error("buffer command carries another event number or slot");
+
+  assert property (retire |-> commanded_q[head] == (trigger_q[head] == ACCEPTED
+      || trigger_q[head] == REJECTED && slot_valid_q[head]))
+  else $error("entry retired without the command its outcome calls for");
 
   assert property (dec_take |-> valid_q[dec_index] && !requested_q[dec_index] && input_closed
       && older_requested)

@@ -223,6 +223,14 @@ module tt_link_input_formal
   assert property (u_link.head_valid == head_valid)
   else $error("open events differ from the link model");
 
+  assert property (u_link.queue_count == open_q && u_link.u_open_events.write_ptr_q
+      - u_link.u_open_events.read_ptr_q == POINTER_W'(open_q))
+  else $error("open-event queue differs from the link model");
+
+  assert property (head_valid |-> u_link.age_q == age_q
+      && u_link.idle_q == (idle_q == '1 ? idle_q : idle_q + TIMER_W'(idle_word_q)))
+  else $error("link timers differ from the link model");
+
   assert property (head_valid && limit != '0 |-> age_q <= limit)
   else $error("event open past its event limit");
 
