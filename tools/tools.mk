@@ -81,20 +81,30 @@ synth_dir = $(FLOW_ROOT)/synth/$(1)
 # synth-NAME synthesizes one shipped build at the slow corner; synth is the default build.
 synth: synth-$(call build_name,$(DEFAULT_BUILD))
 
-# synth-unit-MODULE synthesizes one unit alone at its default parameters.
+# synth-unit-MODULE synthesizes one unit alone at its default parameters. A unit too large for
+# layout at those parameters has a wrapper in syn/units/ that sets a smaller build, and MODULE is
+# then the wrapper's name.
+UNIT_WRAPPERS := $(wildcard syn/units/*.sv)
+unit_wrapper = $(filter syn/units/$(1).sv,$(UNIT_WRAPPERS))
+
 synth-unit-%:
-	$(MAKE) --no-print-directory synth-run SYNTH_RUN=unit-$* SYNTH_RUN_TOP=$* SYNTH_RUN_PARAMS=
+	$(MAKE) --no-print-directory synth-run SYNTH_RUN=unit-$* SYNTH_RUN_TOP=$* SYNTH_RUN_PARAMS= \
+	  SYNTH_RUN_EXTRA="$(call unit_wrapper,$*)"
 
 synth-%:
 	@test -n "$(call build_by_name,$*)" || { echo "synth: no build named $*" >&2; exit 1; }
 	$(MAKE) --no-print-directory synth-run SYNTH_RUN=$* SYNTH_RUN_TOP=$(TOP) \
 	  SYNTH_RUN_PARAMS="$(call build_params,$(call build_by_name,$*))"
 
+# The file list of a run is the RTL list with the wrapper of a reduced unit, if any, at the end.
 synth-run:
 	rm -rf $(call synth_dir,$(SYNTH_RUN))
 	mkdir -p $(call synth_dir,$(SYNTH_RUN))
 	@echo "synth $(SYNTH_RUN_TOP): $(or $(SYNTH_RUN_PARAMS),default parameters)"
-	SYNTH_TOP=$(SYNTH_RUN_TOP) SYNTH_OUT_DIR=$(call synth_dir,$(SYNTH_RUN)) SYNTH_FILE_LIST=$(RTL_LIST) \
+	{ cat $(RTL_LIST); for f in $(SYNTH_RUN_EXTRA); do echo "$$f"; done; } \
+	  > $(call synth_dir,$(SYNTH_RUN))/files.f
+	SYNTH_TOP=$(SYNTH_RUN_TOP) SYNTH_OUT_DIR=$(call synth_dir,$(SYNTH_RUN)) \
+	  SYNTH_FILE_LIST=$(call synth_dir,$(SYNTH_RUN))/files.f \
 	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_PARAMS="$(SYNTH_RUN_PARAMS)" \
 	  SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	  SYNTH_TIE_HIGH="TIEHIx1_ASAP7_75t_R H" SYNTH_TIE_LOW="TIELOx1_ASAP7_75t_R L" \
@@ -103,8 +113,9 @@ synth-run:
 	$(PYTHON) tools/synth_summary.py --macros "$(MACROS)" $(call synth_dir,$(SYNTH_RUN))
 
 # LAYOUT
-# Layout takes one unit alone at its default parameters (PNR_TOP), or the top with a shipped build
-# (PNR_TOP=tt_top PNR_BUILD=NAME), from the same config and constraints.
+# Layout takes one unit alone at its default parameters (PNR_TOP), a reduced unit by the name of its
+# wrapper in syn/units/, or the top with a shipped build (PNR_TOP=tt_top PNR_BUILD=NAME), from the
+# same config and constraints.
 PNR_TOP ?= tt_event_seq
 PNR_BUILD ?= small
 PNR_RUN := $(if $(filter $(TOP),$(PNR_TOP)),$(PNR_BUILD),unit-$(PNR_TOP))
@@ -149,7 +160,7 @@ equiv:
 	mkdir -p $(EQ_DIR)/in
 	$(GATESYN) ref --top $(PNR_TOP) $(addprefix -G,$(PNR_PARAMS)) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/ref.findings \
-	  -f $(RTL_LIST) 2>&1 | tee $(EQ_DIR)/ref.log
+	  -f $(RTL_LIST) $(call unit_wrapper,$(PNR_TOP)) 2>&1 | tee $(EQ_DIR)/ref.log
 	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/routed.v
 	cp -r $(call synth_dir,$(PNR_RUN))/stages $(EQ_DIR)/in/stages
 	{ echo "input_paths:"; \
