@@ -1,0 +1,40 @@
+// Z-channel selector of layer 0 at the small build, laid out alone in place of the default size.
+module tt_zsel_small
+  import tt_pkg::*;
+#(
+    localparam tt_build_t BUILD = '{
+        layers: 4,
+        channels: MAX_CHANNELS,
+        segs_per_link: 16,
+        events: 4,
+        min_layers: 4
+    },
+    localparam int unsigned DEPTH = tt_stream_depth(BUILD)
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic      [             1:0]            proj_valid_i,
+    input  tt_proj_t  [             1:0]            proj_i,
+    input  tt_evcfg_t [             1:0]            evcfg_i,
+    input  logic                                    fe_cfg_bank_i,
+    input  logic                                    clear_i,
+    output tt_entry_t [MAX_CHANNELS-1:0][DEPTH-1:0] stream_o,
+    output logic      [MAX_CHANNELS-1:0][COUNT_W:0] count_o
+);
+
+  tt_zsel #(
+      .BUILD(BUILD),
+      .LAYER(0)
+  ) u_zsel (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .proj_valid_i (proj_valid_i),
+      .proj_i       (proj_i),
+      .evcfg_i      (evcfg_i),
+      .fe_cfg_bank_i(fe_cfg_bank_i),
+      .clear_i      (clear_i),
+      .stream_o     (stream_o),
+      .count_o      (count_o)
+  );
+
+endmodule
