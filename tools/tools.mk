@@ -75,7 +75,7 @@ EQCHECK := eqcheck
 build_by_name = $(filter $(1):%,$(BUILDS))
 synth_dir = $(FLOW_ROOT)/synth/$(1)
 
-.PHONY: synth synth-run pnr equiv gls
+.PHONY: synth synth-run pnr hold-paths equiv gls
 
 # SYNTHESIS
 # synth-NAME synthesizes one shipped build at the slow corner; synth is the default build.
@@ -142,6 +142,16 @@ pnr: synth-$(PNR_RUN)
 	@cat $(PNR_DIR)/signoff/signoff.rpt
 	@grep -qx 'result pass' $(PNR_DIR)/signoff/signoff.rpt || { echo "pnr: sign-off checks failed" >&2; exit 1; }
 	$(MAKE) --no-print-directory equiv
+
+# hold-paths groups the ends below the hold margin by start and end, on a saved step of the last
+# pnr (HOLD_STEP, by default the clock tree).
+HOLD_STEP ?= 4_cts
+
+hold-paths:
+	@test -f $(PNR_RESULTS)/$(HOLD_STEP).odb || { echo "hold-paths: no $(HOLD_STEP).odb, run make pnr" >&2; exit 1; }
+	cd $(PNR_DIR) && HOLD_STEP=$(HOLD_STEP) HOLD_DIR=$(PNR_DIR)/hold $(FLOW_MAKE) \
+	  RUN_SCRIPT=$(CURDIR)/syn/hold_paths.tcl RUN_LOG_NAME_STEM=hold_paths run 2>&1 | tee $(PNR_DIR)/hold_paths.log
+	@cat $(PNR_DIR)/hold/hold_paths.rpt
 
 # EQUIVALENCE
 # The routed netlist is proved against a flat reference written from the RTL of the same build.
