@@ -31,6 +31,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # A unit laid out alone has thousands of ports, so pins take every track to fit the die edge.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION = 45
+# The z-channel selector has a port for every bit of both configuration banks (8,477 in all), and at
+# 45% its die edge holds only 7,176 pin positions, so the die is sized for the pins instead.
+ifeq ($(TT_TOP),tt_zsel_small)
+export CORE_UTILIZATION = 30
+endif
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
