@@ -48,6 +48,10 @@ module tb_top #(
   logic                   pready;
   logic                   pslverr;
 
+  // The gate-level netlist is synthesized for one build and takes no parameters.
+`ifdef TT_GATE_LEVEL
+  `include "tb_dut_netlist.svh"
+`else
   tt_top #(
       .LAYERS(LAYERS),
       .SEGS_PER_LINK(SEGS_PER_LINK),
@@ -88,6 +92,7 @@ module tb_top #(
       .pready_o(pready),
       .pslverr_o(pslverr)
   );
+`endif
 
   always #1 clk_i = ~clk_i;
 

@@ -1,0 +1,5 @@
++incdir+.
++incdir+../tb
+../model/tt_model_pkg.sv
+../tb/tt_tb_pkg.sv
+../tb/tb_top.sv
