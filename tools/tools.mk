@@ -190,20 +190,38 @@ equiv:
 	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml 2>&1 | tee eqcheck.log
 
 # GATE LEVEL
-# The synthesized top of GLS_BUILD runs from X with the cell models and no timing.
+# The synthesized top of GLS_BUILD runs from X with the cell models and no timing. The reset check
+# of dv/gls runs first, then the smoke test of the top-level testbench with its model and
+# scoreboard. gls-sim reruns both on the netlist of the last synthesis.
 GLS_BUILD ?= small
 GLS_DIR := $(FLOW_ROOT)/gls/$(GLS_BUILD)
+GLS_PARAMS = $(call build_params,$(call build_by_name,$(GLS_BUILD)))
 GLS_CELLS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GLS_SMOKE_ARGS ?= +test=smoke +seed=oak
+GLS_SIM = $(POPPY) sim -nospecify --timescale 1ns/1ps $(addprefix -G,$(GLS_PARAMS)) \
+  $(addprefix -v ,$(GLS_CELLS)) $(addprefix $(CURDIR)/,$(MODEL_FILES)) \
+  $(call synth_dir,$(GLS_BUILD))/$(TOP).v
+
+# gls_check,LOG: a pass line and no error line
+gls_check = grep -q 'TEST PASSED' $(1) || { echo "gls: no TEST PASSED in $(1)" >&2; exit 1; }; \
+  if grep -qE '$(SIM_ALT_FAILURE)' $(1); then echo "gls: errors in $(1)" >&2; exit 1; fi
+
+.PHONY: gls-sim
 
 gls: synth-$(GLS_BUILD)
+	$(MAKE) --no-print-directory gls-sim
+
+gls-sim:
+	@test -f $(call synth_dir,$(GLS_BUILD))/$(TOP).v || { echo "gls: no netlist, run make gls" >&2; exit 1; }
 	rm -rf $(GLS_DIR)
 	mkdir -p $(GLS_DIR)
-	cd $(GLS_DIR) && $(POPPY) sim -nospecify --timescale 1ns/1ps --top tb_gls \
-	  $(addprefix -G,$(call build_params,$(call build_by_name,$(GLS_BUILD)))) \
-	  $(addprefix -v ,$(GLS_CELLS)) $(addprefix $(CURDIR)/,$(MODEL_FILES)) \
-	  $(call synth_dir,$(GLS_BUILD))/$(TOP).v $(CURDIR)/dv/gls/tb_gls.sv 2>&1 | tee $(GLS_DIR)/gls.log
-	@grep -q 'TEST PASSED' $(GLS_DIR)/gls.log || { echo "gls: no TEST PASSED" >&2; exit 1; }
-	@if grep -qE '$(SIM_ALT_FAILURE)' $(GLS_DIR)/gls.log; then echo "gls: errors in $(GLS_DIR)/gls.log" >&2; exit 1; fi
+	start=$$(date +%s); cd $(GLS_DIR) && $(GLS_SIM) --top tb_gls $(CURDIR)/dv/gls/tb_gls.sv 2>&1 \
+	  | tee $(GLS_DIR)/reset.log; echo "gls reset check: $$(($$(date +%s) - start)) s"
+	@$(call gls_check,$(GLS_DIR)/reset.log)
+	start=$$(date +%s); cd $(GLS_DIR) && $(GLS_SIM) --top tb_top +define+TT_GATE_LEVEL \
+	  -F $(CURDIR)/dv/gls/smoke.f $(GLS_SMOKE_ARGS) 2>&1 | tee $(GLS_DIR)/smoke.log; \
+	  echo "gls smoke test: $$(($$(date +%s) - start)) s"
+	@$(call gls_check,$(GLS_DIR)/smoke.log)
 
 tool-versions:
 	@for tool in gatesyn laypnr poppy eqcheck verilator slang yosys sby; do \
