@@ -25,10 +25,29 @@ set output_min 0
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock core_clk_io -max $input_max $data_inputs
-set_input_delay -clock core_clk_io -min $input_min $data_inputs
-set_output_delay -clock core_clk_io -max $output_max [all_outputs]
-set_output_delay -clock core_clk_io -min $output_min [all_outputs]
+# PORT REFERENCE IN LAYOUT
+# Layout counts the port delays from the clock's arrival at one register of the block instead. The
+# tree reaches that register at each corner's own latency, whereas the port clock takes one latency
+# for all corners, early from the fast tree and late from the slow one. Inputs then missed hold at
+# WC and outputs at BC by the difference between the trees, some 90 ps, and got hold buffers for it.
+# The SRAM macros are passed over because their clock pins sit on branches of their own.
+set port_clock core_clk_io
+set port_reference {}
+if {[llength [info commands ord::get_db]] > 0} {
+  set register_clocks {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {![string match fake* [get_property [$pin instance] ref_name]]} {
+      lappend register_clocks [get_full_name $pin]
+    }
+  }
+  set port_clock core_clk
+  set port_reference [list -reference_pin [get_pins [lindex [lsort $register_clocks] 0]]]
+}
+
+set_input_delay -clock $port_clock {*}$port_reference -max $input_max $data_inputs
+set_input_delay -clock $port_clock {*}$port_reference -min $input_min $data_inputs
+set_output_delay -clock $port_clock {*}$port_reference -max $output_max [all_outputs]
+set_output_delay -clock $port_clock {*}$port_reference -min $output_min [all_outputs]
 
 # PORT ELECTRICAL
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
