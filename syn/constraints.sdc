@@ -11,13 +11,6 @@ set_clock_transition 20 [get_clocks core_clk]
 # The neighbouring blocks launch and capture in flops on the same clock tree. Each side of a port
 # gets 30% of the period for its own logic and wiring, and the minimum delays stand for a neighbour
 # flop with no logic after it, which is what the hold checks at the fast corner must survive.
-# The delays refer to a virtual clock of the same period, which stands for the neighbour's flops.
-# Layout aligns it with the built clock tree, so the ports see the insertion delay that the flops
-# inside see. Against the ideal clock every input would lose the whole tree delay in hold.
-create_clock -name core_clk_io -period $clock_period
-set_clock_uncertainty -setup 50 [get_clocks core_clk_io]
-set_clock_uncertainty -hold 20 [get_clocks core_clk_io]
-
 set input_max [expr {0.30 * $clock_period}]
 set input_min 40
 set output_max [expr {0.30 * $clock_period}]
@@ -25,14 +18,13 @@ set output_min 0
 
 set data_inputs [all_inputs -no_clocks]
 
-# PORT REFERENCE IN LAYOUT
-# Layout counts the port delays from the clock's arrival at one register of the block instead. The
-# tree reaches that register at each corner's own latency, whereas the port clock takes one latency
-# for all corners, early from the fast tree and late from the slow one. Inputs then missed hold at
-# WC and outputs at BC by the difference between the trees, some 90 ps, and got hold buffers for it.
-# The SRAM macros are passed over because their clock pins sit on branches of their own.
-set port_clock core_clk_io
-set port_reference {}
+# PORT CLOCK
+# Layout counts the port delays from the arrival of clk_i at one register of the block, which the
+# tree reaches at each corner's own latency, so a port is timed like a path between two flops of
+# this tree. Against the ideal edge every input would lose the whole tree delay in hold, and a
+# virtual clock given the tree's latency has one value for both corners, which cost thousands of
+# hold buffers on ports. The SRAM macros are passed over because their clock pins sit on branches
+# of their own. Synthesis has no tree, and there the delays refer to a virtual clock of the period.
 if {[llength [info commands ord::get_db]] > 0} {
   set register_clocks {}
   foreach pin [all_registers -edge_triggered -clock_pins] {
@@ -42,6 +34,12 @@ if {[llength [info commands ord::get_db]] > 0} {
   }
   set port_clock core_clk
   set port_reference [list -reference_pin [get_pins [lindex [lsort $register_clocks] 0]]]
+} else {
+  create_clock -name core_clk_io -period $clock_period
+  set_clock_uncertainty -setup 50 [get_clocks core_clk_io]
+  set_clock_uncertainty -hold 20 [get_clocks core_clk_io]
+  set port_clock core_clk_io
+  set port_reference {}
 }
 
 set_input_delay -clock $port_clock {*}$port_reference -max $input_max $data_inputs

@@ -3,7 +3,6 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 set step [expr {[info exists ::env(HOLD_STEP)] ? $::env(HOLD_STEP) : "4_cts"}]
 load_design $step.odb $step.sdc
-source_step_tcl PRE SIGNOFF
 set_propagated_clock [all_clocks]
 estimate_parasitics -placement
 
