@@ -123,12 +123,7 @@ PNR_PARAMS := $(if $(filter $(TOP),$(PNR_TOP)),$(call build_params,$(call build_
 PNR_DIR := $(FLOW_ROOT)/pnr/$(PNR_RUN)
 PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_TOP)/base
 PNR_NETLIST := $(call synth_dir,$(PNR_RUN))/$(PNR_TOP).v
-# The hook aligns the port clock of the constraints with the clock tree. It runs after the
-# floorplan and again before the steps that time the design from a saved database.
-PNR_HOOK := $(CURDIR)/tools/pnr_hook.tcl
-PNR_HOOKS := $(foreach step,POST_FLOORPLAN PRE_CTS PRE_GLOBAL_ROUTE PRE_DETAIL_ROUTE PRE_FINAL_REPORT \
-  PRE_SIGNOFF,$(step)_TCL=$(PNR_HOOK))
-FLOW_MAKE := $(PNR_HOOKS) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+FLOW_MAKE := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) TT_TOP=$(PNR_TOP) \
   TT_NETLIST=$(PNR_NETLIST) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(NUM_CORES)
 
