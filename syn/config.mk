@@ -44,3 +44,8 @@ export TNS_END_PERCENT = 100
 # short of hold at the fast corner, so repair aims 20 ps above zero, on top of the 20 ps of hold
 # uncertainty in the constraints.
 export HOLD_SLACK_MARGIN = 20
+# The SRAM data pins of tt_meb meet hold narrowly, and routed wires came out 22 ps faster than the
+# estimate on them (one layout ended at -2 ps at BC), so repair aims higher there.
+ifeq ($(TT_TOP),tt_meb)
+export HOLD_SLACK_MARGIN = 40
+endif
