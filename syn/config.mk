@@ -47,5 +47,5 @@ export HOLD_SLACK_MARGIN = 20
 # The SRAM data pins of tt_meb meet hold narrowly, and routed wires came out 22 ps faster than the
 # estimate on them (one layout ended at -2 ps at BC), so repair aims higher there.
 ifeq ($(TT_TOP),tt_meb)
-export HOLD_SLACK_MARGIN = 40
+export HOLD_SLACK_MARGIN = 30
 endif
