@@ -575,12 +575,17 @@ task automatic test_r2_lane_noise();
   end
 endtask
 
-// R2-5: 64 separated clusters in one subchannel, each reported by all three lanes.
+// R2-5: 64 separated clusters in one subchannel, each reported by every lane. The first three lanes
+// move their reference segment to a window corner so that each finds its own candidate, later lanes
+// stay in the middle.
 task automatic test_r2_dense_lanes();
   int dy[$];
   int da[$];
   int per_link = SEGS_PER_LINK < 32 ? SEGS_PER_LINK : 32;
   int clusters = 2 * per_link;
+  int lanes = generator.lanes.size();
+  int rounds = plusarg_int("events", 2);
+  int worst = 0;
   // Offsets in eighths of (DY, DA) = (10, 10), lanes 0, 1 and 2
   int lane_dy[3] = '{-8, 8, -8};
   int lane_da[3] = '{-8, 8, 8};
@@ -589,7 +594,7 @@ task automatic test_r2_dense_lanes();
     da.push_back(10);
   end
   flat_config(dy, da);
-  for (int round = 0; round < 2; round++) begin
+  for (int round = 0; round < rounds; round++) begin
     tt_tb_event ev = new_event();
     logic [31:0] data[MAX_LINKS][$];
     int base = -2000 + 7 * round;
@@ -610,16 +615,19 @@ task automatic test_r2_dense_lanes();
     send_pattern(ev, data, 1);
     wait_for_contribution(ev, 5000);
     if (!ev.contrib_seen) continue;
-    $display("R2-5 event %0d: %0d candidates, %0d tracks, latency %0d cycles", ev.evnum,
-             ev.result.candidates, ev.result.survivors, ev.latency);
-    if (ev.result.candidates != 3 * clusters || ev.result.survivors != clusters)
+    $display("R2-5 event %0d: %0d lanes, %0d candidates, %0d tracks, latency %0d cycles", ev.evnum,
+             lanes, ev.result.candidates, ev.result.survivors, ev.latency);
+    if (ev.latency > worst) worst = ev.latency;
+    if (ev.result.candidates != lanes * clusters || ev.result.survivors != clusters)
       fail($sformatf("%s: the pattern gives %0d candidates and %0d tracks, meant %0d and %0d",
-                     event_name(ev), ev.result.candidates, ev.result.survivors, 3 * clusters, clusters));
+                     event_name(ev), ev.result.candidates, ev.result.survivors, lanes * clusters,
+                     clusters));
     if (ev.latency > 192)
       fail($sformatf("%s: latency %0d cycles for %0d candidates in one channel, limit 192",
                      event_name(ev), ev.latency, ev.result.candidates));
     wait_cycles(600);
   end
+  $display("R2-5 max latency %0d cycles at %0d layers, %0d segments per link", worst, LAYERS, per_link);
 endtask
 
 // DR-6: a non-reference layer puts its entries between two consecutive reference windows while two
