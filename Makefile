@@ -8,7 +8,10 @@ TOP := tt_top
 # Shipped builds of the top, as name:PARAMETER=value,... with the default first
 BUILDS := default:LAYERS=6,SEGS_PER_LINK=64,EVENTS=16 \
           small:LAYERS=4,SEGS_PER_LINK=16,EVENTS=4 \
-          large:LAYERS=8,SEGS_PER_LINK=128,EVENTS=32
+          large:LAYERS=8,SEGS_PER_LINK=128,EVENTS=32 \
+          l4s32e8:LAYERS=4,SEGS_PER_LINK=32,EVENTS=8 \
+          l5s32e8:LAYERS=5,SEGS_PER_LINK=32,EVENTS=8 \
+          l7s32e8:LAYERS=7,SEGS_PER_LINK=32,EVENTS=8
 
 # SOURCES
 # Synthesis reads RTL_LIST alone and takes the macros from their Liberty views.

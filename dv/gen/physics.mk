@@ -4,7 +4,8 @@ PHYSICS_GEN := dv/gen/tt_gen.py
 PHYSICS_CASE_DIR := dv/tests/cases
 PHYSICS_RUNS := physics_noise200 physics_accuracy
 PHYSICS_CASES := physics_noise200 physics_accuracy occupancy_32_per_link occupancy_128_per_link \
-  saturation_both_charges overlap_and_boundary physics_layers4 physics_layers8
+  saturation_both_charges overlap_and_boundary physics_layers4 physics_layers8 occupancy_layers4_32 \
+  physics_layers5 physics_layers7
 
 CASE_physics_noise200 := --events 82 --tracks 10 --noise 200 --pt-min 2.0 --pt-power 1.5
 CASE_physics_accuracy := --events 80 --tracks 6 --noise 10 --pt-min 1.0 --pt-power 1.5 --fe-pt-min 0.8 \
@@ -17,6 +18,11 @@ CASE_saturation_both_charges := --events 20 --tracks 8 --noise 20 --pt-min 0.27 
 CASE_overlap_and_boundary := --events 30 --tracks 12 --noise 30 --overlap
 CASE_physics_layers4 := --layers 4 --events 40 --tracks 6 --noise 40
 CASE_physics_layers8 := --layers 8 --events 40 --tracks 10 --noise 200 --pt-min 2.0 --pt-power 1.5
+CASE_occupancy_layers4_32 := --layers 4 --segs-per-link 32 --buffer-events 8 --events 24 --tracks 8 --noise 0 \
+  --fill-per-link 32
+CASE_physics_layers5 := --layers 5 --segs-per-link 32 --buffer-events 8 --events 40 --tracks 8 --noise 60
+CASE_physics_layers7 := --layers 7 --segs-per-link 32 --buffer-events 8 --events 40 --tracks 10 --noise 120 \
+  --pt-min 2.0 --pt-power 1.5
 
 .PHONY: physics physics-check cases
 

@@ -1,0 +1,1 @@
+-f dv/tb/files.f
