@@ -182,6 +182,8 @@ module tb_top #(
   bit apb_slverr;
   longint apb_cycle;
 
+  `include "tb_cover.svh"
+
   // REPORTING
   function automatic void fail(string message);
     errors++;
@@ -291,15 +293,18 @@ module tb_top #(
     end
     if ((accept && reject) || position < 0) begin
       count_expected[level==1?5 : 6]++;
+      strobe_cover.sample(level, STROBE_STRAY);
       return;
     end
     for (int n = 0; n < position; n++) begin
       int idx = level == 1 ? l1_waiting.pop_front() : l2_waiting.pop_front();
       events[idx].fate = FATE_LOST;
       count_expected[level==1?3 : 4]++;
+      strobe_cover.sample(level, STROBE_LOST);
     end
     begin
       int idx = level == 1 ? l1_waiting.pop_front() : l2_waiting.pop_front();
+      strobe_cover.sample(level, STROBE_MATCHED);
       if (reject) events[idx].fate = FATE_REJECTED;
       else if (level == 1) begin
         events[idx].fate = FATE_WAIT_L2;
@@ -382,6 +387,8 @@ module tb_top #(
     end
     ev.result = model.run(input_data);
     if (ev.result.candidates > max_candidates) max_candidates = ev.result.candidates;
+    contrib_cover.sample(word);
+    if (!word[53]) sample_corners(ev, cfg);
 
     if ((word & mask) !== ev.result.contrib)
       fail($sformatf(
@@ -657,6 +664,7 @@ module tb_top #(
       if (verbose) $display("[%0d] pretrigger %0d busy %0d", cycle, ev.evnum, busy);
       last_pretrigger_cycle = cycle;
     end
+    sample_commit();
     if (l1a || l1r) match_strobe(1, l1a, l1r, l1_evnum);
     if (l2a || l2r) match_strobe(2, l2a, l2r, l2_evnum);
     if (verbose && (l1a || l1r)) $display("[%0d] L1 %0d%0d %0d", cycle, l1a, l1r, l1_evnum);
@@ -697,8 +705,12 @@ module tb_top #(
       if (merger_current == null) begin
         merger_current = new();
         merger_current.first_cycle = cycle;
+        merger_cover.sample(merger_tdata[61:54]);
       end
       merger_current.beats.push_back(merger_tdata);
+      if (merger_current.beats.size() > 1 &&
+          merger_current.beats.size() - 1 <= int'(merger_current.beats[0][53:44]))
+        saturation_cover.sample(merger_tdata[61:46]);
       last_output_cycle = cycle;
       if (merger_tlast) begin
         merger_current.last_cycle = cycle;
@@ -710,6 +722,7 @@ module tb_top #(
       if (daq_current == null) begin
         daq_current = new();
         daq_current.first_cycle = cycle;
+        daq_cover.sample({daq_tdata[61:60], daq_tlast});
       end
       daq_current.beats.push_back(daq_tdata);
       last_output_cycle = cycle;
@@ -1105,6 +1118,7 @@ module tb_top #(
     saturated_positive = 0;
     saturated_negative = 0;
     pinned_marker_cycle = -1;
+    last_commit_access = -10;
     max_candidates = 0;
     foreach (flagged[n]) flagged[n] = 0;
     foreach (count_expected[n]) count_expected[n] = 0;
