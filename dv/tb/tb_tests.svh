@@ -386,6 +386,30 @@ task automatic test_pt_saturation();
   expect_some(saturated_positive > 0 && saturated_negative > 0, "q/pt saturated at both charges");
 endtask
 
+// Budgets below the latency of ordinary events, so that the late flag is set and clear.
+task automatic test_late_budget();
+  int budgets[4] = '{192, 10, 40, 80};
+  int late = 0;
+  int on_time = 0;
+  knobs.events = plusarg_int("events", 30);
+  knobs.max_segments = 16;
+  generated_config();
+  foreach (budgets[n]) begin
+    apb_write(ADDR_CFG_ID, take_cfg_id());
+    apb_write(ADDR_BUDGET, budgets[n]);
+    apb_write(ADDR_COMMIT, 1);
+    traffic(knobs.events, 1);
+  end
+  wait_cycles(1000);
+  foreach (events[n])
+    if (events[n].contrib_seen && !events[n].contrib[53]) begin
+      if (events[n].contrib[49]) late++;
+      else on_time++;
+    end
+  $display("late flag set on %0d processed events and clear on %0d", late, on_time);
+  expect_some(late > 0 && on_time > 0, "processed events on both sides of the budget");
+endtask
+
 // COMMIT in the same cycle as every end-of-event marker of an event.
 task automatic test_commit_at_marker();
   knobs.max_segments = 6;
@@ -858,6 +882,7 @@ task automatic run_test();
     "dr10_merger_stall": test_dr10_merger_stall();
     "busy_ignored": test_busy_ignored();
     "pt_saturation": test_pt_saturation();
+    "late_budget": test_late_budget();
     "commit_at_marker": test_commit_at_marker();
     "reset_mid_traffic": test_reset_mid_traffic();
     "reset_first_cycle": test_reset_first_cycle();
