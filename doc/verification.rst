@@ -10,9 +10,10 @@ Testbench
 ---------
 
 ``dv/tb/tb_top.sv`` instantiates ``tt_top`` with the parameters ``LAYERS``, ``SEGS_PER_LINK`` and
-``EVENTS``. The other builds are thin wrappers in ``dv/tb/l4s16e4`` and ``dv/tb/l8s128e32``, because
-the test runner builds one binary per testbench folder. Inputs are driven on the falling edge and
-everything is sampled on the rising edge, so the monitor sees the values the design sampled.
+``EVENTS``. The other builds are thin wrappers in folders named after their parameters (for example
+``dv/tb/l5s32e8``), because the test runner builds one binary per testbench folder. Inputs are driven
+on the falling edge and everything is sampled on the rising edge, so the monitor sees the values the
+design sampled.
 
 The testbench contains these models:
 
@@ -36,6 +37,28 @@ marker or when the inactivity timer or the event limit expires. The tracker keep
 event per link, the close cycle and whether a timer closed it. The link drivers never send a word
 within four cycles of a timer expiry on that link. This keeps the attribution independent of the
 exact cycle in which the design counts the timer.
+
+Builds
+------
+
+The parameters are swept over six builds, which are also the lint builds of the ``Makefile``. The
+table gives the values of each parameter's range that every build adds to the sweep. A build of a
+top-level testbench takes several minutes, so we add one only where it reaches a new value.
+
+=============  ======  =============  ======  ==================================================
+folder         LAYERS  SEGS_PER_LINK  EVENTS  values covered
+=============  ======  =============  ======  ==================================================
+``dv/tb``      6       64             16      6 layers, 64 segments, 16 events
+``l4s16e4``    4       16             4       4 layers, 16 segments, 4 events
+``l4s32e8``    4       32             8       4 layers at 32 segments, for the dense-lanes case
+``l5s32e8``    5       32             8       5 layers, 32 segments, 8 events
+``l7s32e8``    7       32             8       7 layers
+``l8s128e32``  8       128            32      8 layers, 128 segments, 32 events
+=============  ======  =============  ======  ==================================================
+
+Every build runs a smoke test, a random test with backpressure and one generated case file. The
+dense-lanes case runs at 4, 5, 6, 7 and 8 layers with 32 segments on each link, which the builds
+with 64 and 128 segments send as well.
 
 Reference model
 ---------------
@@ -142,18 +165,23 @@ top_dr9_oldest_held         the oldest slot waits for L2 while 28 later events a
 top_dr10_merger_stall       merger stalled across 60 events, then released                DR-10
 top_r2_lane_noise           a five-layer track without its lane-0 reference segment and   R2-2
                             a noise segment on that layer
-top_r2_dense_lanes          64 clusters in one subchannel, each found by all three        R2-5
-                            lanes, 192 candidates in one channel
+top_r2_dense_lanes          64 clusters in one subchannel, each found by every lane,      R2-5
+                            192 candidates in one channel at six layers
 top_busy_ignored            pretriggers that ignore busy (not-processed events)
 top_pt_saturation           fit tables that saturate q/pt at both charges
 top_commit_at_marker        ``COMMIT`` in the same cycle as the end-of-event markers      R2-4
 top_reset_mid_traffic       three resets in the middle of traffic
 top_reset_first_cycle       pretrigger, link word and APB write in the first cycle after
                             reset, APB read started during reset
+top_late_budget             four batches of events with ``BUDGET`` at 192, 10, 40 and
+                            80 cycles, so the late flag is set and clear
 top_case_*                  hand-written and generated case files
 top_l4_*, top_l8_*          smoke and random tests at LAYERS=4 SEGS_PER_LINK=16 EVENTS=4
                             and LAYERS=8 SEGS_PER_LINK=128 EVENTS=32
+top_l4s32_*, top_l5_*,      smoke, random and dense-lanes tests of the builds
+top_l7_*                    ``l4s32e8``, ``l5s32e8`` and ``l7s32e8``
 top_l8_dr6_turn             the turn pattern at eight layers, 32 segments per link        DR-6
+top_l8_r2_dense_lanes       the dense-lanes pattern at eight layers, 320 candidates       R2-5
 ==========================  ============================================================  ===========
 
 R2-1 (claims of dropped candidates) has no directed test at the top level. The random and dense
@@ -171,9 +199,14 @@ is its deflection, so every distance in a pattern is exact.
   lane-0 reference layer. The sign is flipped every other event. Lane 0 finds three layers only,
   lanes 1 and 2 find six layers with the noise segment, and the test expects a record that holds
   all five track segments.
-* ``r2_dense_lanes`` sets DY = DA = 10. Layers 0, 4 and 5 sit at the cluster centre and the
-  reference layers 2, 3 and 1 at (-8, -8), (+8, +8) and (-8, +8) in (y, alpha). Clusters are 60
-  apart in y. Each lane finds four layers per cluster, which gives 192 candidates and 64 tracks.
+* ``r2_dense_lanes`` sets DY = DA = 10 and sends 64 clusters, 60 apart in y, with one segment per
+  layer and 32 segments on each link. The reference layers of lanes 0, 1 and 2 sit at (-8, -8),
+  (+8, +8) and (-8, +8) in (y, alpha) from the cluster centre, and every other layer at the centre.
+  Every lane then finds a candidate for every entry of its reference stream, and each cluster
+  leaves one track. At six layers (reference layers 2, 3 and 1) each lane finds four layers, which
+  gives 192 candidates and 64 tracks. The candidates number 64 at four layers, 128 at five, 256 at
+  seven and 320 at eight. The test checks every event against the model and its latency against
+  192 cycles, and ends with the line ``R2-5 max latency <n> cycles``.
 * ``dr6_turn`` gives the reference layers alphas 10 apart with DA = 0 on them, so they never hit
   each other, and DA = 30 on the two hitting layers. The turning layer has its entries in the gap
   after the first, the middle or the second-to-last reference entry, one event each. Three
@@ -188,15 +221,60 @@ is its deflection, so every distance in a pattern is exact.
 Cover points
 ------------
 
-The summary lines at the end of each run report what was reached:
+The cover points of the test plan are covergroups in ``dv/tb/tb_cover.svh``. Verilator records them
+when the testbench is built with ``--coverage-user`` (``run_tests.py --coverage``), and their bins are
+read from the coverage database, because ``get_coverage()`` returns zero in Verilator. A point that is
+a property of the stimulus is computed from the words the link tracker gave the event, its
+configuration and the model's result, never from signals inside the design.
 
-* events processed and not processed, slotted and overflowed;
-* lost and stray strobes at both levels, strobes before the contribution word;
-* merger drops and the dropped count in a header;
-* commits whose swap met a pretrigger, and commits in the cycle of end-of-event markers;
-* q/pt saturated at +32767 and at -32768;
-* the maximum latency, at up to 32 segments per link and over all events;
-* the lowest DAQ rate in beats per cycle over packets of 32 beats or more.
+======================================  ================================================  ==========================
+covergroup and coverpoint               where sampled and bins                            tests that hit it
+======================================  ================================================  ==========================
+``corner_cg.zchannel_overlap``          processed event, a segment joins two or more      top_smoke, top_random_bp,
+                                        z-channels                                        top_broken_links
+``corner_cg.equal_yproj_layers``        processed event, segments of two layers with      top_smoke, top_random_bp,
+                                        equal projected y in one channel and subchannel   top_broken_links
+``corner_cg.half_chamber_boundary``     processed event, a surviving track of the model   top_smoke, top_random_bp,
+                                        with hits on both half-chambers                   top_broken_links
+``commit_cg.commit_on_marker``          APB and link ports, a marker in the access cycle  top_commit_at_marker
+                                        of a ``COMMIT`` write
+``commit_cg.commit_meets_pretrigger``   APB and pretrigger ports, a pretrigger in the     top_reconfig_quick
+                                        access cycle of a ``COMMIT`` write
+                                        (``access_cycle``) or the cycle after it
+                                        (``cycle_after``)
+``saturation_cg.qpt_saturated``         merger port, q/pt of a track record at 32767      top_pt_saturation
+                                        (``positive``) or -32768 (``negative``)
+``contrib_cg.trigger``                  contribution port                                 top_smoke and most others
+``contrib_cg.late``                     contribution port                                 top_late_budget,
+                                                                                          top_r2_dense_lanes
+``contrib_cg.link_error``               contribution port                                 top_broken_links
+``contrib_cg.timeout``                  contribution port                                 top_broken_links
+``contrib_cg.overflow``                 contribution port                                 top_dr2_buffer_full,
+                                                                                          top_busy_ignored
+``contrib_cg.not_processed``            contribution port                                 top_busy_ignored,
+                                                                                          top_random_bp
+``contrib_cg.buffer_overflow``          contribution port, no buffer slot for a           top_dr2_buffer_full,
+                                        processed (``processed``) and for a               top_busy_ignored
+                                        not-processed event (``not_processed``)
+``daq_cg.packet_form``                  DAQ port, header beat of a full packet            top_smoke and most others
+                                        (``full``)
+``daq_cg.packet_form``                  DAQ port, header beat with the overflow bit and   top_dr2_buffer_full,
+                                        TLAST (``overflow_header``)                       top_busy_ignored
+``daq_cg.packet_form``                  DAQ port, header beat with the not-processed bit  top_busy_ignored,
+                                        (``not_processed``)                               top_random_bp
+``merger_cg.merger_drop``               merger port, header beat with a non-zero count    top_dr10_merger_stall
+                                        of dropped packets
+``strobe_cg.level_fate``                strobe ports, as the testbench's event queue      top_random_bp
+                                        matches them, ``l1`` and ``l2`` crossed with
+                                        ``matched``, ``lost`` and ``stray``
+======================================  ================================================  ==========================
+
+The segments of the corner points are those the finder may use: on a link enabled in the event's
+configuration, before the marker, within ``SEGS_PER_LINK`` and with good parity.
+
+The summary lines at the end of each run still report the maximum latency, at up to 32 segments
+per link and over all events, and the lowest DAQ rate in beats per cycle over packets of 32 beats or
+more.
 
 Case files
 ----------
@@ -297,3 +375,42 @@ The largest latency at up to 32 segments per link was 225 cycles, in ``top_r2_de
 192 candidates in one channel). Without that pattern the largest was 117 cycles, in
 ``top_l8_dr6_turn`` at eight layers, and 111 cycles in ``top_dr6_turn`` at six layers, against the
 limit of 192.
+
+Sweep builds
+~~~~~~~~~~~~
+
+The tests of the sweep builds, ``top_late_budget`` and the dense-lanes tests ran in the second
+simulator through the runner (``make sim-alt`` with ``TEST_ARGS='--filter ...'``), with the seeds
+of ``dv/tests.txt``. The Verilator builds with coverage of the six testbenches had not finished
+when these results were taken.
+
+==========================  =======  ========================================================
+test                        result   notes
+==========================  =======  ========================================================
+top_l4s32_smoke             pass
+top_l4s32_random_bp         pass
+top_l4s32_r2_dense_lanes    pass     64 candidates and 64 tracks, latency 98 cycles
+top_case_layers4_s32        pass
+top_l5_smoke                pass
+top_l5_random_bp            pass
+top_l5_r2_dense_lanes       pass     128 candidates and 64 tracks, latency 161 cycles
+top_case_layers5            pass
+top_l7_smoke                pass
+top_l7_random_bp            pass
+top_l7_r2_dense_lanes       known    256 candidates and 64 tracks, latency 288 cycles
+top_case_layers7            pass
+top_l8_r2_dense_lanes       known    320 candidates and 64 tracks, latency 351 cycles
+top_r2_dense_lanes          known    192 candidates and 64 tracks, latency 225 cycles
+top_late_budget             pass     late flag set on the 30 processed events under a budget
+                                     of 10 cycles and clear on the other 90 (latency at most
+                                     42 cycles)
+==========================  =======  ========================================================
+
+Every dense-lanes event matched the model, and only its latency failed. The latency is the number
+of candidates in the channel plus 31 to 34 cycles, as expected from a remover that takes one
+candidate per channel per cycle, so the dense pattern meets 192 cycles at four and five layers and
+misses it from six layers up.
+
+The tests listed in the cover point table were found to hit their bins in runs of the same tests
+in the second simulator, with a copy of the testbench that reported each bin at the end of the run.
+The Verilator coverage database with these covergroups has not been produced yet.
