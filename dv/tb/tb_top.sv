@@ -1026,6 +1026,9 @@ module tb_top #(
         "readouts",
         "queue full"
     };
+    // Stray strobes stop before the reads, so that none lands in the access cycle of its counter
+    knobs.stray_percent = 0;
+    repeat (2) @(negedge clk_i);
     count_expected[9]  = merger_drops;
     count_expected[10] = readouts;
     count_expected[11] = 0;
