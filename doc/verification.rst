@@ -411,6 +411,14 @@ of candidates in the channel plus 31 to 34 cycles, as expected from a remover th
 candidate per channel per cycle, so the dense pattern meets 192 cycles at four and five layers and
 misses it from six layers up.
 
+The existing ``top_*`` tests were rerun in the same way after the covergroups were added, except
+``top_reconfig_acceptance``, which was not rerun. Two failed on an event counter, ``top_dr2_lost_l2``
+(stray L1 read 152, expected 153) and ``top_l4_random_bp`` (stray L2 read 116, expected 117). In
+both a stray strobe arrived in the access cycle of the counter's read, which the monitor counted
+ahead of the design. The testbench now stops stray strobes two cycles before it reads the
+counters, and both tests pass. The covergroup objects moved the random streams of the drivers in
+the second simulator, which is how the race came to light.
+
 The tests listed in the cover point table were found to hit their bins in runs of the same tests
 in the second simulator, with a copy of the testbench that reported each bin at the end of the run.
 The Verilator coverage database with these covergroups has not been produced yet.
