@@ -87,7 +87,7 @@ coverage:
 	exit $$status
 
 # FORMAL AND MUTANTS
-# FORMAL_ARGS and MUTANT_ARGS pass options to the scripts, for example MUTANT_ARGS='--units fifo,meb'.
+# FORMAL_ARGS and MUTANT_ARGS pass options to the scripts, for example MUTANT_ARGS='-j4 --units fifo,meb'.
 formal:
 	$(PYTHON) formal/run.py $(FORMAL_ARGS)
 

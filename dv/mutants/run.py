@@ -1,50 +1,44 @@
 #!/usr/bin/env python3
 import argparse
+import importlib.util
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from dataclasses import dataclass
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent.parent
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-COLUMNS = ["id", "file", "line", "unit", "kind", "operator", "old", "new", "tests", "waiver"]
+from mutant_table import (MAX_WAIVERS, ROOT, TABLE, TOTAL, is_proof, is_waiver, locate, read_table,
+                          test_names)
+
 COPIED = ("rtl", "dv")
-MAX_WAIVERS = 2
 RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN FAILURE|UNEXPECTED PASS)\s+(\S+)\s+\((.*)\)$")
+PROOF_SCRIPT = ROOT / "dv" / "mutants" / "prove.py"
+
+# A test may take this many times its baseline time, and never less than the floor, before the
+# wall clock stops it. A stopped test is no kill.
+TIMEOUT_SCALE = 5.0
+TIMEOUT_FLOOR = 120.0
+
+# Results that leave the target passing
+GOOD = ("killed", "waived", "proved")
 
 
 @dataclass
 class Outcome:
     state: str
+    test: str = "-"
     detail: str = ""
     seconds: float = 0.0
 
 
-# TABLE
-
-def read_table(path):
-    rows = []
-    for raw in path.read_text().splitlines():
-        if not raw or raw.startswith("#") or raw.startswith("id\t"):
-            continue
-        fields = raw.split("\t")
-        fields += [""] * (len(COLUMNS) - len(fields))
-        rows.append(dict(zip(COLUMNS, fields)))
-    return rows
-
-
-def test_names(row):
-    return [name for name in row["tests"].split(",") if name and name != "-"]
-
-
 # COPIES
 
-def make_copy(destination, source=ROOT):
+def make_copy(destination, source):
     if destination.exists():
         shutil.rmtree(destination)
     destination.mkdir(parents=True)
@@ -54,24 +48,30 @@ def make_copy(destination, source=ROOT):
 
 
 def apply_fault(copy, row):
-    """Replace the row's line in the copy. Returns the line number used, or None when it is gone."""
+    """Replace the row's line in the copy. Returns (line number or None, how it was found)."""
     path = copy / row["file"]
+    if not path.exists():
+        return None, "the file is gone"
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
-    if number not in matches:
-        # The file was edited since the draw; accept the line only where it is unambiguous
-        if len(matches) != 1:
-            return None
-        number = matches[0]
+    number, how = locate(row, [line.rstrip("\n") for line in lines])
+    if number is None:
+        return None, how
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    return number
+    return number, how
 
 
-# RUNS
+def load_runner(copy, name):
+    """The test runner of a copy, loaded as a module whose paths point into that copy."""
+    spec = importlib.util.spec_from_file_location(f"run_tests_{name}", copy / "dv" / "run_tests.py")
+    module = importlib.util.module_from_spec(spec)
+    # Data classes look their module up by name while the module is executed
+    sys.modules[spec.name] = module
+    spec.loader.exec_module(module)
+    return module
+
 
 def build_environment(work):
     environment = dict(os.environ)
@@ -84,68 +84,123 @@ def build_environment(work):
     return environment
 
 
-def run_tests(copy, tests, timeout, environment, jobs=1):
-    """Run tests of dv/tests.txt in a copy. Returns (bench built, {test: (result, reason, seconds)})."""
+# BASELINE
+# Every named test must pass on the unchanged RTL, or a failure under a fault says nothing.
+
+def run_baseline(copy, tests, jobs, environment):
     pattern = "^(" + "|".join(re.escape(name) for name in tests) + ")$"
     command = [sys.executable, "dv/run_tests.py", "--filter", pattern, "-j", str(jobs),
-               "--timeout", str(timeout), "--build-dir", "build"]
+               "--build-dir", "build"]
     status = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True, errors="replace", env=environment)
-    with (copy / "run.log").open("a") as log:
-        log.write(status.stdout)
-    built = "BUILD FAILED" not in status.stdout
+    (copy / "run.log").write_text(status.stdout)
     results = {}
     for line in status.stdout.splitlines():
         match = RESULT_LINE.match(line.strip())
         if match:
             kind, name, detail = match.groups()
-            seconds = re.search(r"([0-9.]+) s", detail)
+            seconds = re.search(r"([0-9.]+) s\b", detail)
             results[name] = (kind, detail, float(seconds.group(1)) if seconds else 0.0)
-    return built, results
+    return results
 
 
-def judge(built, results, tests):
-    if not built:
-        return Outcome("not built", "build failed")
-    for name in tests:
-        if name not in results:
-            return Outcome("not run", f"{name} gave no result")
-        kind, detail, _ = results[name]
-        if kind == "FAIL" and not detail.startswith("timed out"):
-            return Outcome("killed", f"{name}: {detail.split(';')[0]}")
-    timed_out = [name for name in tests if results[name][1].startswith("timed out")]
-    if timed_out:
-        return Outcome("SURVIVED", f"timed out in {', '.join(timed_out)}")
-    return Outcome("SURVIVED", f"passed {', '.join(tests)}")
+# ONE MUTANT
 
-
-def run_mutant(row, work, baseline, environment):
+def run_mutant(row, work, baseline, build_jobs, load_lock):
     start = time.monotonic()
-    copy = work / row["id"]
-    # Every mutant starts from the baseline snapshot, so edits to the tree during a run do not mix in
-    make_copy(copy, work / "baseline")
-    if apply_fault(copy, row) is None:
-        return Outcome("line gone", f"{row['file']} no longer holds the line", time.monotonic() - start)
-    tests = test_names(row)
-    broken = [name for name in tests if baseline.get(name, ("FAIL",))[0] != "PASS"]
-    if broken:
-        return Outcome("no baseline", f"{', '.join(broken)} fails without the fault")
-    # Fastest test first, and stop at the first kill. The bench is built once, because Verilator
-    # skips an unchanged model on the later calls.
-    results = {}
-    outcome = Outcome("not run")
-    for name in sorted(tests, key=lambda test: baseline[test][2]):
-        # A hung mutant is stopped well after the baseline time, which is no kill
-        timeout = max(120.0, 5 * baseline[name][2])
-        built, found = run_tests(copy, [name], timeout, environment)
-        results.update(found)
-        outcome = judge(built, results, list(results) if built else tests)
-        if outcome.state in ("killed", "not built", "not run"):
-            break
+    outcome = test_mutant(row, work, baseline, build_jobs, load_lock)
+    if outcome.state == "SURVIVED" and is_proof(row):
+        outcome = prove(row, work)
+    elif outcome.state == "SURVIVED" and is_waiver(row):
+        outcome.state = "waived"
     outcome.seconds = time.monotonic() - start
-    if outcome.state == "killed":
-        shutil.rmtree(copy / "build", ignore_errors=True)
+    if outcome.state in GOOD:
+        shutil.rmtree(work / row["id"] / "build", ignore_errors=True)
     return outcome
+
+
+def test_mutant(row, work, baseline, build_jobs, load_lock):
+    copy = work / row["id"]
+    make_copy(copy, work / "baseline")
+    number, how = apply_fault(copy, row)
+    if number is None:
+        return Outcome("line gone", detail=f"{row['file']}: {how}")
+    moved = "" if how == "in place" else f"line {row['line']} {how} to {number}; "
+
+    names = test_names(row)
+    if not names:
+        return Outcome("no test", detail=moved + "the row names no test")
+    broken = [name for name in names if baseline.get(name, ("FAIL",))[0] != "PASS"]
+    if broken:
+        return Outcome("no baseline", detail=moved + f"{', '.join(broken)} fails without the fault")
+
+    # The copy's own runner builds each testbench once, for the tops of the named tests only,
+    # and runs the tests against that build.
+    with load_lock:
+        runner = load_runner(copy, row["id"])
+    known = {test.name: test for test in runner.read_tests(runner.TESTS_FILE)}
+    tests = [known[name] for name in names if name in known]
+    missing = [name for name in names if name not in known]
+    if missing:
+        return Outcome("no test", detail=moved + f"{', '.join(missing)} not in dv/tests.txt")
+    build_root = copy / "build"
+    benches = {}
+    for test in tests:
+        test.seed = runner.test_seed(test.name, 0)
+        benches.setdefault(id(test.bench), (test.bench, []))[1].append(test.top)
+    for bench, tops in benches.values():
+        bench.tops = list(dict.fromkeys(tops))
+        runner.build_one(bench, build_root, False, build_jobs)
+        if not bench.build_ok:
+            errors = "; ".join(runner.build_errors(bench.build_log, limit=2))
+            return Outcome("not built", detail=moved + errors[:200])
+
+    # Fastest test first, and stop at the first kill
+    timed_out = []
+    for test in sorted(tests, key=lambda item: baseline[item.name][2]):
+        limit = max(TIMEOUT_FLOOR, TIMEOUT_SCALE * baseline[test.name][2])
+        log = build_root / test.bench.build_name / "logs" / f"{test.name}.log"
+        command = runner.verilator_command(test, build_root, False)
+        result = runner.run_test(test, command, log, limit, runner.FAILURE_PATTERN)
+        if result.reason == "timed out":
+            timed_out.append(f"{test.name} after {limit:.0f} s")
+        elif not result.passed:
+            return Outcome("killed", test.name, moved + result.reason)
+    if timed_out:
+        return Outcome("timed out", detail=moved + "stopped by the wall clock: " + ", ".join(timed_out))
+    return Outcome("SURVIVED", detail=moved + f"passed {', '.join(names)}")
+
+
+def prove(row, work):
+    """Run the equivalence proof of a row against its mutated copy."""
+    copy = work / row["id"]
+    command = [sys.executable, str(PROOF_SCRIPT), "--id", row["id"], "--original", str(work / "baseline"),
+               "--mutant", str(copy), "--work-dir", str(copy / "proof")]
+    status = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            errors="replace")
+    (copy / "proof.log").write_text(status.stdout)
+    last = status.stdout.strip().splitlines()[-1:] or ["no output"]
+    if status.returncode == 0:
+        return Outcome("proved", "proof", last[0])
+    return Outcome("not proved", "proof", f"{last[0]} (log {relative(copy / 'proof.log')})")
+
+
+def relative(path):
+    try:
+        return str(path.relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+# REPORT
+
+def print_table(rows, outcomes):
+    print()
+    print(f"{'id':<5} {'unit':<18} {'result':<12} {'test':<24} detail")
+    for row in rows:
+        outcome = outcomes[row["id"]]
+        print(f"{row['id']:<5} {row['unit']:<18} {outcome.state:<12} {outcome.test:<24} "
+              f"{outcome.detail} ({outcome.seconds:.0f} s)")
 
 
 def main():
@@ -153,13 +208,16 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--work-dir", type=Path, default=ROOT / "build" / "mutants",
                         help="folder for the copies (default build/mutants)")
-    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="mutants run at once (default: number of CPUs)")
+    parser.add_argument("--build-jobs", type=int, default=1, help="compile jobs of each mutant's build")
     parser.add_argument("--ids", help="comma-separated mutant ids to run")
     parser.add_argument("--units", help="comma-separated units whose mutants run")
     args = parser.parse_args()
 
     started = time.monotonic()
-    rows = read_table(args.table)
+    table = read_table(args.table)
+    rows = table
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
     if args.units:
@@ -170,46 +228,60 @@ def main():
     work = args.work_dir.resolve()
     work.mkdir(parents=True, exist_ok=True)
     environment = build_environment(work)
+    os.environ.update(environment)
+    jobs = max(1, args.jobs)
 
     # BASELINE
-    # Every test must pass on the unchanged RTL, or a failure under a fault says nothing.
     tests = sorted({name for row in rows for name in test_names(row)})
     baseline_copy = work / "baseline"
-    make_copy(baseline_copy)
+    make_copy(baseline_copy, ROOT)
     print(f"baseline: {len(tests)} test(s) on the unchanged RTL", flush=True)
-    _, baseline = run_tests(baseline_copy, tests, 1800, environment, args.jobs)
+    baseline = run_baseline(baseline_copy, tests, jobs, environment) if tests else {}
     for name in tests:
         kind, detail, _ = baseline.get(name, ("FAIL", "no result", 0.0))
         if kind != "PASS":
-            print(f"baseline FAIL {name} ({detail})", flush=True)
+            print(f"baseline {kind} {name} ({detail})", flush=True)
 
     # MUTANTS
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [(row, pool.submit(run_mutant, row, work, baseline, environment)) for row in rows]
-        outcomes = []
-        for row, future in futures:
-            outcome = future.result()
-            outcomes.append((row, outcome))
-            state = outcome.state
-            if state == "SURVIVED" and row["waiver"]:
-                state = "waived"
-            print(f"{state:<11} {row['id']}  {row['unit']:<17} {row['file']}:{row['line']}  "
-                  f"{row['operator']}  ({outcome.detail}; {outcome.seconds:.0f} s)", flush=True)
+    print(f"mutants: {len(rows)} on {jobs} job(s)", flush=True)
+    outcomes = {}
+    lock = threading.Lock()
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {row["id"]: pool.submit(run_mutant, row, work, baseline, args.build_jobs, lock)
+                   for row in rows}
+        for row in rows:
+            try:
+                outcome = futures[row["id"]].result()
+            except Exception as error:  # a crash of the runner is a failed check, never a skip
+                outcome = Outcome("error", detail=f"{type(error).__name__}: {error}")
+            outcomes[row["id"]] = outcome
+            print(f"{outcome.state:<11} {row['id']}  {row['unit']:<17} {outcome.test}  "
+                  f"({outcome.detail}; {outcome.seconds:.0f} s)", flush=True)
 
     # SUMMARY
+    print_table(rows, outcomes)
     count = {}
-    for row, outcome in outcomes:
-        state = "waived" if outcome.state == "SURVIVED" and row["waiver"] else outcome.state
-        count[state] = count.get(state, 0) + 1
-    waivers = sum(bool(row["waiver"]) for row in read_table(args.table))
-    parts = [f"{count.get(state, 0)} {state}" for state in ("killed", "SURVIVED", "waived")]
-    parts += [f"{value} {state}" for state, value in sorted(count.items())
-              if state not in ("killed", "SURVIVED", "waived")]
-    print(f"{len(outcomes)} mutants: {', '.join(parts)} in {time.monotonic() - started:.0f} s")
-    failed = count.get("SURVIVED", 0) or waivers > MAX_WAIVERS
-    failed = failed or any(state not in ("killed", "waived") for state in count)
-    if waivers > MAX_WAIVERS:
-        print(f"{waivers} waivers in the table, at most {MAX_WAIVERS} allowed")
+    for outcome in outcomes.values():
+        count[outcome.state] = count.get(outcome.state, 0) + 1
+    parts = [f"{value} {state}" for state, value in sorted(count.items())]
+    print(f"\n{len(rows)} mutants: {', '.join(parts)} in {time.monotonic() - started:.0f} s")
+
+    failed = False
+    bad = [row["id"] for row in rows if outcomes[row["id"]].state not in GOOD]
+    if bad:
+        failed = True
+        print(f"FAILED: {', '.join(bad)} neither killed, proved nor waived")
+    waivers = [row["id"] for row in table if is_waiver(row)]
+    if len(waivers) > MAX_WAIVERS:
+        failed = True
+        print(f"FAILED: {len(waivers)} waivers in the table ({', '.join(waivers)}), at most {MAX_WAIVERS}")
+    if len(table) != TOTAL:
+        failed = True
+        print(f"FAILED: the table holds {len(table)} rows, not {TOTAL}; draw.py --add draws the missing ones")
+    gone = [row["id"] for row in rows if outcomes[row["id"]].state in ("line gone", "not built")]
+    if gone:
+        print(f"rows to remove, then draw again with draw.py --add: {', '.join(gone)}")
+    print("mutants: FAIL" if failed else "mutants: PASS")
     return 1 if failed else 0
 
 
