@@ -36,7 +36,7 @@ DEFAULT_BUILD := $(firstword $(BUILDS))
 # Commands that lint, test and elab need; the tools include adds its own
 REQUIRED_COMMANDS := $(PYTHON) verilator verilator_coverage slang
 
-.PHONY: all lint test elab coverage formal mutants model synth pnr clean check-tools
+.PHONY: all lint test elab coverage formal mutants mutants-draw model synth pnr clean check-tools
 
 all: lint test elab
 
@@ -93,6 +93,11 @@ formal:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
+
+# MUTANT_SEED names a later draw, which removes the rows whose line is gone and adds the missing ones.
+mutants-draw:
+	@test -n "$(MUTANT_SEED)" || { echo "mutants-draw: set MUTANT_SEED to a name for the draw" >&2; exit 1; }
+	$(PYTHON) dv/mutants/draw.py --add --seed $(MUTANT_SEED)
 
 clean:
 	rm -rf build

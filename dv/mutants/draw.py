@@ -8,15 +8,9 @@ import sys
 import tempfile
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent.parent
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+from mutant_table import ROOT, TABLE, TOTAL, locate, read_table, write_table
+
 TESTS_FILE = ROOT / "dv" / "tests.txt"
-COLUMNS = ["id", "file", "line", "unit", "kind", "operator", "old", "new", "tests", "waiver"]
-HEADER = [
-    "# Deliberate one-line RTL bugs for mutation testing. run.py applies each row to a copy of the",
-    "# repository under build/ and never to the product tree. Rows are only added by later draws, and",
-    "# a row is removed only when its line is gone or its fault no longer builds.",
-]
 
 # Testbench folder of each unit, and for the common cells the one test that exercises the cell
 UNIT_BENCH = {
@@ -38,6 +32,7 @@ UNIT_BENCH = {
     "ram_sp": "common",
     "reset_sync": "common",
     "axis_slice": "common",
+    "ram_1r1w": "outfmt",
 }
 COMMON_TEST = {
     "fifo": "common_fifo",
@@ -326,7 +321,11 @@ def tests_by_bench():
 def expected_tests(unit, benches):
     if unit in COMMON_TEST:
         return [COMMON_TEST[unit]]
-    return benches.get(UNIT_BENCH.get(unit, unit), [])
+    if unit in UNIT_BENCH:
+        return benches.get(UNIT_BENCH[unit], [])
+    # A file split out of a unit is tested by the unit's testbench
+    prefixes = [name for name in benches if unit == name or unit.startswith(name + "_")]
+    return benches[max(prefixes, key=len)] if prefixes else []
 
 
 # BUILD CHECK
@@ -351,30 +350,35 @@ def lint_ok(path, number, new_line, module, scratch):
 
 # TABLE
 
-def read_table(path):
-    rows = []
-    if not path.exists():
-        return rows
-    for raw in path.read_text().splitlines():
-        if not raw or raw.startswith("#") or raw.startswith("id\t"):
+def used_ids(rows):
+    """Ids of the table and of every row it ever held, so that a removed row's id is not reused."""
+    numbers = {int(row["id"][1:]) for row in rows}
+    status = subprocess.run(["git", "-C", str(ROOT), "log", "-p", "--format=", "--",
+                             str(TABLE.relative_to(ROOT))], capture_output=True, text=True)
+    numbers |= {int(number) for number in re.findall(r"^[+-]m(\d+)\t", status.stdout, re.MULTILINE)}
+    return numbers
+
+
+def drop_gone(rows):
+    """Rows whose line is still there, with their present line numbers."""
+    kept, present = [], {}
+    for row in rows:
+        path = ROOT / row["file"]
+        number, how = locate(row, path.read_text().splitlines()) if path.exists() else (None, "file gone")
+        if number is None:
+            print(f"removed {row['id']} ({row['file']}:{row['line']}): {how}")
             continue
-        fields = raw.split("\t")
-        fields += [""] * (len(COLUMNS) - len(fields))
-        rows.append(dict(zip(COLUMNS, fields)))
-    return rows
-
-
-def write_table(path, rows):
-    lines = HEADER + ["\t".join(COLUMNS)]
-    lines += ["\t".join(row[column] for column in COLUMNS) for row in rows]
-    path.write_text("\n".join(lines) + "\n")
+        kept.append(row)
+        present[row["id"]] = number
+    return kept, present
 
 
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL faults into dv/mutants/mutants.tsv.")
     parser.add_argument("--seed", required=True, help="name that fixes the draw")
-    parser.add_argument("--count", type=int, default=30, help="rows to add")
-    parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--add", action="store_true",
+                        help="remove the rows whose line is gone and draw only the missing rows")
+    parser.add_argument("--total", type=int, default=TOTAL, help="rows the table holds, half of them control")
     parser.add_argument("--no-lint", action="store_true", help="skip the build check of each fault")
     parser.add_argument("--table", type=Path, default=TABLE, help="table to write")
     args = parser.parse_args()
@@ -382,10 +386,19 @@ def main():
 
     rows = read_table(table)
     if rows and not args.add:
-        print(f"{table} exists; use --add to draw more rows", file=sys.stderr)
+        print(f"{table} exists; use --add to draw the missing rows", file=sys.stderr)
         return 1
-    taken = {(row["file"], row["line"]) for row in rows}
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    next_id = 1 + max(used_ids(rows), default=0)
+    rows, present = drop_gone(rows)
+    taken = {(row["file"], str(present[row["id"]])) for row in rows}
+    have = {kind: sum(row["kind"] == kind for row in rows) for kind in ("control", "datapath")}
+    wanted = {"control": max(0, args.total // 2 - have["control"]),
+              "datapath": max(0, args.total - args.total // 2 - have["datapath"])}
+    count = sum(wanted.values())
+    if not count:
+        write_table(rows, table)
+        print(f"{table} holds {len(rows)} rows, none to draw")
+        return 0
     benches = tests_by_bench()
 
     with tempfile.TemporaryDirectory() as scratch_name:
@@ -410,7 +423,6 @@ def main():
 
         # Round robin over the files in shuffled order, alternating the kind
         files = [Path(name) for name in shuffle(sorted({str(path) for path, _ in pools}), source)]
-        wanted = {"control": args.count // 2, "datapath": args.count - args.count // 2}
         drawn = []
         kind_turn = 0
         while sum(wanted.values()) and any(order.values()):
@@ -450,14 +462,14 @@ def main():
             "old": raw.strip(),
             "new": new.strip(),
             "tests": ",".join(tests) if tests else "-",
-            "waiver": "",
+            "waiver_or_proof": "",
         })
         next_id += 1
-    write_table(table, rows)
+    write_table(rows, table)
     control = sum(kind == "control" for _, _, kind, *_ in drawn)
     print(f"drew {len(drawn)} faults ({control} control, {len(drawn) - control} datapath) "
           f"with seed {args.seed} into {table}")
-    return 0 if len(drawn) == args.count else 1
+    return 0 if len(drawn) == count else 1
 
 
 if __name__ == "__main__":
