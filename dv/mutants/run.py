@@ -110,7 +110,9 @@ def run_mutant(row, work, baseline, build_jobs, load_lock):
     start = time.monotonic()
     outcome = test_mutant(row, work, baseline, build_jobs, load_lock)
     if outcome.state == "SURVIVED" and is_proof(row):
+        tested = outcome.detail
         outcome = prove(row, work)
+        outcome.detail = f"{tested}; {outcome.detail}"
     elif outcome.state == "SURVIVED" and is_waiver(row):
         outcome.state = "waived"
     outcome.seconds = time.monotonic() - start
