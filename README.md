@@ -81,7 +81,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | line and branch coverage of the RTL | 99.6% of lines, 98.3% of branches (97.9% and 96.1% counted per instance) | 90% | `make coverage` commands, merged by hand on a snapshot (`doc/coverage.rst`) |
 | formal proofs (FIFO, stream slice, buffer slots, configuration lock) | 5 of 5 pass, `cfg_lock` bounded at depth 10 | | `make formal` |
-| mutants | 27 of 30 killed, 2 waived as equivalent, 1 survivor | 30 drawn, at most 2 waived | `make mutants` |
+| mutants | 27 of 30 killed, m09 proved equivalent by eqy, 2 waived as equivalent | 30 drawn, at most 2 waived | `make mutants` |
 | synthesis per unit at the slow corner | every unit meets 2.60 ns alone, see `syn/README.rst` | 384 MHz | `make synth-unit-MODULE` |
 | layout of `tt_event_seq` and `tt_meb` | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | | `make pnr`, `make equiv` |
 
@@ -93,9 +93,11 @@ Each figure names the target that measured it. Targets of the requirements are g
 - Event queue entries are freed in event order. An event held at L2 keeps `busy_o` high once
   `2 * EVENTS` later events have arrived, even with free buffer slots, until its L2 strobe (or a
   later one that marks it lost) arrives.
-- `make mutants` fails: mutant m09 (`tt_outfmt`) survives. It only changes `trk_done_o` while
-  `trk_done_valid_o` is low, so no test at the interface can see it, and two waivers are already
-  used. The mutant run is therefore not part of CI yet.
+- Mutant m09 (`tt_outfmt`) survives every test, because it only changes `trk_done_o` while
+  `trk_done_valid_o` is low. It is not waived but proved equivalent at the formatter ports by the
+  eqy job `dv/mutants/m09.eqy`, which `make mutants` runs again on every run. The 27 kills were
+  counted before the runner was changed to build each mutant once and run several at once, and the
+  whole table has not been run again since.
 - Coverage is not part of CI yet. The figures above come from a run whose top-level builds and
   merge were done by hand. `make coverage` has since been changed to count the RTL alone and to
   build the top-level testbenches, but it has not been run again. Six unreachable points and two
