@@ -218,6 +218,13 @@ def main():
     args = parser.parse_args()
 
     started = time.monotonic()
+    # The table is committed before any run, so that a result always belongs to a recorded draw
+    status = subprocess.run(["git", "-C", str(ROOT), "status", "--porcelain", "--", str(args.table.resolve())],
+                            capture_output=True, text=True)
+    if status.returncode != 0 or status.stdout.strip():
+        print(f"mutants: FAIL, {relative(args.table.resolve())} is not committed "
+              f"({status.stdout.strip() or status.stderr.strip()})")
+        return 1
     table = read_table(args.table)
     rows = table
     if args.ids:
