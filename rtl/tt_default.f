@@ -10,6 +10,7 @@ rtl/tt_link_input.sv
 rtl/tt_zsel.sv
 rtl/tt_finder_lane.sv
 rtl/tt_finder.sv
+rtl/tt_dedup_alloc.sv
 rtl/tt_dedup.sv
 rtl/tt_fit_tables.sv
 rtl/tt_fit.sv
