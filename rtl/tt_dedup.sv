@@ -95,6 +95,22 @@ module tt_dedup
   logic [1:0][SLOTS-1:0] give_back;
   logic [1:0][SLOTS-1:0] make_live;
 
+  // Slot reads go through copies padded to a power of two, so no index passes the end.
+  localparam int unsigned SLOT_SPAN = 1 << SLOT_IDX_W;
+  logic [1:0][SLOT_SPAN-1:0] live_span;
+  hgen_t gen_span[2][SLOT_SPAN];
+
+  always_comb begin
+    live_span = '0;
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      for (int unsigned slot = 0; slot < SLOT_SPAN; slot++) gen_span[bank][slot] = '0;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        live_span[bank][slot] = live_q[bank][slot];
+        gen_span[bank][slot]  = gen_q[bank][slot];
+      end
+    end
+  end
+
   // SLOT ALLOCATION
   logic [1:0][PORTS-1:0] consume;
   logic [1:0][PORTS-1:0] rsv_valid;
@@ -241,7 +257,7 @@ module tt_dedup
   // A reserved or in-flight slot is never dropped, so its generation holds still until it is live.
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      s1_gen[port] = gen_q[s1_q[port].cand.be_bank][s1_q[port].slot];
+      s1_gen[port] = gen_span[s1_q[port].cand.be_bank][s1_q[port].slot];
     end
   end
 
@@ -370,8 +386,8 @@ module tt_dedup
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
       for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-        holder_live[port][layer] = live_q[s2_q[port].cand.be_bank][s2_claim_q[port][layer].slot] &&
-            gen_q[s2_q[port].cand.be_bank][s2_claim_q[port][layer].slot] ==
+        holder_live[port][layer] = live_span[s2_q[port].cand.be_bank][s2_claim_q[port][layer].slot] &&
+            gen_span[s2_q[port].cand.be_bank][s2_claim_q[port][layer].slot] ==
             s2_claim_q[port][layer].gen;
       end
     end
