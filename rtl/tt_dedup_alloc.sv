@@ -15,14 +15,14 @@ module tt_dedup_alloc #(
     output logic [1:0][PORTS-1:0]                 short_o
 );
 
-  localparam int unsigned TALLY_W = $clog2(PORTS + 1);
+  localparam int unsigned TALLY_W = $clog2(PORTS + 2);
   localparam int unsigned LEVELS = $clog2(SLOTS);
 
   typedef logic [SLOT_IDX_W-1:0] slot_t;
   typedef logic [TALLY_W-1:0] count_t;
 
   function automatic count_t saturate(logic [TALLY_W:0] sum);
-    return sum > (TALLY_W + 1)'(PORTS) ? count_t'(PORTS) : sum[TALLY_W-1:0];
+    return sum > (TALLY_W + 1)'(PORTS + 1) ? count_t'(PORTS + 1) : sum[TALLY_W-1:0];
   endfunction
 
   logic [1:0][SLOTS-1:0] avail_q;  // free and not reserved
@@ -38,8 +38,9 @@ module tt_dedup_alloc #(
   logic [1:0][SLOTS-1:0] reserved;
 
   // LOWEST FREE SLOTS
-  // A parallel prefix count over the free vector, saturated at PORTS, marks the k-th lowest free
-  // slot for every k below PORTS. It reads registers only, so it stays off the intake path.
+  // A parallel prefix count over the free vector marks the k-th lowest free slot for every k below
+  // PORTS. It saturates one above PORTS, so the count PORTS still marks a single slot. It reads
+  // registers only, which keeps it off the intake path.
   for (genvar bank = 0; bank < 2; bank++) begin : g_offer
     count_t prefix[LEVELS+1][SLOTS];
 
