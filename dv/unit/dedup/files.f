@@ -1,3 +1,3 @@
 rtl/tt_pkg.sv
+rtl/tt_dedup_alloc.sv
 rtl/tt_dedup.sv
-dv/unit/dedup/tb_dedup.sv

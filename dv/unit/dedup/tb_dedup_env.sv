@@ -1,0 +1,919 @@
+// Stimulus, survivor model and checks of the duplicate remover for one build.
+module tb_dedup_env
+  import tt_pkg::*;
+#(
+    parameter tt_build_t BUILD = TT_BUILD_DEFAULT
+) (
+    input logic enable_i
+);
+
+  localparam int unsigned LAYERS = BUILD.layers;
+  localparam int unsigned SEGS = BUILD.segs_per_link;
+  localparam int unsigned PORTS = tt_ports(BUILD);
+  localparam int unsigned LANES = tt_lanes(BUILD);
+  localparam int unsigned SLOTS = tt_cand_slots(BUILD);
+  localparam int unsigned DEPTH = tt_stream_depth(BUILD);
+  localparam int unsigned CHANNELS = MAX_CHANNELS;
+  localparam int unsigned LIVE_BOUND = tt_links(BUILD) * SEGS / 4;
+  localparam longint unsigned FinalTimeout = 50_000;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned events_checked;
+
+  initial begin
+    clk = 1'b0;
+    wait (enable_i);
+    forever #1 clk = !clk;
+  end
+
+  // DEVICE UNDER TEST
+  logic ev_open;
+  tt_tag_t ev_tag;
+  logic [PORTS-1:0] cand_valid;
+  tt_cand_t [PORTS-1:0] cand;
+  logic [PORTS-1:0] cand_ready;
+  logic [CHANNELS-1:0] event_done;
+  logic [CHANNELS-1:0] event_done_bank;
+  logic [PORTS-1:0] fit_valid;
+  tt_fit_req_t [PORTS-1:0] fit_req;
+  logic [1:0][SLOTS-1:0] live;
+  logic [1:0][SLOTS-1:0][GEN_W-1:0] gen;
+  logic [1:0] survivors_final;
+
+  tt_dedup #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .ev_open_i        (ev_open),
+      .ev_tag_i         (ev_tag),
+      .cand_valid_i     (cand_valid),
+      .cand_i           (cand),
+      .cand_ready_o     (cand_ready),
+      .event_done_i     (event_done),
+      .event_done_bank_i(event_done_bank),
+      .fit_valid_o      (fit_valid),
+      .fit_req_o        (fit_req),
+      .live_o           (live),
+      .gen_o            (gen),
+      .final_o          (survivors_final)
+  );
+
+  // RANDOM NUMBERS
+  longint unsigned rng_state;
+
+  // Seeds are names, hashed into the generator state
+  function automatic longint unsigned seed_hash(string name);
+    longint unsigned hash;
+    hash = 64'hcbf2_9ce4_8422_2325;
+    for (int i = 0; i < name.len(); i++) begin
+      hash ^= 64'(name[i]);
+      hash *= 64'h0000_0100_0000_01b3;
+    end
+    return hash == 0 ? 64'd1 : hash;
+  endfunction
+
+  function automatic int unsigned rnd(int unsigned range);
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return range == 0 ? 0 : int'(64'(rng_state[62:31]) % 64'(range));
+  endfunction
+
+  function automatic int rnd_between(int low, int high);
+    return low + int'(rnd(int'(high - low + 1)));
+  endfunction
+
+  // SURVIVOR RULE MODEL
+  function automatic int ref_layer(int lane);
+    return int'(tt_ref_layer(BUILD, lane));
+  endfunction
+
+  function automatic int hit_count(tt_cand_t c);
+    int hits;
+    hits = 0;
+    for (int layer = 0; layer < int'(LAYERS); layer++) hits += int'(c.mask[layer]);
+    return hits;
+  endfunction
+
+  // True when x ranks above y: more layers, lower channel, lower lane, lower reference key
+  function automatic bit ranks_above(tt_cand_t x, tt_cand_t y);
+    tt_segid_t x_ref;
+    tt_segid_t y_ref;
+    if (hit_count(x) != hit_count(y)) return hit_count(x) > hit_count(y);
+    if (x.channel != y.channel) return x.channel < y.channel;
+    if (x.lane != y.lane) return x.lane < y.lane;
+    if (x.ref_sub != y.ref_sub) return x.ref_sub < y.ref_sub;
+    if (x.ref_yproj != y.ref_yproj) return $signed(x.ref_yproj) < $signed(y.ref_yproj);
+    x_ref = x.segid[ref_layer(int'(x.lane))];
+    y_ref = y.segid[ref_layer(int'(y.lane))];
+    if (x_ref.half != y_ref.half) return x_ref.half < y_ref.half;
+    return x_ref.index < y_ref.index;
+  endfunction
+
+  function automatic bit shares(tt_cand_t x, tt_cand_t y);
+    for (int layer = 0; layer < int'(LAYERS); layer++) begin
+      if (x.mask[layer] && y.mask[layer] && x.segid[layer] == y.segid[layer]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int cand_port(tt_cand_t c);
+    return int'(c.channel) * int'(LANES) + int'(c.lane);
+  endfunction
+
+  function automatic string cand_key(tt_cand_t c);
+    return $sformatf("%h", c);
+  endfunction
+
+  // EVENT RECORDS
+  typedef tt_cand_t cand_list_t[$];
+
+  typedef struct {
+    int              port;
+    longint unsigned cycle;
+    tt_fit_req_t     req;
+  } fit_record_t;
+
+  cand_list_t event_cands[2];
+  longint unsigned accept_cycle[2][string];
+  fit_record_t fits[2][$];
+  longint unsigned first_accept[2];
+  longint unsigned last_accept[2];
+  longint unsigned stall_cycles;
+
+  initial
+    forever begin
+      @(posedge clk);
+      if (enable_i && rst_n) begin
+        for (int port = 0; port < int'(PORTS); port++) begin
+          if (cand_valid[port] && cand_ready[port]) begin
+            tt_cand_t c;
+            string key;
+            c   = cand[port];
+            key = cand_key(c);
+            if (accept_cycle[c.be_bank].exists(key)) begin
+              $error("port %0d: candidate accepted twice", port);
+              errors++;
+            end
+            accept_cycle[c.be_bank][key] = cycle;
+            if (accept_cycle[c.be_bank].num() == 1) first_accept[c.be_bank] = cycle;
+            last_accept[c.be_bank] = cycle;
+          end
+          if (cand_valid[port] && !cand_ready[port]) stall_cycles++;
+          if (fit_valid[port]) begin
+            fit_record_t record;
+            record.port  = port;
+            record.cycle = cycle;
+            record.req   = fit_req[port];
+            fits[fit_req[port].cand.be_bank].push_back(record);
+          end
+        end
+      end
+      cycle++;
+    end
+
+  // PORT AND CHANNEL DRIVERS
+  typedef struct {
+    bit       is_end;
+    bit       bank;
+    int       gap;
+    tt_cand_t cand;
+  } item_t;
+
+  item_t port_queue[PORTS][$];
+  bit port_ended[2][PORTS];
+
+  task automatic drive_port(int port);
+    forever begin
+      item_t item;
+      @(negedge clk);
+      cand_valid[port] = 1'b0;
+      cand[port] = tt_cand_t'({rnd(1 << 30), rnd(1 << 30), rnd(1 << 30), rnd(1 << 30)});
+      if (port_queue[port].size() == 0) continue;
+      item = port_queue[port].pop_front();
+      repeat (item.gap) @(negedge clk);
+      if (item.is_end) begin
+        port_ended[item.bank][port] = 1;
+        continue;
+      end
+      cand_valid[port] = 1'b1;
+      cand[port] = item.cand;
+      forever begin
+        @(posedge clk);
+        if (cand_ready[port]) break;
+      end
+    end
+  endtask
+
+  // A channel reports the end of an event once every lane of it has ended.
+  task automatic drive_channel(int channel);
+    forever begin
+      @(negedge clk);
+      event_done[channel] = 1'b0;
+      for (int bank = 0; bank < 2; bank++) begin
+        bit all_ended;
+        all_ended = 1;
+        for (int lane = 0; lane < int'(LANES); lane++) begin
+          if (!port_ended[bank][channel*int'(LANES)+lane]) all_ended = 0;
+        end
+        if (all_ended && !event_done[channel]) begin
+          for (int lane = 0; lane < int'(LANES); lane++) begin
+            port_ended[bank][channel*int'(LANES)+lane] = 0;
+          end
+          event_done[channel] = 1'b1;
+          event_done_bank[channel] = 1'(bank);
+        end
+      end
+    end
+  endtask
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port_driver
+    initial begin
+      cand_valid[port] = 1'b0;
+      cand[port] = '0;
+      wait (enable_i);
+      @(posedge rst_n);
+      drive_port(port);
+    end
+  end
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel_driver
+    initial begin
+      event_done[channel] = 1'b0;
+      event_done_bank[channel] = 1'b0;
+      wait (enable_i);
+      @(posedge rst_n);
+      drive_channel(channel);
+    end
+  end
+
+  // EVENT CONTROL
+  int next_yproj[2][PORTS];
+  int next_sub  [2][PORTS];
+
+  task automatic open_event(bit bank);
+    @(negedge clk);
+    ev_open = 1'b1;
+    ev_tag = tt_tag_t'(rnd(1 << 30));
+    ev_tag.processed = 1'b1;
+    ev_tag.be_bank = bank;
+    @(negedge clk);
+    ev_open = 1'b0;
+    event_cands[bank].delete();
+    accept_cycle[bank].delete();
+    fits[bank].delete();
+    for (int port = 0; port < int'(PORTS); port++) begin
+      next_yproj[bank][port] = -8000;
+      next_sub[bank][port]   = 0;
+    end
+  endtask
+
+  // An event that is not processed leaves both banks alone.
+  task automatic open_unprocessed();
+    @(negedge clk);
+    ev_open = 1'b1;
+    ev_tag = tt_tag_t'(rnd(1 << 30));
+    ev_tag.processed = 1'b0;
+    @(negedge clk);
+    ev_open = 1'b0;
+  endtask
+
+  // A candidate of a port with the given mask. Its reference key rises with every call for the
+  // port and bank, as the lane reports them, because the subchannel never falls and y rises.
+  function automatic tt_cand_t new_cand(bit bank, int port, logic [MAX_LAYERS-1:0] mask);
+    tt_cand_t c;
+    c = '0;
+    c.be_bank = bank;
+    c.channel = CHANNEL_W'(port / int'(LANES));
+    c.lane = LANE_W'(port % int'(LANES));
+    c.mask = mask;
+    if (rnd(8) == 0 && next_sub[bank][port] < 7) next_sub[bank][port]++;
+    c.ref_sub   = SUB_W'(next_sub[bank][port]);
+    c.ref_yproj = YPROJ_W'(next_yproj[bank][port]);
+    next_yproj[bank][port] += rnd_between(1, 3);
+    for (int layer = 0; layer < int'(LAYERS); layer++) begin
+      if (mask[layer]) begin
+        c.segid[layer] = '{half: 1'(rnd(2)), index: INDEX_W'(rnd(SEGS))};
+      end
+    end
+    return c;
+  endfunction
+
+  function automatic logic [MAX_LAYERS-1:0] draw_mask(int port, int min_hits);
+    logic [MAX_LAYERS-1:0] mask;
+    do begin
+      mask = MAX_LAYERS'(rnd(1 << LAYERS));
+    end while ($countones(
+        mask
+    ) < min_hits || !mask[ref_layer(
+        port%int'(LANES)
+    )]);
+    return mask;
+  endfunction
+
+  function automatic void push_cand(tt_cand_t c, int gap);
+    item_t item;
+    item.is_end = 0;
+    item.bank = c.be_bank;
+    item.gap = gap;
+    item.cand = c;
+    port_queue[cand_port(c)].push_back(item);
+    event_cands[c.be_bank].push_back(c);
+  endfunction
+
+  function automatic void push_ends(bit bank, int gap);
+    for (int port = 0; port < int'(PORTS); port++) begin
+      item_t item;
+      item.is_end = 1;
+      item.bank = bank;
+      item.gap = gap;
+      item.cand = '0;
+      port_queue[port].push_back(item);
+    end
+  endfunction
+
+  // Queues an event in list order, which keeps the order of every port, with random gaps
+  function automatic void queue_event(cand_list_t cands, int max_gap, int end_gap);
+    foreach (cands[index]) push_cand(cands[index], max_gap == 0 ? 0 : rnd_between(0, max_gap));
+    if (cands.size() != 0) push_ends(cands[0].be_bank, end_gap);
+  endfunction
+
+  // Every port draws count candidates from a pool of segment indices.
+  function automatic cand_list_t draw_event(bit bank, int per_port, int pool, int ports_used);
+    cand_list_t lists[PORTS];
+    cand_list_t cands;
+    int remaining;
+    for (int port = 0; port < int'(PORTS); port++) begin
+      int count;
+      if (int'(rnd(PORTS)) >= ports_used) continue;
+      count = rnd_between(0, per_port);
+      for (int n = 0; n < count; n++) begin
+        tt_cand_t c;
+        c = new_cand(bank, port, draw_mask(port, int'(BUILD.min_layers)));
+        for (int layer = 0; layer < int'(LAYERS); layer++) begin
+          c.segid[layer].index = INDEX_W'(rnd(pool));
+        end
+        lists[port].push_back(c);
+      end
+    end
+    // Merge the ports in a random order of arrival
+    remaining = 0;
+    for (int port = 0; port < int'(PORTS); port++) remaining += lists[port].size();
+    while (remaining > 0) begin
+      int port;
+      port = int'(rnd(PORTS));
+      if (lists[port].size() == 0) continue;
+      cands.push_back(lists[port].pop_front());
+      remaining--;
+    end
+    return cands;
+  endfunction
+
+  // CHECKS
+  task automatic wait_final(bit bank, string label);
+    longint unsigned start;
+    start = cycle;
+    while (!survivors_final[bank]) begin
+      @(posedge clk);
+      if (cycle - start > FinalTimeout) begin
+        $fatal(1, "%s: bank %0d never became final", label, bank);
+      end
+    end
+    repeat (3) @(posedge clk);
+    #0;
+  endtask
+
+  task automatic wait_fits(bit bank, int count);
+    longint unsigned start;
+    start = cycle;
+    while (fits[bank].size() < count) begin
+      @(posedge clk);
+      if (cycle - start > FinalTimeout) $fatal(1, "no fit for bank %0d", bank);
+    end
+  endtask
+
+  function automatic void fail(string label, string message);
+    $error("%s: %s", label, message);
+    errors++;
+  endfunction
+
+  function automatic void check_event(bit bank, string label);
+    int survivors;
+    int live_count;
+    int fit_count[string];
+    fit_record_t fit_of[string];
+    int last_fit_on[int];
+
+    // Every candidate was taken once
+    checks++;
+    if (accept_cycle[bank].num() != event_cands[bank].size()) begin
+      fail(label, $sformatf(
+           "%0d candidates taken of %0d", accept_cycle[bank].num(), event_cands[bank].size()));
+    end
+    foreach (event_cands[bank][x]) begin
+      if (!accept_cycle[bank].exists(cand_key(event_cands[bank][x]))) begin
+        fail(label, $sformatf("candidate %0d of the event was lost", x));
+      end
+    end
+
+    // Fit requests go to the port's own pipeline
+    foreach (fits[bank][index]) begin
+      string key;
+      key = cand_key(fits[bank][index].req.cand);
+      fit_count[key] = fit_count.exists(key) ? fit_count[key] + 1 : 1;
+      fit_of[key] = fits[bank][index];
+      last_fit_on[int'(fits[bank][index].req.cslot)] = index;
+      if (cand_port(fits[bank][index].req.cand) != fits[bank][index].port) begin
+        fail(label, $sformatf(
+             "fit of port %0d issued on port %0d",
+             cand_port(
+                 fits[bank][index].req.cand
+             ),
+             fits[bank][index].port
+             ));
+      end
+      if (!accept_cycle[bank].exists(key)) begin
+        fail(label, "fit issued for a candidate that was never taken");
+      end
+    end
+
+    // A fit for exactly the candidates live on arrival
+    foreach (event_cands[bank][x]) begin
+      bit live_on_arrival;
+      string key;
+      longint unsigned arrival;
+      key = cand_key(event_cands[bank][x]);
+      if (!accept_cycle[bank].exists(key)) continue;
+      arrival = accept_cycle[bank][key];
+      live_on_arrival = 1;
+      foreach (event_cands[bank][y]) begin
+        string other;
+        other = cand_key(event_cands[bank][y]);
+        if (x != y && accept_cycle[bank].exists(
+                other
+            ) && accept_cycle[bank][other] <= arrival && ranks_above(
+                event_cands[bank][y], event_cands[bank][x]
+            ) && shares(
+                event_cands[bank][y], event_cands[bank][x]
+            )) begin
+          live_on_arrival = 0;
+        end
+      end
+      checks++;
+      if (live_on_arrival && !fit_count.exists(key)) begin
+        fail(label, $sformatf("candidate %0d live on arrival got no fit", x));
+      end else if (!live_on_arrival && fit_count.exists(key)) begin
+        fail(label, $sformatf("candidate %0d not live on arrival got a fit", x));
+      end else if (fit_count.exists(key) && fit_count[key] > 1) begin
+        fail(label, $sformatf("candidate %0d got %0d fits", x, fit_count[key]));
+      end
+    end
+
+    // The live set is the survivor set, each with a fit that is still current
+    survivors = 0;
+    foreach (event_cands[bank][x]) begin
+      bit survives;
+      string key;
+      survives = 1;
+      key = cand_key(event_cands[bank][x]);
+      foreach (event_cands[bank][y]) begin
+        if (x != y && ranks_above(
+                event_cands[bank][y], event_cands[bank][x]
+            ) && shares(
+                event_cands[bank][y], event_cands[bank][x]
+            )) begin
+          survives = 0;
+        end
+      end
+      if (!survives) continue;
+      survivors++;
+      checks++;
+      if (!fit_of.exists(key)) begin
+        fail(label, $sformatf("survivor %0d got no fit", x));
+      end else begin
+        int slot;
+        slot = int'(fit_of[key].req.cslot);
+        if (slot >= int'(SLOTS) || !live[bank][slot] || gen[bank][slot] != fit_of[key].req.gen ||
+            fits[bank][last_fit_on[slot]].req.cand != event_cands[bank][x]) begin
+          fail(label, $sformatf("survivor %0d does not hold slot %0d of its fit", x, slot));
+        end
+      end
+    end
+    live_count = 0;
+    for (int slot = 0; slot < int'(SLOTS); slot++) live_count += int'(live[bank][slot]);
+    checks++;
+    if (live_count != survivors) begin
+      fail(label, $sformatf("%0d live slots for %0d survivors", live_count, survivors));
+    end
+    events_checked++;
+  endfunction
+
+  task automatic run_event(cand_list_t cands, bit bank, int max_gap, string label);
+    open_event(bank);
+    @(posedge clk);
+    foreach (cands[index]) cands[index].be_bank = bank;
+    queue_event(cands, max_gap, 0);
+    if (cands.size() == 0) push_ends(bank, 0);
+    wait_final(bank, label);
+    check_event(bank, label);
+  endtask
+
+  // SEQUENCES
+  // Pairs of candidates on one segment, on every pair of ports, one to four cycles apart
+  task automatic test_ports();
+    bit bank;
+    bank = 0;
+    for (int first = 0; first < int'(PORTS); first++) begin
+      for (int second = 0; second < int'(PORTS); second++) begin
+        for (int delay = 0; delay < 4; delay++) begin
+          tt_cand_t a;
+          tt_cand_t b;
+          int layer;
+          if (first == second && delay == 0) continue;
+          open_event(bank);
+          @(posedge clk);
+          a = new_cand(bank, first, draw_mask(first, int'(BUILD.min_layers)));
+          b = new_cand(bank, second, draw_mask(second, int'(BUILD.min_layers)));
+          for (int l = 0; l < int'(LAYERS); l++) begin
+            a.segid[l].index = INDEX_W'(l);
+            b.segid[l].index = INDEX_W'(SEGS / 2 + l);
+          end
+          do layer = int'(rnd(LAYERS)); while (!(a.mask[layer] && b.mask[layer]));
+          b.segid[layer] = a.segid[layer];
+          push_cand(a, 0);
+          push_cand(b, first == second ? delay - 1 : delay);
+          push_ends(bank, 0);
+          wait_final(bank, "ports");
+          check_event(bank, $sformatf("ports %0d %0d delay %0d", first, second, delay));
+          bank = !bank;
+        end
+      end
+    end
+  endtask
+
+  // Three candidates where the first shares with the second and the second with the third, with
+  // every assignment of ranks to ports and every combination of start delays
+  task automatic test_chain();
+    int triples[$][3];
+    int roles[6][3] = '{'{0, 1, 2}, '{0, 2, 1}, '{1, 0, 2}, '{1, 2, 0}, '{2, 0, 1}, '{2, 1, 0}};
+    int delays[4] = '{0, 1, 2, 4};
+    bit bank;
+    bank = 0;
+    triples.push_back('{0, 1, 2});
+    if (PORTS > 3) begin
+      triples.push_back('{0, int'(LANES), 2 * int'(LANES)});
+      triples.push_back('{int'(LANES) - 1, int'(LANES), 3 * int'(LANES) - 1});
+      for (int n = 0; n < 4; n++) begin
+        int pick[3];
+        do begin
+          for (int i = 0; i < 3; i++) pick[i] = int'(rnd(PORTS));
+        end while (pick[0] == pick[1] || pick[1] == pick[2] || pick[0] == pick[2]);
+        triples.push_back(pick);
+      end
+    end
+    foreach (triples[t]) begin
+      foreach (roles[r]) begin
+        for (int code = 0; code < 64; code++) begin
+          tt_cand_t chain[3];
+          int ports[3];
+          int shared[2];
+          open_event(bank);
+          @(posedge clk);
+          for (int i = 0; i < 3; i++) begin
+            ports[i] = triples[t][roles[r][i]];
+            chain[i] = new_cand(bank, ports[i], draw_mask(ports[i], int'(LAYERS)));
+            for (int l = 0; l < int'(LAYERS); l++) begin
+              chain[i].segid[l] = '{half: 1'(i % 2), index: INDEX_W'(3 * l + i)};
+            end
+          end
+          shared[0] = int'(rnd(LAYERS));
+          do shared[1] = int'(rnd(LAYERS)); while (shared[1] == shared[0]);
+          chain[1].segid[shared[0]] = chain[0].segid[shared[0]];
+          chain[1].segid[shared[1]] = chain[2].segid[shared[1]];
+          for (int i = 0; i < 3; i++) push_cand(chain[i], delays[(code>>(2*i))&3]);
+          push_ends(bank, 0);
+          wait_final(bank, "chain");
+          check_event(bank, $sformatf("chain triple %0d roles %0d delays %0d", t, r, code));
+          bank = !bank;
+        end
+      end
+    end
+    // All three on one port, in key order
+    for (int port = 0; port < int'(PORTS); port++) begin
+      cand_list_t cands;
+      for (int i = 0; i < 3; i++) begin
+        tt_cand_t c;
+        c = new_cand(bank, port, draw_mask(port, int'(BUILD.min_layers)));
+        for (int l = 0; l < int'(LAYERS); l++)
+        c.segid[l] = '{half: 1'(i % 2), index: INDEX_W'(l)};
+        cands.push_back(c);
+      end
+      run_event(cands, bank, port % 3, $sformatf("chain port %0d", port));
+      bank = !bank;
+    end
+  endtask
+
+  // Random events with random gaps on small segment pools, the next bank opened early
+  task automatic test_random();
+    for (int round = 0; round < 60; round++) begin
+      cand_list_t first;
+      cand_list_t second;
+      int pool;
+      pool = rnd_between(2, int'(SEGS));
+      open_event(0);
+      @(posedge clk);
+      first = draw_event(0, rnd_between(0, 12), pool, rnd_between(1, int'(PORTS)));
+      queue_event(first, rnd_between(0, 3), rnd_between(0, 3));
+      if (first.size() == 0) push_ends(0, 0);
+      if (round % 7 == 3) open_unprocessed();
+      if (round % 2 == 1) begin
+        // The next event comes while the ports still deliver this one.
+        open_event(1);
+        @(posedge clk);
+        second = draw_event(1, rnd_between(0, 12), pool, int'(PORTS));
+        queue_event(second, rnd_between(0, 2), 0);
+        if (second.size() == 0) push_ends(1, 0);
+        wait_final(0, "random");
+        check_event(0, $sformatf("random %0d bank 0", round));
+        wait_final(1, "random");
+        check_event(1, $sformatf("random %0d bank 1", round));
+      end else begin
+        wait_final(0, "random");
+        check_event(0, $sformatf("random %0d bank 0", round));
+        run_event(draw_event(1, rnd_between(0, 12), pool, int'(PORTS)), 1, 0, $sformatf(
+                  "random %0d bank 1", round));
+      end
+    end
+  endtask
+
+  // Two events on both banks, their candidates interleaved on every port
+  task automatic test_banks();
+    for (int round = 0; round < 40; round++) begin
+      cand_list_t events[2];
+      int pool;
+      pool = rnd_between(2, int'(SEGS) / 2);
+      open_event(0);
+      open_event(1);
+      @(posedge clk);
+      for (int bank = 0; bank < 2; bank++) begin
+        events[bank] = draw_event(1'(bank), rnd_between(1, 10), pool, int'(PORTS));
+      end
+      while (events[0].size() != 0 || events[1].size() != 0) begin
+        int bank;
+        bank = int'(rnd(2));
+        if (events[bank].size() == 0) bank = 1 - bank;
+        push_cand(events[bank].pop_front(), int'(rnd(2)));
+      end
+      push_ends(0, 0);
+      push_ends(1, 0);
+      wait_final(0, "banks");
+      wait_final(1, "banks");
+      check_event(0, $sformatf("banks %0d bank 0", round));
+      check_event(1, $sformatf("banks %0d bank 1", round));
+    end
+  endtask
+
+  // Every port busy in every cycle of a full event, on a pool that makes many duplicates
+  task automatic test_dense();
+    for (int round = 0; round < 3; round++) begin
+      cand_list_t lists[PORTS];
+      cand_list_t cands;
+      bit bank;
+      int pool;
+      real rate;
+      bank = 1'(round);
+      pool = round == 0 ? int'(SEGS) : int'(SEGS) / 4;
+      open_event(bank);
+      @(posedge clk);
+      for (int port = 0; port < int'(PORTS); port++) begin
+        for (int n = 0; n < int'(DEPTH); n++) begin
+          tt_cand_t c;
+          c = new_cand(bank, port, draw_mask(port, int'(BUILD.min_layers)));
+          c.ref_sub = '0;
+          for (int layer = 0; layer < int'(LAYERS); layer++) begin
+            c.segid[layer].index = INDEX_W'(rnd(pool));
+          end
+          lists[port].push_back(c);
+        end
+      end
+      for (int n = 0; n < int'(DEPTH); n++) begin
+        for (int port = 0; port < int'(PORTS); port++) cands.push_back(lists[port][n]);
+      end
+      stall_cycles = 0;
+      queue_event(cands, 0, 0);
+      wait_final(bank, "dense");
+      check_event(bank, $sformatf("dense %0d", round));
+      rate = real'(accept_cycle[bank].num()) / real'(last_accept[bank] - first_accept[bank] + 1);
+      $display(
+          "dense %0d layers round %0d: %0d candidates on %0d ports in %0d cycles, %0.2f per cycle, %0d stall cycles",
+          LAYERS, round, accept_cycle[bank].num(), PORTS,
+          last_accept[bank] - first_accept[bank] + 1, rate, stall_cycles);
+      checks++;
+      if (stall_cycles != 0) begin
+        fail("dense", $sformatf("%0d stall cycles", stall_cycles));
+      end
+    end
+  endtask
+
+  // A dropped candidate leaves claims that name its slot. Once the slot holds a new survivor, a
+  // candidate that takes such a stale claim must not drop the new occupant.
+  task automatic test_reuse();
+    int seen;
+    seen = 0;
+    for (int round = 0; round < 8; round++) begin
+      bit bank;
+      tt_cand_t low;
+      tt_cand_t high;
+      tt_cand_t taker;
+      int low_port;
+      int high_port;
+      int slot;
+      int next_index;
+      bit reused;
+      bank = 1'(round % 2);
+      low_port = int'(PORTS) - 1 - int'(rnd(LANES));
+      high_port = int'(rnd(LANES));
+      open_event(bank);
+      @(posedge clk);
+      next_index = 0;
+      low = new_cand(bank, low_port, draw_mask(low_port, int'(LAYERS)));
+      for (int l = 0; l < int'(LAYERS); l++) low.segid[l] = '{half: 1'b0, index: INDEX_W'(l)};
+      push_cand(low, 0);
+      wait_fits(bank, 1);
+      slot = int'(fits[bank][0].req.cslot);
+      // Drop it through its reference layer only
+      high = new_cand(bank, high_port, draw_mask(high_port, int'(LAYERS)));
+      for (int l = 0; l < int'(LAYERS); l++) high.segid[l] = '{half: 1'b1, index: INDEX_W'(l)};
+      high.segid[ref_layer(low_port%int'(LANES))] = low.segid[ref_layer(low_port%int'(LANES))];
+      push_cand(high, 0);
+      wait_fits(bank, 2);
+      // Disjoint candidates until one takes the freed slot
+      reused = 0;
+      for (int n = 0; n < 8 * int'(PORTS) && !reused; n++) begin
+        tt_cand_t filler;
+        int port;
+        int count;
+        port   = n % int'(PORTS);
+        filler = new_cand(bank, port, draw_mask(port, int'(LAYERS)));
+        next_index++;
+        for (int l = 0; l < int'(LAYERS); l++) begin
+          filler.segid[l] = '{
+              half: 1'(next_index % 2),
+              index: INDEX_W'(int'(LAYERS) + (next_index / 2) % (int'(SEGS) - 2 * int'(LAYERS)))
+          };
+        end
+        count = fits[bank].size();
+        push_cand(filler, 0);
+        wait_fits(bank, count + 1);
+        reused = int'(fits[bank][count].req.cslot) == slot;
+      end
+      // Take a stale claim of the dropped candidate
+      if (reused) begin
+        tt_cand_t c;
+        int layer;
+        seen++;
+        taker = new_cand(bank, high_port, draw_mask(high_port, int'(LAYERS)));
+        for (int l = 0; l < int'(LAYERS); l++) begin
+          taker.segid[l] = '{half: 1'b1, index: INDEX_W'(SEGS - 1 - l)};
+        end
+        do layer = int'(rnd(LAYERS)); while (layer == ref_layer(low_port % int'(LANES)));
+        taker.segid[layer] = low.segid[layer];
+        c = taker;
+        push_cand(c, 0);
+      end
+      push_ends(bank, 0);
+      wait_final(bank, "reuse");
+      check_event(bank, $sformatf("reuse %0d", round));
+    end
+    checks++;
+    $display("stale claims taken after their slot was reused: %0d of 8", seen);
+    if (seen == 0) fail("reuse", "no slot was reused while a stale claim named it");
+    // Large events on tiny pools drop and reuse slots many times.
+    for (int round = 0; round < 6; round++) begin
+      run_event(draw_event(1'(round % 2), int'(DEPTH) / 2, 2 + round, int'(PORTS)), 1'(round % 2),
+                0, $sformatf("reuse pool %0d", round));
+    end
+  endtask
+
+  // The largest disjoint set of four-layer candidates fills the live bound. Higher-ranked copies
+  // then replace them on every port, which holds the live count at the bound while every port
+  // takes a candidate in every cycle.
+  task automatic test_exhaust();
+    cand_list_t disjoint;
+    cand_list_t extra[PORTS];
+    int own[PORTS];
+    int used[MAX_LAYERS];
+    int longest;
+    bit bank;
+    bank = 0;
+    open_event(bank);
+    @(posedge clk);
+    for (int layer = 0; layer < int'(LAYERS); layer++) used[layer] = 0;
+    for (int port = 0; port < int'(PORTS); port++) own[port] = 0;
+    for (int k = 0; k < int'(LIVE_BOUND); k++) begin
+      logic [MAX_LAYERS-1:0] mask;
+      tt_cand_t c;
+      int port;
+      mask = '0;
+      for (int j = 0; j < 4; j++) mask[(4*k+j)%int'(LAYERS)] = 1'b1;
+      port = -1;
+      for (int lane = 0; lane < int'(LANES); lane++) begin
+        if (mask[ref_layer(lane)]) port = 2 * int'(LANES) + lane;
+      end
+      if (port < 0) continue;
+      c = new_cand(bank, port, mask);
+      for (int layer = 0; layer < int'(LAYERS); layer++) begin
+        if (mask[layer]) begin
+          c.segid[layer] = '{
+              half: 1'(used[layer] / int'(SEGS)),
+              index: INDEX_W'(used[layer] % int'(SEGS))
+          };
+          used[layer]++;
+        end
+      end
+      disjoint.push_back(c);
+      own[port]++;
+    end
+    longest = 0;
+    for (int port = 0; port < int'(PORTS); port++) if (own[port] > longest) longest = own[port];
+    $display("exhaust: %0d disjoint candidates for a live bound of %0d and %0d slots",
+             disjoint.size(), LIVE_BOUND, SLOTS);
+    // Copies of members of the set, ranked above them on the first two channels
+    for (int port = 0; port < int'(PORTS); port++) begin
+      while (own[port] + extra[port].size() < int'(DEPTH)) begin
+        tt_cand_t c;
+        int pick;
+        pick = int'(rnd(disjoint.size()));
+        if (!disjoint[pick].mask[ref_layer(port%int'(LANES))]) continue;
+        c = new_cand(bank, port, disjoint[pick].mask);
+        c.segid = disjoint[pick].segid;
+        extra[port].push_back(c);
+      end
+    end
+    // The set first, then every port in every cycle
+    foreach (disjoint[index]) push_cand(disjoint[index], 0);
+    for (int port = 0; port < int'(PORTS); port++) begin
+      foreach (extra[port][index]) begin
+        push_cand(extra[port][index], index == 0 ? longest + 4 - own[port] : 0);
+      end
+    end
+    push_ends(bank, 0);
+    stall_cycles = 0;
+    wait_final(bank, "exhaust");
+    check_event(bank, "exhaust");
+    $display("exhaust: %0d candidates taken with %0d stall cycles", accept_cycle[bank].num(),
+             stall_cycles);
+  endtask
+
+  // MAIN
+  string test_name;
+  string seed;
+
+  initial begin
+    wait (enable_i);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("seed=%s", seed)) seed = "oak";
+    if (!(test_name inside {"all", "ports", "chain", "random", "banks", "dense", "reuse",
+                            "exhaust"})) begin
+      $fatal(1, "unknown test %s", test_name);
+    end
+    rng_state = seed_hash(seed) ^ 64'(LAYERS);
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    events_checked = 0;
+    stall_cycles = 0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int port = 0; port < int'(PORTS); port++) begin
+        port_ended[bank][port] = 0;
+        next_yproj[bank][port] = -8000;
+        next_sub[bank][port]   = 0;
+      end
+    end
+    rst_n   = 1'b0;
+    ev_open = 1'b0;
+    ev_tag  = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    if (test_name inside {"all", "ports"}) test_ports();
+    if (test_name inside {"all", "chain"}) test_chain();
+    if (test_name inside {"all", "random"}) test_random();
+    if (test_name inside {"all", "banks"}) test_banks();
+    if (test_name inside {"all", "dense"}) test_dense();
+    if (test_name inside {"all", "reuse"}) test_reuse();
+    if (test_name inside {"all", "exhaust"}) test_exhaust();
+
+    $display("%0d layers: %0d events, %0d checks, %0d errors", LAYERS, events_checked, checks,
+             errors);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
