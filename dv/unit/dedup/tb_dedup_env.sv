@@ -752,9 +752,10 @@ module tb_dedup_env
       high.segid[ref_layer(low_port%int'(LANES))] = low.segid[ref_layer(low_port%int'(LANES))];
       push_cand(high, 0);
       wait_fits(bank, 2);
-      // Disjoint candidates until one takes the freed slot
+      // Disjoint candidates until one takes the freed slot. Past the number of distinct fillers a
+      // filler repeats an earlier one and gets no fit, so the search stops there.
       reused = 0;
-      for (int n = 0; n < 8 * int'(PORTS) && !reused; n++) begin
+      for (int n = 0; n < 2 * (int'(SEGS) - 2 * int'(LAYERS)) - 1 && !reused; n++) begin
         tt_cand_t filler;
         int port;
         int count;
