@@ -5,7 +5,8 @@ module tt_finder
     parameter  tt_build_t   BUILD   = TT_BUILD_DEFAULT,
     parameter  int unsigned CHANNEL = 0,
     localparam int unsigned LAYERS  = BUILD.layers,
-    localparam int unsigned DEPTH   = tt_stream_depth(BUILD)
+    localparam int unsigned DEPTH   = tt_stream_depth(BUILD),
+    localparam int unsigned LANES   = tt_lanes(BUILD)
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -16,14 +17,13 @@ module tt_finder
     input  tt_entry_t [LAYERS-1:0][DEPTH-1:0] stream_i,
     input  logic      [LAYERS-1:0][COUNT_W:0] count_i,
     output logic                              walk_done_o,
-    output logic                              cand_valid_o,
-    output tt_cand_t                          cand_o,
-    input  logic                              cand_ready_i,
+    output logic      [ LANES-1:0]            cand_valid_o,
+    output tt_cand_t  [ LANES-1:0]            cand_o,
+    input  logic      [ LANES-1:0]            cand_ready_i,
     output logic                              event_done_o,
     output logic                              event_done_bank_o
 );
 
-  localparam int unsigned LANES = tt_lanes(BUILD);
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
@@ -153,82 +153,13 @@ module tt_finder
 
   assign queues_empty = pop_valid == '0;
 
-  // ROUND-ROBIN ARBITER
-  // The grant is held while the offered candidate waits, so cand_o stays stable until taken.
-  logic [LANE_W-1:0] last_q;
-  logic [LANE_W-1:0] held_q;
-  logic              locked_q;
-  logic [LANE_W-1:0] grant;
-  logic              grant_valid;
-
-  logic              held_valid;
-  logic [LANE_W-1:0] after_last;
-  logic [LANE_W-1:0] from_first;
-  logic              after_found;
-  logic              first_found;
-
-  // The lowest waiting lane above the last grant wins, else the lowest waiting lane
-  always_comb begin
-    after_last  = '0;
-    from_first  = '0;
-    after_found = 1'b0;
-    first_found = 1'b0;
-    for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (pop_valid[lane]) begin
-        from_first  = LANE_W'(lane);
-        first_found = 1'b1;
-        if (LANE_W'(lane) > last_q) begin
-          after_last  = LANE_W'(lane);
-          after_found = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign grant       = locked_q ? held_q : (after_found ? after_last : from_first);
-  assign grant_valid = locked_q || first_found;
-
-  assign held_valid  = |(pop_valid & (LANES'(1) << held_q));
-
-  always_comb begin
-    pop_ready = '0;
-    cand_o    = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (grant_valid && grant == LANE_W'(lane)) begin
-        pop_ready[lane] = cand_ready_i;
-        cand_o          = pop_data[lane];
-      end
-    end
-  end
-
-  assign cand_valid_o = grant_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_q   <= '0;
-      held_q   <= '0;
-      locked_q <= 1'b0;
-    end else if (grant_valid) begin
-      if (cand_ready_i) begin
-        last_q   <= grant;
-        locked_q <= 1'b0;
-      end else begin
-        held_q   <= grant;
-        locked_q <= 1'b1;
-      end
-    end
-  end
+  // CANDIDATE PORTS
+  // Every lane queue is a remover port of its own.
+  assign cand_valid_o = pop_valid;
+  assign cand_o       = pop_data;
+  assign pop_ready    = cand_ready_i;
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cand_valid_o && !cand_ready_i |=> cand_valid_o && $stable(
-      cand_o
-  ))
-  else $error("candidate of channel %0d changed while waiting", CHANNEL);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) locked_q |-> held_valid)
-  else $error("held grant of channel %0d lost its candidate", CHANNEL);
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !walking_q)
   else $error("finder %0d started during a walk", CHANNEL);
 
@@ -241,13 +172,57 @@ module tt_finder
   assert property (@(posedge clk_i) disable iff (!rst_ni) event_done_o |-> queues_empty)
   else $error("event of channel %0d done with queued candidates", CHANNEL);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cand_valid_o |-> cand_o.be_bank == be_bank_q)
-  else $error("candidate of channel %0d carries the wrong bank", CHANNEL);
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_port_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cand_valid_o[lane] && !cand_ready_i[lane] |=> cand_valid_o[lane] && $stable(
+        cand_o[lane]
+    ))
+    else $error("candidate of channel %0d lane %0d changed while waiting", CHANNEL, lane);
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_queue_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cand_valid_o[lane] |-> cand_o[lane].be_bank == be_bank_q)
+    else $error("candidate of channel %0d lane %0d carries the wrong bank", CHANNEL, lane);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cand_valid_o[lane] |-> cand_o[lane].lane == LANE_W'(lane))
+    else $error("candidate of channel %0d left on the port of another lane", CHANNEL);
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         int'(queue_count[lane]) <= int'(QUEUE_DEPTH))
     else $error("queue of lane %0d above its depth", lane);
   end
+
+`ifndef SYNTHESIS
+  // The remover ranks the candidates of one lane by arrival, so each port must deliver them in
+  // strictly increasing reference key order within an event.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_order_check
+    localparam int unsigned REF = tt_ref_layer(BUILD, lane);
+
+    tt_key_t last_key;
+    logic    last_valid;
+    tt_key_t key;
+
+    assign key = {
+      cand_o[lane].ref_sub,
+      ~cand_o[lane].ref_yproj[YPROJ_W-1],
+      cand_o[lane].ref_yproj[YPROJ_W-2:0],
+      cand_o[lane].segid[REF].half,
+      cand_o[lane].segid[REF].index
+    };
+
+    always @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_valid <= 1'b0;
+      end else if (event_done_o) begin
+        last_valid <= 1'b0;
+      end else if (cand_valid_o[lane] && cand_ready_i[lane]) begin
+        assert (!last_valid || key > last_key)
+        else $error("channel %0d lane %0d out of reference key order", CHANNEL, lane);
+        last_key   <= key;
+        last_valid <= 1'b1;
+      end
+    end
+  end
+`endif
 
 endmodule

@@ -34,9 +34,9 @@ module tb_finder_env
   tt_entry_t [LAYERS-1:0][DEPTH-1:0] stream;
   logic      [LAYERS-1:0][COUNT_W:0] count;
   logic                              walk_done;
-  logic                              cand_valid;
-  tt_cand_t                          cand;
-  logic                              cand_ready;
+  logic      [ LANES-1:0]            cand_valid;
+  tt_cand_t  [ LANES-1:0]            cand;
+  logic      [ LANES-1:0]            cand_ready;
   logic                              event_done;
   logic                              event_done_bank;
 
@@ -375,6 +375,34 @@ module tb_finder_env
     end
   endfunction
 
+  // PORT ORDER
+  // Within one port the candidates follow the order of their reference entries in the stream.
+  longint last_key[LANES];
+  bit last_valid[LANES];
+
+  function automatic void check_port_order(int lane, tt_cand_t candidate);
+    tt_entry_t reference;
+    longint key;
+    reference = '0;
+    reference.sub = candidate.ref_sub;
+    reference.yproj = candidate.ref_yproj;
+    reference.half = candidate.segid[model_ref_layer(lane)].half;
+    reference.index = candidate.segid[model_ref_layer(lane)].index;
+    key = sort_value(reference);
+    if (int'(candidate.lane) != lane) begin
+      errors++;
+      $error("event %0d: candidate of lane %0d on the port of lane %0d", dones, candidate.lane,
+             lane);
+    end
+    if (last_valid[lane] && key <= last_key[lane]) begin
+      errors++;
+      $error("event %0d: lane %0d out of reference order, key %0h after %0h", dones, lane, key,
+             last_key[lane]);
+    end
+    last_key[lane]   = key;
+    last_valid[lane] = 1'b1;
+  endfunction
+
   // MONITOR
   tt_cand_t expected[2][$];
   tt_cand_t received[2][$];
@@ -408,8 +436,11 @@ module tb_finder_env
         end
         if (launches > walks && (u_dut.lane_busy & ~u_dut.push_ready) != '0) stalls++;
 
-        if (cand_valid && cand_ready) begin
-          received[dones%2].push_back(cand);
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (cand_valid[lane] && cand_ready[lane]) begin
+            check_port_order(lane, cand[lane]);
+            received[dones%2].push_back(cand[lane]);
+          end
         end
 
         if (walk_done) begin
@@ -469,6 +500,7 @@ module tb_finder_env
           end
           total_candidates += received[slot].size();
           received[slot].delete();
+          for (int lane = 0; lane < LANES; lane++) last_valid[lane] = 1'b0;
           dones++;
         end
       end
@@ -478,7 +510,9 @@ module tb_finder_env
   int unsigned ready_percent;
 
   always @(posedge clk) begin
-    cand_ready <= rnd(100) < ready_percent;
+    for (int lane = 0; lane < LANES; lane++) begin
+      cand_ready[lane] <= rnd(100) < ready_percent;
+    end
   end
 
   // STIMULUS
@@ -551,6 +585,7 @@ module tb_finder_env
     turn_bound = 0;
     worst_slack = 1 << 30;
     ready_percent = 100;
+    for (int lane = 0; lane < LANES; lane++) last_valid[lane] = 1'b0;
     evcfg = '0;
     for (int layer = 0; layer < LAYERS; layer++) begin
       count[layer] = '0;
