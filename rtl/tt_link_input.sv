@@ -2,33 +2,34 @@
 module tt_link_input
   import tt_pkg::*;
 #(
-    parameter tt_build_t   BUILD = TT_BUILD_DEFAULT,
-    parameter int unsigned LINK  = 0
+    parameter tt_build_t   BUILD      = TT_BUILD_DEFAULT,
+    parameter int unsigned LINK       = 0,
+    parameter int unsigned READ_PORTS = MAX_CHANNELS
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Front-end link
-    input  logic                              link_valid_i,
-    input  logic           [            31:0] link_data_i,
-    input  logic                              link_parity_i,
+    input  logic                            link_valid_i,
+    input  logic           [          31:0] link_data_i,
+    input  logic                            link_parity_i,
     // Events
-    input  logic                              ev_open_i,
-    input  tt_tag_t                           ev_tag_i,
-    input  tt_evcfg_t      [             1:0] evcfg_i,
-    input  tt_time_t                          now_i,
-    output logic                              close_valid_o,
-    output tt_close_t                         close_o,
+    input  logic                            ev_open_i,
+    input  tt_tag_t                         ev_tag_i,
+    input  tt_evcfg_t      [           1:0] evcfg_i,
+    input  tt_time_t                        now_i,
+    output logic                            close_valid_o,
+    output tt_close_t                       close_o,
     // Raw words to the multievent buffer
-    output logic                              raw_valid_o,
-    output tt_raw_wr_t                        raw_o,
+    output logic                            raw_valid_o,
+    output tt_raw_wr_t                      raw_o,
     // Projected segments to the z-channel selector
-    output logic                              proj_valid_o,
-    output tt_proj_t                          proj_o,
+    output logic                            proj_valid_o,
+    output tt_proj_t                        proj_o,
     // Segment store read ports, one per fit pipeline, data one cycle after the address
-    input  tt_store_rd_t   [MAX_CHANNELS-1:0] store_rd_i,
-    output tt_stored_seg_t [MAX_CHANNELS-1:0] store_rd_data_o,
+    input  tt_store_rd_t   [READ_PORTS-1:0] store_rd_i,
+    output tt_stored_seg_t [READ_PORTS-1:0] store_rd_data_o,
     // Counters
-    output tt_link_count_t                    count_o
+    output tt_link_count_t                  count_o
 );
 
   localparam int unsigned SEGS = BUILD.segs_per_link;
@@ -231,7 +232,7 @@ module tt_link_input
   end
 
   // An AND-OR select keeps reads of unused indices at zero when SEGS is not a power of two.
-  for (genvar port = 0; port < MAX_CHANNELS; port++) begin : g_read
+  for (genvar port = 0; port < READ_PORTS; port++) begin : g_read
     tt_stored_seg_t read_data;
 
     always_comb begin
