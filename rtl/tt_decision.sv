@@ -3,36 +3,37 @@ module tt_decision
   import tt_pkg::*;
 #(
     parameter  tt_build_t   BUILD = TT_BUILD_DEFAULT,
-    localparam int unsigned SLOTS = tt_cand_slots(BUILD)
+    localparam int unsigned SLOTS = tt_cand_slots(BUILD),
+    localparam int unsigned PORTS = tt_ports(BUILD)
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  logic                                                 ev_open_i,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            ev_open_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the queue entry and buffer slot are not needed here
-    input  tt_tag_t                                              ev_tag_i,
+    input  tt_tag_t                                         ev_tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                 dec_req_valid_i,
-    input  tt_dec_req_t                                          dec_req_i,
-    output logic                                                 dec_req_ready_o,
-    input  logic        [MAX_CHANNELS-1:0]                       res_valid_i,
-    input  tt_fit_res_t [MAX_CHANNELS-1:0]                       res_i,
-    input  logic        [             1:0][SLOTS-1:0]            live_i,
-    input  logic        [             1:0][SLOTS-1:0][GEN_W-1:0] gen_i,
-    input  logic        [             1:0]                       final_i,
-    input  tt_evcfg_t   [             1:0]                       evcfg_i,
-    input  tt_time_t                                             now_i,
-    output logic                                                 contrib_valid_o,
-    output tt_contrib_t                                          contrib_o,
-    output logic                                                 dec_done_o,
-    output logic        [      QIDX_W-1:0]                       dec_done_qidx_o,
-    output logic                                                 fmt_valid_o,
-    output tt_fmt_req_t                                          fmt_o,
-    input  logic                                                 fmt_ready_i,
-    input  logic                                                 rec_rd_bank_i,
-    input  logic        [     CSLOT_W-1:0]                       rec_rd_slot_i,
-    output tt_record_t                                           rec_rd_o,
-    output logic                                                 late_o,
-    output logic                                                 trigger_o
+    input  logic                                            dec_req_valid_i,
+    input  tt_dec_req_t                                     dec_req_i,
+    output logic                                            dec_req_ready_o,
+    input  logic        [  PORTS-1:0]                       res_valid_i,
+    input  tt_fit_res_t [  PORTS-1:0]                       res_i,
+    input  logic        [        1:0][SLOTS-1:0]            live_i,
+    input  logic        [        1:0][SLOTS-1:0][GEN_W-1:0] gen_i,
+    input  logic        [        1:0]                       final_i,
+    input  tt_evcfg_t   [        1:0]                       evcfg_i,
+    input  tt_time_t                                        now_i,
+    output logic                                            contrib_valid_o,
+    output tt_contrib_t                                     contrib_o,
+    output logic                                            dec_done_o,
+    output logic        [ QIDX_W-1:0]                       dec_done_qidx_o,
+    output logic                                            fmt_valid_o,
+    output tt_fmt_req_t                                     fmt_o,
+    input  logic                                            fmt_ready_i,
+    input  logic                                            rec_rd_bank_i,
+    input  logic        [CSLOT_W-1:0]                       rec_rd_slot_i,
+    output tt_record_t                                      rec_rd_o,
+    output logic                                            late_o,
+    output logic                                            trigger_o
 );
 
   localparam int unsigned CountWidth = $clog2(SLOTS + 1);
@@ -59,11 +60,11 @@ module tt_decision
   end
 
   // RESULT ARRIVAL
-  logic        [MAX_CHANNELS-1:0]                     arrive_valid_q;
-  tt_fit_res_t [MAX_CHANNELS-1:0]                     arrive_q;
-  logic        [MAX_CHANNELS-1:0][NUM_CONDITIONS-1:0] arrive_pass;
-  logic        [MAX_CHANNELS-1:0]                     arrive_positive;
-  logic        [MAX_CHANNELS-1:0]                     arrive_negative;
+  logic        [PORTS-1:0]                     arrive_valid_q;
+  tt_fit_res_t [PORTS-1:0]                     arrive_q;
+  logic        [PORTS-1:0][NUM_CONDITIONS-1:0] arrive_pass;
+  logic        [PORTS-1:0]                     arrive_positive;
+  logic        [PORTS-1:0]                     arrive_negative;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,7 +80,7 @@ module tt_decision
 
   // Condition bits without the charge selection, which is applied when counting
   always_comb begin
-    for (int unsigned p = 0; p < MAX_CHANNELS; p++) begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
       tt_condition_t [NUM_CONDITIONS-1:0] cond;
       logic signed [QPT_W-1:0] qpt;
       logic [QPT_W:0] magnitude;
@@ -98,24 +99,49 @@ module tt_decision
   end
 
   // RESULT TABLE
-  tt_record_t                                                   record_q      [2][SLOTS];
-  logic       [         GEN_W-1:0]                              res_gen_q     [2][SLOTS];
-  logic       [NUM_CONDITIONS-1:0]                              pass_q        [2][SLOTS];
-  logic                                                         positive_q    [2][SLOTS];
-  logic                                                         negative_q    [2][SLOTS];
-  logic       [               1:0][SLOTS-1:0]                   res_present_q;
-  logic       [               1:0][SLOTS-1:0]                   write_en;
-  logic       [               1:0][SLOTS-1:0][MAX_CHANNELS-1:0] write_match;
+  typedef struct packed {
+    tt_record_t                record;
+    logic [GEN_W-1:0]          gen;
+    logic [NUM_CONDITIONS-1:0] pass;
+    logic                      positive;
+    logic                      negative;
+  } table_entry_t;
 
-  // A result is kept only if its generation is still the slot's current one
+  table_entry_t                                 arrive_entry  [PORTS];
+  tt_record_t                                   record_q      [    2] [SLOTS];
+  logic         [         GEN_W-1:0]            res_gen_q     [    2] [SLOTS];
+  logic         [NUM_CONDITIONS-1:0]            pass_q        [    2] [SLOTS];
+  logic                                         positive_q    [    2] [SLOTS];
+  logic                                         negative_q    [    2] [SLOTS];
+  logic         [               1:0][SLOTS-1:0] res_present_q;
+  logic         [               1:0][SLOTS-1:0] write_en;
+  table_entry_t                                 write_entry   [    2] [SLOTS];
+
+  always_comb begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      arrive_entry[p].record   = arrive_q[p].record;
+      arrive_entry[p].gen      = arrive_q[p].gen;
+      arrive_entry[p].pass     = arrive_pass[p];
+      arrive_entry[p].positive = arrive_positive[p];
+      arrive_entry[p].negative = arrive_negative[p];
+    end
+  end
+
+  // A result is kept only if its generation is still the slot's current one. Ports in one cycle
+  // always address different slots, so the write data is a one-hot AND-OR select, which keeps the
+  // path short at the full port count.
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        for (int unsigned p = 0; p < MAX_CHANNELS; p++) begin
-          write_match[b][s][p] = arrive_valid_q[p] && arrive_q[p].be_bank == 1'(b)
+        write_en[b][s]    = 1'b0;
+        write_entry[b][s] = '0;
+        for (int unsigned p = 0; p < PORTS; p++) begin
+          logic match;
+          match = arrive_valid_q[p] && arrive_q[p].be_bank == 1'(b)
               && arrive_q[p].cslot == CSLOT_W'(s) && arrive_q[p].gen == gen_i[b][s];
+          write_en[b][s] = write_en[b][s] | match;
+          write_entry[b][s] = write_entry[b][s] | (match ? arrive_entry[p] : '0);
         end
-        write_en[b][s] = |write_match[b][s];
       end
     end
   end
@@ -134,18 +160,15 @@ module tt_decision
     end
   end
 
-  // Ports in one cycle always address different slots
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < 2; b++) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        for (int unsigned p = 0; p < MAX_CHANNELS; p++) begin
-          if (write_match[b][s][p]) begin
-            record_q[b][s]   <= arrive_q[p].record;
-            res_gen_q[b][s]  <= arrive_q[p].gen;
-            pass_q[b][s]     <= arrive_pass[p];
-            positive_q[b][s] <= arrive_positive[p];
-            negative_q[b][s] <= arrive_negative[p];
-          end
+        if (write_en[b][s]) begin
+          record_q[b][s]   <= write_entry[b][s].record;
+          res_gen_q[b][s]  <= write_entry[b][s].gen;
+          pass_q[b][s]     <= write_entry[b][s].pass;
+          positive_q[b][s] <= write_entry[b][s].positive;
+          negative_q[b][s] <= write_entry[b][s].negative;
         end
       end
     end
@@ -412,12 +435,12 @@ module tt_decision
   assert property (@(posedge clk_i) disable iff (!rst_ni) contrib_valid_o |=> !contrib_valid_o)
   else $error("contribution words back to back");
 
-  for (genvar p = 0; p < MAX_CHANNELS; p++) begin : g_res_check
+  for (genvar p = 0; p < PORTS; p++) begin : g_res_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         res_valid_i[p] |-> 32'(res_i[p].cslot) < SLOTS)
     else $error("fit result for a slot out of range");
 
-    for (genvar q = p + 1; q < MAX_CHANNELS; q++) begin : g_pair
+    for (genvar q = p + 1; q < PORTS; q++) begin : g_pair
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           res_valid_i[p] && res_valid_i[q] && res_i[p].be_bank == res_i[q].be_bank
           |-> res_i[p].cslot != res_i[q].cslot)

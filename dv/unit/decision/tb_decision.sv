@@ -11,6 +11,7 @@ module tb_decision;
       min_layers: 4
   };
   localparam int unsigned SLOTS = tt_cand_slots(BUILD);
+  localparam int unsigned PORTS = tt_ports(BUILD);
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned MaxDecisionCycles = 5;
   localparam int unsigned MaxWaitCycles = 2000;
@@ -38,6 +39,8 @@ module tb_decision;
   int unsigned seen_saturated = 0;
   int unsigned seen_raw_unscaled = 0;
   int unsigned checked_records;
+  int unsigned widest_cycle = 0;
+  int unsigned seen_last_port = 0;
 
   initial begin
     if (!$value$plusargs("scenario=%s", scenario_name)) scenario_name = "mixed";
@@ -83,29 +86,29 @@ module tb_decision;
   end
 
   // DUT
-  logic                                                 ev_open;
-  tt_tag_t                                              ev_tag;
-  logic                                                 dec_req_valid;
-  tt_dec_req_t                                          dec_req;
-  logic                                                 dec_req_ready;
-  logic        [MAX_CHANNELS-1:0]                       res_valid;
-  tt_fit_res_t [MAX_CHANNELS-1:0]                       res;
-  logic        [             1:0][SLOTS-1:0]            live;
-  logic        [             1:0][SLOTS-1:0][GEN_W-1:0] gen;
-  logic        [             1:0]                       survivors_final;
-  tt_evcfg_t   [             1:0]                       evcfg;
-  logic                                                 contrib_valid;
-  tt_contrib_t                                          contrib;
-  logic                                                 dec_done;
-  logic        [      QIDX_W-1:0]                       dec_done_qidx;
-  logic                                                 fmt_valid;
-  tt_fmt_req_t                                          fmt;
-  logic                                                 fmt_ready;
-  logic                                                 rec_rd_bank;
-  logic        [     CSLOT_W-1:0]                       rec_rd_slot;
-  tt_record_t                                           rec_rd;
-  logic                                                 late;
-  logic                                                 trigger;
+  logic                                            ev_open;
+  tt_tag_t                                         ev_tag;
+  logic                                            dec_req_valid;
+  tt_dec_req_t                                     dec_req;
+  logic                                            dec_req_ready;
+  logic        [  PORTS-1:0]                       res_valid;
+  tt_fit_res_t [  PORTS-1:0]                       res;
+  logic        [        1:0][SLOTS-1:0]            live;
+  logic        [        1:0][SLOTS-1:0][GEN_W-1:0] gen;
+  logic        [        1:0]                       survivors_final;
+  tt_evcfg_t   [        1:0]                       evcfg;
+  logic                                            contrib_valid;
+  tt_contrib_t                                     contrib;
+  logic                                            dec_done;
+  logic        [ QIDX_W-1:0]                       dec_done_qidx;
+  logic                                            fmt_valid;
+  tt_fmt_req_t                                     fmt;
+  logic                                            fmt_ready;
+  logic                                            rec_rd_bank;
+  logic        [CSLOT_W-1:0]                       rec_rd_slot;
+  tt_record_t                                      rec_rd;
+  logic                                            late;
+  logic                                            trigger;
 
   tt_decision #(
       .BUILD(BUILD)
@@ -272,7 +275,7 @@ module tb_decision;
 
   tt_pending_t pending[$];
 
-  // Up to three results per cycle, each to a different slot
+  // Up to one result per port and cycle, each to a different slot, on randomly chosen ports
   task automatic deliver_results();
     int unsigned taken;
     logic [CSLOT_W-1:0] used[$];
@@ -284,21 +287,24 @@ module tb_decision;
     taken = 0;
     res_valid = '0;
     res = '0;
-    for (int i = 0; i < pending.size() && taken < MAX_CHANNELS; i++) begin
+    for (int i = 0; i < pending.size() && taken < PORTS; i++) begin
       bit clash;
       clash = 0;
       foreach (used[u]) if (used[u] == pending[i].res.cslot) clash = 1;
       if (pending[i].ready <= cycle && !clash && $urandom_range(0, 3) != 0) begin
         int unsigned port;
-        port = taken;
+        port = $urandom_range(0, PORTS - 1);
+        while (res_valid[port]) port = (port + 1) % PORTS;
         res_valid[port] = 1'b1;
         res[port] = pending[i].res;
+        if (port == PORTS - 1) seen_last_port++;
         used.push_back(pending[i].res.cslot);
         pending.delete(i);
         i--;
         taken++;
       end
     end
+    if (taken > widest_cycle) widest_cycle = taken;
   endtask
 
   always @(negedge clk) begin
@@ -692,6 +698,8 @@ module tb_decision;
     $display(
         "%0d words, %0d records checked, %0d triggers, %0d late, %0d saturated, %0d prescaled away",
         checked_words, checked_records, seen_trigger, seen_late, seen_saturated, seen_raw_unscaled);
+    $display("up to %0d results in one cycle over %0d ports, %0d on the last port", widest_cycle,
+             PORTS, seen_last_port);
     errors += check_errors;
     if (errors != 0 || checked_words != event_total) $fatal(1, "decision test failed");
     $display("TEST PASSED");
