@@ -57,6 +57,8 @@ module tt_top
       min_layers: 4
   };
   localparam int unsigned CHANNELS = MAX_CHANNELS;
+  localparam int unsigned LANES = tt_lanes(BUILD);
+  localparam int unsigned PORTS = tt_ports(BUILD);
   localparam int unsigned SLOTS = tt_cand_slots(BUILD);
   localparam int unsigned DEPTH = tt_stream_depth(BUILD);
 
@@ -201,15 +203,16 @@ module tt_top
   tt_raw_wr_t [LINKS-1:0] raw;
   logic [LINKS-1:0] proj_valid;
   tt_proj_t [LINKS-1:0] proj;
-  tt_store_rd_t [LINKS-1:0][CHANNELS-1:0] store_rd;
-  tt_stored_seg_t [LINKS-1:0][CHANNELS-1:0] store_rd_data;
-  tt_store_rd_t [CHANNELS-1:0][LAYERS-1:0] fit_seg_rd;
-  tt_stored_seg_t [CHANNELS-1:0][LINKS-1:0] fit_seg_rd_data;
+  tt_store_rd_t [LINKS-1:0][PORTS-1:0] store_rd;
+  tt_stored_seg_t [LINKS-1:0][PORTS-1:0] store_rd_data;
+  tt_store_rd_t [PORTS-1:0][LAYERS-1:0] fit_seg_rd;
+  tt_stored_seg_t [PORTS-1:0][LINKS-1:0] fit_seg_rd_data;
 
   for (genvar link = 0; link < LINKS; link++) begin : g_link
     tt_link_input #(
-        .BUILD(BUILD),
-        .LINK (link)
+        .BUILD     (BUILD),
+        .LINK      (link),
+        .READ_PORTS(PORTS)
     ) u_link_input (
         .clk_i          (clk_i),
         .rst_ni         (rst_sync_n),
@@ -232,7 +235,7 @@ module tt_top
     );
 
     // Fit pipeline p reads layer link/2 through port p
-    for (genvar pipe = 0; pipe < CHANNELS; pipe++) begin : g_port
+    for (genvar pipe = 0; pipe < PORTS; pipe++) begin : g_port
       assign store_rd[link][pipe] = fit_seg_rd[pipe][link/2];
       assign fit_seg_rd_data[pipe][link] = store_rd_data[link][pipe];
     end
@@ -273,9 +276,10 @@ module tt_top
   end
 
   // TRACK FINDERS
-  logic [CHANNELS-1:0] cand_valid;
-  tt_cand_t [CHANNELS-1:0] cand;
-  logic [CHANNELS-1:0] cand_ready;
+  // Lane l of channel c is remover port c * LANES + l.
+  logic [PORTS-1:0] cand_valid;
+  tt_cand_t [PORTS-1:0] cand;
+  logic [PORTS-1:0] cand_ready;
   logic [CHANNELS-1:0] cand_done;
   logic [CHANNELS-1:0] cand_done_bank;
 
@@ -293,9 +297,9 @@ module tt_top
         .stream_i         (channel_stream[channel]),
         .count_i          (channel_count[channel]),
         .walk_done_o      (walk_done[channel]),
-        .cand_valid_o     (cand_valid[channel]),
-        .cand_o           (cand[channel]),
-        .cand_ready_i     (cand_ready[channel]),
+        .cand_valid_o     (cand_valid[channel*LANES+:LANES]),
+        .cand_o           (cand[channel*LANES+:LANES]),
+        .cand_ready_i     (cand_ready[channel*LANES+:LANES]),
         .event_done_o     (cand_done[channel]),
         .event_done_bank_o(cand_done_bank[channel])
     );
@@ -315,8 +319,8 @@ module tt_top
   assign fe_done = |walk_pending && ((walk_pending & ~walk_done) == '0);
 
   // DUPLICATE REMOVER
-  logic [CHANNELS-1:0] fit_valid;
-  tt_fit_req_t [CHANNELS-1:0] fit_req;
+  logic [PORTS-1:0] fit_valid;
+  tt_fit_req_t [PORTS-1:0] fit_req;
   logic [1:0][SLOTS-1:0] live;
   logic [1:0][SLOTS-1:0][GEN_W-1:0] gen;
   logic [1:0] survivors_final;
@@ -341,19 +345,21 @@ module tt_top
   );
 
   // FIT PIPELINES
-  logic [CHANNELS-1:0] coef_rd_bank;
-  logic [CHANNELS-1:0][MAX_LAYERS-1:0] coef_rd_mask;
-  tt_coef_t [CHANNELS-1:0] coef;
-  logic [CHANNELS-1:0] tilt_rd_bank;
-  logic [CHANNELS-1:0][LAYERS-1:0][PADROW_W-1:0] tilt_rd_padrow;
-  logic [CHANNELS-1:0][LAYERS-1:0][COEF_W-1:0] tilt;
-  logic [CHANNELS-1:0] res_valid;
-  tt_fit_res_t [CHANNELS-1:0] res;
+  // Fit pipeline p takes the requests of remover port p.
+  logic [PORTS-1:0] coef_rd_bank;
+  logic [PORTS-1:0][MAX_LAYERS-1:0] coef_rd_mask;
+  tt_coef_t [PORTS-1:0] coef;
+  logic [PORTS-1:0] tilt_rd_bank;
+  logic [PORTS-1:0][LAYERS-1:0][PADROW_W-1:0] tilt_rd_padrow;
+  logic [PORTS-1:0][LAYERS-1:0][COEF_W-1:0] tilt;
+  logic [PORTS-1:0] res_valid;
+  tt_fit_res_t [PORTS-1:0] res;
 
   tt_fit_tables #(
       .BUILD    (BUILD),
       .tbl_req_t(tt_tbl_req_t),
-      .tbl_rsp_t(tt_tbl_rsp_t)
+      .tbl_rsp_t(tt_tbl_rsp_t),
+      .PIPES    (PORTS)
   ) u_fit_tables (
       .clk_i           (clk_i),
       .rst_ni          (rst_sync_n),
@@ -369,7 +375,7 @@ module tt_top
       .tilt_o          (tilt)
   );
 
-  for (genvar pipe = 0; pipe < CHANNELS; pipe++) begin : g_fit
+  for (genvar pipe = 0; pipe < PORTS; pipe++) begin : g_fit
     tt_fit #(
         .BUILD(BUILD)
     ) u_fit (
