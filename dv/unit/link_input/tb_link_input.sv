@@ -16,6 +16,9 @@ module tb_link_input;
   localparam int unsigned WATCHDOG_CYCLES = 100_000;
   localparam int unsigned CLOSE_LATENCY_LIMIT = 8;
   localparam int unsigned RANDOM_EVENTS = 300;
+  // Longer than the 16-bit timers can count
+  localparam int unsigned SILENT_CYCLES = 2 ** TIMER_W + 4000;
+  localparam int unsigned SHORT_TIMEOUT = 40;
 
   // DUT
   logic                              clk;
@@ -71,9 +74,11 @@ module tb_link_input;
   endfunction
 
   string seed_name;
+  string test_name;
 
   initial begin
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "cobalt";
+    if (!$value$plusargs("test=%s", test_name)) test_name = "rules";
   end
 
   // CLOCK AND WATCHDOG
@@ -474,34 +479,7 @@ module tb_link_input;
   endtask
 
   // TESTS
-  initial begin
-    #0;
-    void'($urandom(seed_from_name(seed_name)));
-    $display("seed name %s", seed_name);
-    errors = 0;
-    cycle = 0;
-    next_qidx = 0;
-    serial_count = 0;
-    raw_seen = 0;
-    proj_seen = 0;
-    close_seen = 0;
-    model_count = '{default: 0};
-    dut_count = '{default: 0};
-    store_written = '{default: '{default: 1'b0}};
-    pretrigger = 1'b0;
-    pretrigger_tag = '0;
-    link_valid = 1'b0;
-    link_data = '0;
-    link_parity = 1'b0;
-    store_rd = '0;
-    evcfg[0] = random_cfg(1'b1, 50, 400);
-    evcfg[1] = random_cfg(1'b0, 0, 0);
-
-    rst_n = 1'b0;
-    idle(4);
-    rst_n = 1'b1;
-    idle(2);
-
+  task automatic link_rules();
     // Ordinary event, then store reads
     open_event(1'b1, 1'b0, 1'b0, 1'b1);
     idle(2);
@@ -593,6 +571,68 @@ module tb_link_input;
     end
     settle();
     check_store();
+  endtask
+
+  // Both timers are disabled, so an event stays open however long its link is silent. The next
+  // event must start both timers from zero.
+  task automatic timer_saturation();
+    evcfg[0] = random_cfg(1'b1, 0, 0);
+    evcfg[1] = random_cfg(1'b1, SHORT_TIMEOUT, 0);
+
+    open_event(1'b1, 1'b0, 1'b0, 1'b1);
+    idle(SILENT_CYCLES);
+    if (close_seen != 0 || open_events.size() != 1) begin
+      $error("event closed after %0d silent cycles with both timers disabled", SILENT_CYCLES);
+      errors++;
+    end
+    send_words(4);
+    send_marker(4);
+    settle();
+
+    open_event(1'b1, 1'b1, 1'b1, 1'b1);
+    send_words(2);
+    idle(SHORT_TIMEOUT + 10);
+    settle();
+    if (close_seen != 2 || dut_count[5] != 1) begin
+      $error("%0d closes and %0d timeouts, expected 2 and 1", close_seen, dut_count[5]);
+      errors++;
+    end
+    check_store();
+  endtask
+
+  initial begin
+    #0;
+    void'($urandom(seed_from_name(seed_name)));
+    $display("seed name %s", seed_name);
+    errors = 0;
+    cycle = 0;
+    next_qidx = 0;
+    serial_count = 0;
+    raw_seen = 0;
+    proj_seen = 0;
+    close_seen = 0;
+    model_count = '{default: 0};
+    dut_count = '{default: 0};
+    store_written = '{default: '{default: 1'b0}};
+    pretrigger = 1'b0;
+    pretrigger_tag = '0;
+    link_valid = 1'b0;
+    link_data = '0;
+    link_parity = 1'b0;
+    store_rd = '0;
+    evcfg[0] = random_cfg(1'b1, 50, 400);
+    evcfg[1] = random_cfg(1'b0, 0, 0);
+
+    rst_n = 1'b0;
+    idle(4);
+    rst_n = 1'b1;
+    idle(2);
+
+    if (test_name == "timer_saturation") begin
+      timer_saturation();
+    end else begin
+      link_rules();
+    end
 
     // TOTALS
     idle(4);
