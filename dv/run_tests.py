@@ -1,10 +1,14 @@
 #!/usr/bin/env python3
 import argparse
+import hashlib
+import json
 import os
 import re
+import select
 import shlex
 import subprocess
 import sys
+import threading
 import time
 import zlib
 from concurrent.futures import ThreadPoolExecutor
@@ -18,7 +22,9 @@ PROJECT_WAIVERS = ROOT / "rtl" / "lint_waivers.vlt"
 BUILD_ROOT = ROOT / "build"
 
 VERILATOR_FLAGS = [
-    "--binary",
+    "--cc",
+    "--exe",
+    "--main",
     "--assert",
     "--timing",
     "-Wall",
@@ -27,8 +33,13 @@ VERILATOR_FLAGS = [
     "--timescale", "1ns/1ps",
     "--quiet",
 ]
+# Large models and class files are cut into many small C++ files, so that every build compiles in
+# parallel and no single file holds up the end of the run.
+SPLIT_FLAGS = ["--output-split", "3000", "--output-split-cfuncs", "300"]
 # Coverage counters keep Verilator from splitting the finder arbiter, which it then reports as a loop.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
+# C++ optimization of the models (OPT_FAST, OPT_SLOW and OPT_GLOBAL of Verilator's make file)
+CXX_OPT = "-O1"
 FAILURE_PATTERN = r"%(Error|Fatal)"
 PASS_LINE = "TEST PASSED"
 
@@ -52,6 +63,7 @@ class Bench:
     build_name: str
     tops: list[str] = field(default_factory=list)
     build_ok: bool = False
+    build_done: bool = False
     build_log: Path | None = None
 
 
@@ -193,33 +205,168 @@ def relative(path):
 
 
 # BUILD
+# Every testbench is verilated and compiled by one make run that shares the job slots of the test
+# run, so that C++ files of all testbenches compile side by side and tests start as soon as their
+# own testbench is ready.
 
-def build_bench(bench, build_root, coverage, jobs):
-    start = time.monotonic()
-    build_one(bench, build_root, coverage, jobs)
-    state = "built" if bench.build_ok else "failed"
-    print(f"{state} {relative(bench.directory)} in {time.monotonic() - start:.0f} s", flush=True)
+class JobSlots:
+    """A make jobserver of our own. Tests and the build make take slots from the same pipe."""
+
+    def __init__(self, slots):
+        self.read_fd, self.write_fd = os.pipe()
+        os.set_inheritable(self.read_fd, True)
+        os.set_inheritable(self.write_fd, True)
+        self.slots = slots
+        os.write(self.write_fd, b"+" * slots)
+
+    def take(self):
+        # make sets the shared read end non-blocking, so wait for a byte before reading it
+        while True:
+            select.select([self.read_fd], [], [])
+            try:
+                token = os.read(self.read_fd, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                return token
+
+    def give(self, token=b"+"):
+        os.write(self.write_fd, token)
+
+    def make_environment(self):
+        environment = dict(os.environ)
+        environment.pop("MFLAGS", None)
+        environment.pop("MAKELEVEL", None)
+        environment["MAKEFLAGS"] = f"-j{self.slots} --jobserver-auth={self.read_fd},{self.write_fd}"
+        return environment
 
 
-def build_one(bench, build_root, coverage, jobs):
+def make_escape(word):
+    return word.replace("$", "$$")
+
+
+def bench_commands(bench, build_root, coverage, cxx_opt):
+    """Verilator and compile commands of one testbench, one pair per top module."""
+    output = relative(build_root / bench.build_name)
+    sources = [relative(entry) for entry in bench_sources(bench)]
+    commands = []
+    for top in bench.tops:
+        verilate = ["verilator", *VERILATOR_FLAGS, *SPLIT_FLAGS, *(COVERAGE_FLAGS if coverage else []),
+                    "--top-module", top, "--Mdir", output, *sources]
+        compile_words = ["-C", output, "-f", f"V{top}.mk", f"OPT_FAST={cxx_opt}", f"OPT_SLOW={cxx_opt}",
+                         f"OPT_GLOBAL={cxx_opt}", f"V{top}"]
+        commands.append((verilate, compile_words))
+    return commands
+
+
+def bench_recipe(bench, build_root, commands):
     output = build_root / bench.build_name
-    output.mkdir(parents=True, exist_ok=True)
-    bench.build_log = output / "build.log"
+    log = relative(output / "build.log")
+    lines = [f"@date +%s.%N > {relative(output / 'started')}"]
+    for verilate, compile_words in commands:
+        lines += [f"{make_escape(shlex.join(verilate))} >> {log} 2>&1",
+                  f"@date +%s.%N >> {relative(output / 'verilated')}",
+                  f"+$(MAKE) --no-print-directory {make_escape(shlex.join(compile_words))} >> {log} 2>&1"]
+    lines.append(f"@date +%s.%N > {relative(output / 'built')}")
+    return lines
+
+
+def write_build_makefile(benches, build_root, coverage, cxx_opt):
+    """One make file for every testbench, the largest first so their long builds start early."""
+    path = build_root / "benches.mk"
+    rules = []
+    targets = []
+    for bench in sorted(benches, key=bench_weight, reverse=True):
+        output = build_root / bench.build_name
+        output.mkdir(parents=True, exist_ok=True)
+        for stamp in ("built", "started", "verilated"):
+            (output / stamp).unlink(missing_ok=True)
+        bench.build_log = output / "build.log"
+        try:
+            commands = bench_commands(bench, build_root, coverage, cxx_opt)
+        except ConfigError as error:
+            bench.build_log.write_text(f"{error}\n")
+            bench.build_done = True
+            continue
+        bench.build_log.write_text("".join(f"$ {shlex.join(verilate)}\n$ make {shlex.join(words)}\n"
+                                           for verilate, words in commands))
+        recipe = bench_recipe(bench, build_root, commands)
+        target = f"bench-{bench.build_name}"
+        targets.append(target)
+        rules.append(f"{target}:\n" + "".join(f"\t{line}\n" for line in recipe))
+    path.write_text(f".PHONY: all {' '.join(targets)}\nall: {' '.join(targets)}\n\n" + "\n".join(rules))
+    return path
+
+
+def bench_weight(bench):
+    """Size of a testbench's sources, which orders the builds."""
     try:
-        sources = [relative(entry) for entry in bench_sources(bench)]
-    except ConfigError as error:
-        bench.build_log.write_text(f"{error}\n")
-        return
-    with bench.build_log.open("w") as log:
-        for top in bench.tops:
-            command = ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
-                       "-j", str(jobs), "--top-module", top, "--Mdir", relative(output), *sources]
-            log.write("$ " + shlex.join(command) + "\n")
-            log.flush()
-            status = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-            if status.returncode != 0:
-                return
-    bench.build_ok = True
+        return sum(entry.stat().st_size for entry in bench_sources(bench) if isinstance(entry, Path))
+    except (ConfigError, OSError):
+        return 0
+
+
+def build_times(bench, build_root):
+    """Seconds spent verilating and compiling one testbench, from the stamps of its build."""
+    output = build_root / bench.build_name
+    try:
+        started = float((output / "started").read_text().split()[0])
+        verilated = float((output / "verilated").read_text().split()[-1])
+        built = float((output / "built").read_text().split()[0])
+    except (OSError, ValueError, IndexError):
+        return None
+    return verilated - started, built - verilated
+
+
+class Builder:
+    """Runs the build make in the background and reports each testbench as it is done."""
+
+    def __init__(self, benches, build_root, coverage, cxx_opt, slots):
+        self.benches = benches
+        self.build_root = build_root
+        self.makefile = write_build_makefile(benches, build_root, coverage, cxx_opt)
+        self.slots = slots
+        self.process = None
+        self.token = None
+        self.reported = []
+
+    def start(self):
+        # The build make holds one slot of its own, which the pipe does not count
+        token = self.slots.take()
+        self.token = token
+        self.process = subprocess.Popen(
+            ["make", "--no-print-directory", "-k", "-f", relative(self.makefile), "all"],
+            cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, errors="replace",
+            env=self.slots.make_environment(), pass_fds=(self.slots.read_fd, self.slots.write_fd))
+        self.output = []
+        threading.Thread(target=self._drain, daemon=True).start()
+
+    def _drain(self):
+        for line in self.process.stdout:
+            self.output.append(line)
+
+    def poll(self):
+        """Testbenches whose build ended since the last call."""
+        finished = self.process.poll() is not None
+        done = []
+        for bench in self.benches:
+            if bench in self.reported:
+                continue
+            if not bench.build_done:
+                if (self.build_root / bench.build_name / "built").exists():
+                    bench.build_ok = all((self.build_root / bench.build_name / f"V{top}").exists()
+                                         for top in bench.tops)
+                    bench.build_done = True
+                elif finished:
+                    bench.build_done = True
+                else:
+                    continue
+            self.reported.append(bench)
+            done.append(bench)
+        if finished and self.token is not None:
+            self.slots.give(self.token)
+            self.token = None
+        return done, finished
 
 
 # RUN
@@ -313,6 +460,8 @@ def main():
                         help="mixed into every test's seed, which is otherwise fixed by its name")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage into build/cov and write one .dat per test")
+    parser.add_argument("--cxx-opt", default=CXX_OPT, metavar="FLAG",
+                        help=f"C++ optimization of the models (default {CXX_OPT})")
     parser.add_argument("--timeout", type=float, default=900, help="seconds before a test is stopped")
     parser.add_argument("--sim-command", metavar="TEMPLATE",
                         help="run each test with this command instead of a Verilator build; "
@@ -349,21 +498,12 @@ def main():
         build_root = BUILD_ROOT / "alt"
     else:
         build_root = BUILD_ROOT / ("cov" if args.coverage else "")
+    build_root.mkdir(parents=True, exist_ok=True)
     jobs = max(1, args.jobs)
     benches = list({id(test.bench): test.bench for test in tests}.values())
-
-    if args.sim_command:
-        for bench in benches:
-            write_file_list(bench, build_root)
-    else:
-        print(f"building {len(benches)} testbench(es) in {relative(build_root)}", flush=True)
-        per_build = max(1, jobs // len(benches))
-        with ThreadPoolExecutor(max_workers=jobs) as pool:
-            list(pool.map(lambda b: build_bench(b, build_root, args.coverage, per_build), benches))
-    for bench in benches:
-        if not bench.build_ok:
-            print(f"BUILD FAILED     {relative(bench.directory)}  (log {relative(bench.build_log)})")
-            print("    " + "\n    ".join(build_errors(bench.build_log)))
+    started = time.monotonic()
+    if args.coverage:
+        (build_root / COVERAGE_MANIFEST).unlink(missing_ok=True)
 
     def run(test):
         log = build_root / test.bench.build_name / "logs" / f"{test.name}.log"
@@ -372,28 +512,130 @@ def main():
         if args.sim_command:
             command = alternate_command(test, args.sim_command, build_root)
         else:
+            data = build_root / f"{test.name}.dat"
+            data.unlink(missing_ok=True)
             command = verilator_command(test, build_root, args.coverage)
         return run_test(test, command, log, args.timeout, args.failure_pattern)
 
+    slots = JobSlots(jobs)
+
+    def run_in_slot(test):
+        token = slots.take()
+        try:
+            return run(test)
+        finally:
+            slots.give(token)
+
+    results = []
     passed = failed = 0
     known_failed = []
+
+    def report(result):
+        nonlocal passed, failed
+        results.append(result)
+        print(report_line(result, known), flush=True)
+        if result.passed:
+            passed += 1
+        elif result.test.name in known:
+            known_failed.append(result.test.name)
+        else:
+            failed += 1
+
+    def announce(bench):
+        if not bench.build_ok:
+            print(f"BUILD FAILED     {relative(bench.directory)}  (log {relative(bench.build_log)})")
+            print("    " + "\n    ".join(build_errors(bench.build_log)), flush=True)
+        elif not args.sim_command:
+            times = build_times(bench, build_root)
+            split = f" (verilating {times[0]:.0f} s, compiling {times[1]:.0f} s)" if times else ""
+            print(f"built {relative(bench.directory)} at {time.monotonic() - started:.0f} s"
+                  f"{split}", flush=True)
+
+    # Tests of each testbench are queued as soon as it is built, in the order of dv/tests.txt
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for result in pool.map(run, tests):
-            print(report_line(result, known), flush=True)
-            if result.passed:
-                passed += 1
-            elif result.test.name in known:
-                known_failed.append(result.test.name)
-            else:
-                failed += 1
+        futures = []
+        if args.sim_command:
+            for bench in benches:
+                write_file_list(bench, build_root)
+                bench.build_done = True
+                announce(bench)
+            futures = [pool.submit(run_in_slot, test) for test in tests]
+        else:
+            print(f"building {len(benches)} testbench(es) in {relative(build_root)} "
+                  f"with {jobs} job slot(s)", flush=True)
+            builder = Builder(benches, build_root, args.coverage, args.cxx_opt, slots)
+            builder.start()
+            finished = False
+            while not finished:
+                done, finished = builder.poll()
+                for bench in done:
+                    announce(bench)
+                    for test in tests:
+                        if test.bench is bench:
+                            futures.append(pool.submit(run_in_slot, test))
+                if not finished:
+                    time.sleep(0.5)
+            if builder.process.returncode and all(bench.build_ok for bench in benches):
+                print("build make failed:\n" + "".join(builder.output[-20:]), flush=True)
+                for bench in benches:
+                    bench.build_ok = False
+        pending = list(futures)
+        while pending:
+            done_now = [future for future in pending if future.done()]
+            for future in done_now:
+                report(future.result())
+                pending.remove(future)
+            if pending and not done_now:
+                time.sleep(0.2)
 
     builds_failed = sum(not bench.build_ok for bench in benches)
     if known_failed:
         print(f"{len(known_failed)} known failure(s), not counted: {' '.join(known_failed)}")
     if builds_failed:
         print(f"{builds_failed} testbench build(s) failed")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed or builds_failed or passed + len(known_failed) == 0 else 0
+    print(f"{passed} passed, {failed} failed in {time.monotonic() - started:.0f} s")
+    status = 1 if failed or builds_failed or passed + len(known_failed) == 0 else 0
+    if args.coverage and not args.sim_command:
+        write_coverage_manifest(build_root, args, results, known, status)
+    return status
+
+
+# COVERAGE MANIFEST
+# make coverage reports from the data of the last instrumented run when this file shows that it
+# covered the whole suite on the sources as they are now.
+COVERAGE_MANIFEST = "run.json"
+DIGEST_FOLDERS = ("rtl", "dv", "formal")
+DIGEST_SKIP = ("__pycache__",)
+
+
+def source_digest():
+    digest = hashlib.sha256()
+    for folder in DIGEST_FOLDERS:
+        for path in sorted((ROOT / folder).rglob("*")):
+            if not path.is_file() or any(part in DIGEST_SKIP for part in path.parts):
+                continue
+            digest.update(relative(path).encode() + b"\0" + path.read_bytes() + b"\0")
+    return digest.hexdigest()
+
+
+def write_coverage_manifest(build_root, args, results, known, status):
+    manifest = {
+        "digest": source_digest(),
+        "whole_suite": not args.filter and args.seed == 0,
+        "filter": args.filter,
+        "seed": args.seed,
+        "status": status,
+        "tests": {
+            result.test.name: {
+                "passed": result.passed,
+                "known_failure": result.test.name in known,
+                "reason": result.reason,
+                "data": f"{result.test.name}.dat" if (build_root / f"{result.test.name}.dat").exists() else None,
+            }
+            for result in results
+        },
+    }
+    (build_root / COVERAGE_MANIFEST).write_text(json.dumps(manifest, indent=1) + "\n")
 
 
 def build_errors(log, limit=8):
