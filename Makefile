@@ -68,23 +68,16 @@ endif
 
 # SIMULATION
 # TEST_ARGS passes options to the runner, for example TEST_ARGS='--filter fifo'.
+# The suite runs once with coverage counters. make coverage reports from the data of that run when
+# it was the whole suite on the current sources, and runs the suite itself otherwise.
 test:
 	$(PYTHON) dv/gen/test_gen.py
-	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
+	$(PYTHON) dv/run_tests.py --coverage $(TEST_ARGS)
 	$(MAKE) --no-print-directory physics-check
 
-# The figures count the RTL alone. Testbenches, formal harnesses, the macro models and the
-# simulator's own packages are instrumented as well and are filtered out of rtl.dat.
+# The figures count the RTL alone, against dv/coverage_exclusions.txt (doc/coverage.rst).
 coverage:
-	rm -rf build/cov
-	status=0; $(PYTHON) dv/run_tests.py --coverage $(TEST_ARGS) || status=$$?; \
-	verilator_coverage --write build/cov/merged.dat build/cov/*.dat; \
-	grep -a -e '^#' -e $$'\x01f\x02rtl/' build/cov/merged.dat \
-	  | grep -av $$'\x01f\x02rtl/common/macros/' > build/cov/rtl.dat; \
-	verilator_coverage --annotate build/cov/annotated --write-info build/cov/coverage.info \
-	  build/cov/rtl.dat; \
-	verilator_coverage --report summary build/cov/rtl.dat; \
-	exit $$status
+	$(PYTHON) dv/coverage_report.py
 
 # FORMAL AND MUTANTS
 # FORMAL_ARGS and MUTANT_ARGS pass options to the scripts, for example MUTANT_ARGS='--units fifo,meb'.
