@@ -108,4 +108,19 @@ this on a small function. ``fit_extreme`` saturates every stage at both signs an
 Results
 -------
 
-RESULTS
+No run of ``make coverage`` over the whole suite has finished on the current tree yet, so the
+target has not given its figures. The last figures came from a run whose top-level builds and
+merge were done by hand, before the target counted the RTL alone: 99.6 % of lines and 98.3 % of
+branches, or 97.9 % and 96.1 % counted per instance. They include neither the exclusions nor the
+test below.
+
+The two saturation points of the link input (``tt_link_input.sv:177`` and ``:180``, the idle timer
+and the event age held at their maximum) are taken by ``link_input_timer_saturation``. It opens an
+event with ``TIMEOUT`` and ``EVENT_LIMIT`` both 0, keeps the link silent for 69,536 cycles, checks
+that the event stays open and closes it at its marker, then checks that the next event closes by a
+timeout of 40 cycles. With this test the three tests of the link input testbench hit every line
+and branch of ``tt_link_input.sv`` (``dv/run_tests.py --coverage --filter '^link_input'``).
+
+Accepting a candidate while its slot class is empty in ``tt_dedup.sv`` is reachable and still
+has no test. It needs more live candidates in one bank than a slot class holds, and the remover
+is being redesigned there, so the point is left uncovered and not excluded.
