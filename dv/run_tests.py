@@ -573,20 +573,14 @@ def main():
                     for test in tests:
                         if test.bench is bench:
                             futures.append(pool.submit(run_in_slot, test))
+                report_done(futures, report, wait=False)
                 if not finished:
                     time.sleep(0.5)
             if builder.process.returncode and all(bench.build_ok for bench in benches):
                 print("build make failed:\n" + "".join(builder.output[-20:]), flush=True)
                 for bench in benches:
                     bench.build_ok = False
-        pending = list(futures)
-        while pending:
-            done_now = [future for future in pending if future.done()]
-            for future in done_now:
-                report(future.result())
-                pending.remove(future)
-            if pending and not done_now:
-                time.sleep(0.2)
+        report_done(futures, report, wait=True)
 
     builds_failed = sum(not bench.build_ok for bench in benches)
     if known_failed:
@@ -598,6 +592,19 @@ def main():
     if args.coverage and not args.sim_command:
         write_coverage_manifest(build_root, args, results, known, status)
     return status
+
+
+def report_done(futures, report, wait):
+    """Reports finished tests and drops them from the list, until none is left when asked to wait."""
+    while futures:
+        finished = [future for future in futures if future.done()]
+        for future in finished:
+            report(future.result())
+            futures.remove(future)
+        if not wait:
+            return
+        if futures and not finished:
+            time.sleep(0.2)
 
 
 # COVERAGE MANIFEST
