@@ -46,27 +46,72 @@ plan `doc/verification.rst`. Software uses `sw/tt_regs.h`.
 ## Build and test
 
 The test command is `make test`. CI runs `.ci/run`, which installs what it needs and runs
-`make lint`, `make test`, `make elab` and `make formal`. Known failures are listed with their reason
-in `dv/known_failures.txt` and do not fail the run.
+`make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. Every step
+runs, and any failing step fails the run. Known failures are listed with their reason in
+`dv/known_failures.txt` and do not fail the run.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, small and large builds |
-| `make test` | generator self-check, every unit and top-level test of `dv/tests.txt`, then the accuracy and efficiency checks |
+| `make test` | generator self-check, every unit and top-level test of `dv/tests.txt` in one run with coverage counters, then the accuracy and efficiency checks |
+| `make coverage` | line and branch coverage of the RTL and the cover points of the testbenches, from the data of `make test` when it ran the whole suite on the current sources, with the exclusions of `dv/coverage_exclusions.txt` (`doc/coverage.rst`) |
 | `make elab` | synthesis lint with the chip rules (no latch, loop, undriven or multiply driven net) |
 | `make formal` | SymbiYosys proofs of `formal/` at small sizes |
-| `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests (outside CI) |
+| `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests |
 | `make sim-alt` | the tests in the second simulator (outside CI) |
 | `make physics` | the two physics cases and their accuracy and efficiency checks alone |
 | `make model` | the Murphi models of the event lifecycle and the commit pipeline (outside CI) |
-| `make coverage` | line and branch coverage of the test suite |
 | `make synth`, `make synth-unit-MODULE` | synthesis at the slow corner (outside CI) |
 | `make pnr`, `make equiv`, `make gls` | layout, equivalence and gate-level runs (outside CI) |
 
 The tools behind each step, their versions and their options are listed in `tools/README.rst`.
 Debian's `rumur` is needed for `make model` only. The Python scripts use the standard library and
-NumPy 2.4.6, which `.ci/run` installs when it is missing.
+NumPy 2.4.6, which `.ci/run` installs when it is missing. `.ci/run` also installs `ccache`, which
+the mutant runner uses when it is there.
 The synthesis and layout flow is described in `syn/README.rst`.
+
+### CI
+
+The test runner builds every testbench in one make run whose job slots (one per core by default,
+`-j N` to change) are shared with the tests. Verilator's C++ output is split into small files
+(`--output-split 3000 --output-split-cfuncs 300`) and compiled at `-O1`, so the C++ of all
+testbenches compiles side by side, and the tests of a testbench start as soon as it is built. Each
+testbench is built once and shared by all its tests. The runner prints the time spent verilating
+and compiling each testbench.
+
+The last complete clean-clone run of the previous `.ci/run` (lint, test, elab, formal) took 45 to
+55 minutes. Lint took about 8 minutes, and the three top-level testbenches took 734 s
+(`dv/tb/l4s16e4`), 1,750 s (`dv/tb`) and 2,806 s (`dv/tb/l8s128e32`) to build, each ending in
+one single-threaded compile of one large C++ file. Tests started about 50 minutes into the run.
+
+We measured on the shared 8-core machine while other runs kept the load between 15 and 65 and
+left under 2 GB of memory free, so every time below is pessimistic and none of them is a CI
+figure yet.
+
+| measurement | result | load | measured by |
+|---|---|---|---|
+| unit testbench builds, previous runner, one compile job each, eight builds at once | 85 s (`outfmt`) to 694 s (`zsel`) | 15 to 40 | `make test` |
+| verilating `dv/tb`, previous runner | 687 s | 15 to 30 | `make test` |
+| verilating `dv/tb/l4s16e4`, previous runner | 79 s | 15 | `make test` |
+| verilating `dv/tb/l8s128e32`, previous runner | not done after 62 minutes | 15 to 65 | `make test` |
+| `common` and `link_input` testbenches, this runner, 3 job slots | 8 s and 6 s verilating, 345 s and 388 s compiling | about 30 | `dv/run_tests.py --coverage --filter` |
+| `.ci/run` on a clean clone, this runner | see below | 45 to 65 | `.ci/run` |
+
+The clean-clone run of `.ci/run` at this runner did not finish in the time we had. Its lint step
+passed in 588 s. Its test step ran for over 32 minutes without finishing, with these builds done
+or under way:
+
+| testbench | verilating | compiling | load | measured by |
+|---|---|---|---|---|
+| `outfmt`, `formal`, `event_seq` | 7 s, 19 s, 14 s | 525 s, 605 s, 674 s | 45 to 65 | `make test` in `.ci/run` |
+| `decision`, `cfg`, `meb` | 43 s, 7 s, 31 s | 1,030 s, 1,164 s, 1,771 s | 45 to 65 | `make test` in `.ci/run` |
+| `dv/tb/l4s16e4` | 337 s, 352 files of C++ | under way | 45 to 65 | `make test` in `.ci/run` |
+| `dv/tb` | 942 s, 959 files of C++ | under way | 45 to 65 | `make test` in `.ci/run` |
+| `dv/tb/l8s128e32` | not done after 32 minutes | | 45 to 65 | `make test` in `.ci/run` |
+
+The split gives hundreds of files per top-level testbench, which compile side by side. The run
+time of the long tests at `-O1` against the previous `-Os` (`top_reconfig_acceptance`) and the
+times of the coverage, elab, formal and mutant steps have not been measured yet.
 
 ## Measured results
 
