@@ -56,7 +56,6 @@ module tt_dedup
 
   typedef struct packed {
     rank_t rank;
-    logic  held;  // the writer was live on arrival
     slot_t slot;
     hgen_t gen;
   } claim_t;
@@ -310,16 +309,10 @@ module tt_dedup
         win[port][layer] = s2_q[port].cand.mask[layer] && beats_claim && beats_peers;
       end
       live_arrival[port] = s2_valid_q[port] && win[port] == s2_q[port].cand.mask[LAYERS-1:0];
-      write_data[port] = '{
-          rank: s2_q[port].rank,
-          held: live_arrival[port],
-          slot: s2_q[port].slot,
-          gen: s2_gen_q[port]
-      };
+      write_data[port]   = '{rank: s2_q[port].rank, slot: s2_q[port].slot, gen: s2_gen_q[port]};
       for (int unsigned layer = 0; layer < LAYERS; layer++) begin
         write_en[port][layer] = s2_valid_q[port] && win[port][layer];
-        drop_request[port][layer] = write_en[port][layer] && s2_claim_valid_q[port][layer] &&
-            s2_claim_q[port][layer].held;
+        drop_request[port][layer] = write_en[port][layer] && s2_claim_valid_q[port][layer];
       end
     end
   end
@@ -380,7 +373,8 @@ module tt_dedup
   // SLOT UPDATE AND FIT ISSUE
   // Holders are dropped in the same cycle as their taker is made live, so the live set stays
   // disjoint at every clock edge and no slot waits in a third stage. A holder is dropped only while
-  // its generation matches, which makes a stale claim harmless.
+  // its generation matches, which makes a stale claim harmless. A slot given back raises its
+  // generation as well, so a claim of a writer that was not live never matches the slot again.
   logic [PORTS-1:0][LAYERS-1:0] holder_live;
 
   always_comb begin
@@ -426,7 +420,7 @@ module tt_dedup
           live_q[bank] <= (live_q[bank] & ~drop[bank]) | make_live[bank];
         end
         for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-          if (drop[bank][slot]) begin
+          if (drop[bank][slot] || give_back[bank][slot]) begin
             gen_q[bank][slot] <= gen_q[bank][slot] + 1'b1;
           end
         end
