@@ -31,6 +31,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # A unit laid out alone has thousands of ports, so pins take every track to fit the die edge.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION = 45
+# The z-channel selector has a port for every bit of both configuration banks (8,477 in all), and at
+# 45% its die edge holds only 7,176 pin positions, so the die is sized for the pins instead.
+ifeq ($(TT_TOP),tt_zsel_small)
+export CORE_UTILIZATION = 30
+endif
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
@@ -39,3 +44,8 @@ export TNS_END_PERCENT = 100
 # short of hold at the fast corner, so repair aims 20 ps above zero, on top of the 20 ps of hold
 # uncertainty in the constraints.
 export HOLD_SLACK_MARGIN = 20
+# The SRAM data pins of tt_meb meet hold narrowly, and routed wires came out 22 ps faster than the
+# estimate on them (one layout ended at -2 ps at BC), so repair aims higher there.
+ifeq ($(TT_TOP),tt_meb)
+export HOLD_SLACK_MARGIN = 30
+endif

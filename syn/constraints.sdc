@@ -11,13 +11,6 @@ set_clock_transition 20 [get_clocks core_clk]
 # The neighbouring blocks launch and capture in flops on the same clock tree. Each side of a port
 # gets 30% of the period for its own logic and wiring, and the minimum delays stand for a neighbour
 # flop with no logic after it, which is what the hold checks at the fast corner must survive.
-# The delays refer to a virtual clock of the same period, which stands for the neighbour's flops.
-# Layout aligns it with the built clock tree, so the ports see the insertion delay that the flops
-# inside see. Against the ideal clock every input would lose the whole tree delay in hold.
-create_clock -name core_clk_io -period $clock_period
-set_clock_uncertainty -setup 50 [get_clocks core_clk_io]
-set_clock_uncertainty -hold 20 [get_clocks core_clk_io]
-
 set input_max [expr {0.30 * $clock_period}]
 set input_min 40
 set output_max [expr {0.30 * $clock_period}]
@@ -25,10 +18,34 @@ set output_min 0
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock core_clk_io -max $input_max $data_inputs
-set_input_delay -clock core_clk_io -min $input_min $data_inputs
-set_output_delay -clock core_clk_io -max $output_max [all_outputs]
-set_output_delay -clock core_clk_io -min $output_min [all_outputs]
+# PORT CLOCK
+# Layout counts the port delays from the arrival of clk_i at one register of the block, which the
+# tree reaches at each corner's own latency, so a port is timed like a path between two flops of
+# this tree. Against the ideal edge every input would lose the whole tree delay in hold, and a
+# virtual clock given the tree's latency has one value for both corners, which cost thousands of
+# hold buffers on ports. The SRAM macros are passed over because their clock pins sit on branches
+# of their own. Synthesis has no tree, and there the delays refer to a virtual clock of the period.
+if {[llength [info commands ord::get_db]] > 0} {
+  set register_clocks {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {![string match fake* [get_property [$pin instance] ref_name]]} {
+      lappend register_clocks [get_full_name $pin]
+    }
+  }
+  set port_clock core_clk
+  set port_reference [list -reference_pin [get_pins [lindex [lsort $register_clocks] 0]]]
+} else {
+  create_clock -name core_clk_io -period $clock_period
+  set_clock_uncertainty -setup 50 [get_clocks core_clk_io]
+  set_clock_uncertainty -hold 20 [get_clocks core_clk_io]
+  set port_clock core_clk_io
+  set port_reference {}
+}
+
+set_input_delay -clock $port_clock {*}$port_reference -max $input_max $data_inputs
+set_input_delay -clock $port_clock {*}$port_reference -min $input_min $data_inputs
+set_output_delay -clock $port_clock {*}$port_reference -max $output_max [all_outputs]
+set_output_delay -clock $port_clock {*}$port_reference -min $output_min [all_outputs]
 
 # PORT ELECTRICAL
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -75,26 +75,36 @@ EQCHECK := eqcheck
 build_by_name = $(filter $(1):%,$(BUILDS))
 synth_dir = $(FLOW_ROOT)/synth/$(1)
 
-.PHONY: synth synth-run pnr equiv gls
+.PHONY: synth synth-run pnr hold-paths equiv gls
 
 # SYNTHESIS
 # synth-NAME synthesizes one shipped build at the slow corner; synth is the default build.
 synth: synth-$(call build_name,$(DEFAULT_BUILD))
 
-# synth-unit-MODULE synthesizes one unit alone at its default parameters.
+# synth-unit-MODULE synthesizes one unit alone at its default parameters. A unit too large for
+# layout at those parameters has a wrapper in syn/units/ that sets a smaller build, and MODULE is
+# then the wrapper's name.
+UNIT_WRAPPERS := $(wildcard syn/units/*.sv)
+unit_wrapper = $(filter syn/units/$(1).sv,$(UNIT_WRAPPERS))
+
 synth-unit-%:
-	$(MAKE) --no-print-directory synth-run SYNTH_RUN=unit-$* SYNTH_RUN_TOP=$* SYNTH_RUN_PARAMS=
+	$(MAKE) --no-print-directory synth-run SYNTH_RUN=unit-$* SYNTH_RUN_TOP=$* SYNTH_RUN_PARAMS= \
+	  SYNTH_RUN_EXTRA="$(call unit_wrapper,$*)"
 
 synth-%:
 	@test -n "$(call build_by_name,$*)" || { echo "synth: no build named $*" >&2; exit 1; }
 	$(MAKE) --no-print-directory synth-run SYNTH_RUN=$* SYNTH_RUN_TOP=$(TOP) \
 	  SYNTH_RUN_PARAMS="$(call build_params,$(call build_by_name,$*))"
 
+# The file list of a run is the RTL list with the wrapper of a reduced unit, if any, at the end.
 synth-run:
 	rm -rf $(call synth_dir,$(SYNTH_RUN))
 	mkdir -p $(call synth_dir,$(SYNTH_RUN))
 	@echo "synth $(SYNTH_RUN_TOP): $(or $(SYNTH_RUN_PARAMS),default parameters)"
-	SYNTH_TOP=$(SYNTH_RUN_TOP) SYNTH_OUT_DIR=$(call synth_dir,$(SYNTH_RUN)) SYNTH_FILE_LIST=$(RTL_LIST) \
+	{ cat $(RTL_LIST); for f in $(SYNTH_RUN_EXTRA); do echo "$$f"; done; } \
+	  > $(call synth_dir,$(SYNTH_RUN))/files.f
+	SYNTH_TOP=$(SYNTH_RUN_TOP) SYNTH_OUT_DIR=$(call synth_dir,$(SYNTH_RUN)) \
+	  SYNTH_FILE_LIST=$(call synth_dir,$(SYNTH_RUN))/files.f \
 	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_PARAMS="$(SYNTH_RUN_PARAMS)" \
 	  SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	  SYNTH_TIE_HIGH="TIEHIx1_ASAP7_75t_R H" SYNTH_TIE_LOW="TIELOx1_ASAP7_75t_R L" \
@@ -103,8 +113,9 @@ synth-run:
 	$(PYTHON) tools/synth_summary.py --macros "$(MACROS)" $(call synth_dir,$(SYNTH_RUN))
 
 # LAYOUT
-# Layout takes one unit alone at its default parameters (PNR_TOP), or the top with a shipped build
-# (PNR_TOP=tt_top PNR_BUILD=NAME), from the same config and constraints.
+# Layout takes one unit alone at its default parameters (PNR_TOP), a reduced unit by the name of its
+# wrapper in syn/units/, or the top with a shipped build (PNR_TOP=tt_top PNR_BUILD=NAME), from the
+# same config and constraints.
 PNR_TOP ?= tt_event_seq
 PNR_BUILD ?= small
 PNR_RUN := $(if $(filter $(TOP),$(PNR_TOP)),$(PNR_BUILD),unit-$(PNR_TOP))
@@ -112,12 +123,7 @@ PNR_PARAMS := $(if $(filter $(TOP),$(PNR_TOP)),$(call build_params,$(call build_
 PNR_DIR := $(FLOW_ROOT)/pnr/$(PNR_RUN)
 PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_TOP)/base
 PNR_NETLIST := $(call synth_dir,$(PNR_RUN))/$(PNR_TOP).v
-# The hook aligns the port clock of the constraints with the clock tree. It runs after the
-# floorplan and again before the steps that time the design from a saved database.
-PNR_HOOK := $(CURDIR)/tools/pnr_hook.tcl
-PNR_HOOKS := $(foreach step,POST_FLOORPLAN PRE_CTS PRE_GLOBAL_ROUTE PRE_DETAIL_ROUTE PRE_FINAL_REPORT \
-  PRE_SIGNOFF,$(step)_TCL=$(PNR_HOOK))
-FLOW_MAKE := $(PNR_HOOKS) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+FLOW_MAKE := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) TT_TOP=$(PNR_TOP) \
   TT_NETLIST=$(PNR_NETLIST) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(NUM_CORES)
 
@@ -131,6 +137,16 @@ pnr: synth-$(PNR_RUN)
 	@cat $(PNR_DIR)/signoff/signoff.rpt
 	@grep -qx 'result pass' $(PNR_DIR)/signoff/signoff.rpt || { echo "pnr: sign-off checks failed" >&2; exit 1; }
 	$(MAKE) --no-print-directory equiv
+
+# hold-paths groups the ends below the hold margin by start and end, on a saved step of the last
+# pnr (HOLD_STEP, by default the clock tree).
+HOLD_STEP ?= 4_cts
+
+hold-paths:
+	@test -f $(PNR_RESULTS)/$(HOLD_STEP).odb || { echo "hold-paths: no $(HOLD_STEP).odb, run make pnr" >&2; exit 1; }
+	cd $(PNR_DIR) && HOLD_STEP=$(HOLD_STEP) HOLD_DIR=$(PNR_DIR)/hold $(FLOW_MAKE) \
+	  RUN_SCRIPT=$(CURDIR)/syn/hold_paths.tcl RUN_LOG_NAME_STEM=hold_paths run 2>&1 | tee $(PNR_DIR)/hold_paths.log
+	@cat $(PNR_DIR)/hold/hold_paths.rpt
 
 # EQUIVALENCE
 # The routed netlist is proved against a flat reference written from the RTL of the same build.
@@ -149,7 +165,7 @@ equiv:
 	mkdir -p $(EQ_DIR)/in
 	$(GATESYN) ref --top $(PNR_TOP) $(addprefix -G,$(PNR_PARAMS)) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/ref.findings \
-	  -f $(RTL_LIST) 2>&1 | tee $(EQ_DIR)/ref.log
+	  -f $(RTL_LIST) $(call unit_wrapper,$(PNR_TOP)) 2>&1 | tee $(EQ_DIR)/ref.log
 	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/routed.v
 	cp -r $(call synth_dir,$(PNR_RUN))/stages $(EQ_DIR)/in/stages
 	{ echo "input_paths:"; \
@@ -169,20 +185,38 @@ equiv:
 	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml 2>&1 | tee eqcheck.log
 
 # GATE LEVEL
-# The synthesized top of GLS_BUILD runs from X with the cell models and no timing.
+# The synthesized top of GLS_BUILD runs from X with the cell models and no timing. The reset check
+# of dv/gls runs first, then the smoke test of the top-level testbench with its model and
+# scoreboard. gls-sim reruns both on the netlist of the last synthesis.
 GLS_BUILD ?= small
 GLS_DIR := $(FLOW_ROOT)/gls/$(GLS_BUILD)
+GLS_PARAMS = $(call build_params,$(call build_by_name,$(GLS_BUILD)))
 GLS_CELLS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GLS_SMOKE_ARGS ?= +test=smoke +seed=oak
+GLS_SIM = $(POPPY) sim -nospecify --timescale 1ns/1ps $(addprefix -G,$(GLS_PARAMS)) \
+  $(addprefix -v ,$(GLS_CELLS)) $(addprefix $(CURDIR)/,$(MODEL_FILES)) \
+  $(call synth_dir,$(GLS_BUILD))/$(TOP).v
+
+# gls_check,LOG: a pass line and no error line
+gls_check = grep -q 'TEST PASSED' $(1) || { echo "gls: no TEST PASSED in $(1)" >&2; exit 1; }; \
+  if grep -qE '$(SIM_ALT_FAILURE)' $(1); then echo "gls: errors in $(1)" >&2; exit 1; fi
+
+.PHONY: gls-sim
 
 gls: synth-$(GLS_BUILD)
+	$(MAKE) --no-print-directory gls-sim
+
+gls-sim:
+	@test -f $(call synth_dir,$(GLS_BUILD))/$(TOP).v || { echo "gls: no netlist, run make gls" >&2; exit 1; }
 	rm -rf $(GLS_DIR)
 	mkdir -p $(GLS_DIR)
-	cd $(GLS_DIR) && $(POPPY) sim -nospecify --timescale 1ns/1ps --top tb_gls \
-	  $(addprefix -G,$(call build_params,$(call build_by_name,$(GLS_BUILD)))) \
-	  $(addprefix -v ,$(GLS_CELLS)) $(addprefix $(CURDIR)/,$(MODEL_FILES)) \
-	  $(call synth_dir,$(GLS_BUILD))/$(TOP).v $(CURDIR)/dv/gls/tb_gls.sv 2>&1 | tee $(GLS_DIR)/gls.log
-	@grep -q 'TEST PASSED' $(GLS_DIR)/gls.log || { echo "gls: no TEST PASSED" >&2; exit 1; }
-	@if grep -qE '$(SIM_ALT_FAILURE)' $(GLS_DIR)/gls.log; then echo "gls: errors in $(GLS_DIR)/gls.log" >&2; exit 1; fi
+	start=$$(date +%s); cd $(GLS_DIR) && $(GLS_SIM) --top tb_gls $(CURDIR)/dv/gls/tb_gls.sv 2>&1 \
+	  | tee $(GLS_DIR)/reset.log; echo "gls reset check: $$(($$(date +%s) - start)) s"
+	@$(call gls_check,$(GLS_DIR)/reset.log)
+	start=$$(date +%s); cd $(GLS_DIR) && $(GLS_SIM) --top tb_top +define+TT_GATE_LEVEL \
+	  -F $(CURDIR)/dv/gls/smoke.f $(GLS_SMOKE_ARGS) 2>&1 | tee $(GLS_DIR)/smoke.log; \
+	  echo "gls smoke test: $$(($$(date +%s) - start)) s"
+	@$(call gls_check,$(GLS_DIR)/smoke.log)
 
 tool-versions:
 	@for tool in gatesyn laypnr poppy eqcheck verilator slang yosys sby; do \
