@@ -155,10 +155,10 @@ S1          read the claim of every hit segment for every port (``P x LAYERS`` r
             ``2 x 2 x SEGS_PER_LINK`` claims of the layer), forward the claims written by S2 in the
             same cycle, compare every pair of S1 candidates (shared segment per layer, rank order)
 S2          a port wins a segment when it outranks the claim and every S1 peer that shares the
-            segment; it is live when it wins all of its segments; write every won claim; request a
-            drop of the writer of every claim taken
-S3          drop the writers that are live and whose generation still matches, make live or give
-            back the slot, issue the fit of a live candidate to the port's own fit pipeline
+            segment; it is live when it wins all of its segments; write every won claim; drop the
+            writer of every claim taken when that writer is live and its generation still
+            matches; make the slot live or give it back; register the fit request of a live
+            candidate for the port's own fit pipeline
 ==========  =======================================================================================
 
 Claim reads and writes per layer and cycle are at most ``P`` each. Forwarding covers every pair of
@@ -172,15 +172,17 @@ A stale claim (its writer was dropped on another segment, or was not live on arr
 later occupant of the slot. A claim carries the writer's generation, and a slot's generation is
 raised whenever the slot returns to the pool, on a drop and on a give-back alike. A drop request
 is applied only when the slot is live and its generation still matches. The generation counts past
-the largest number of candidates of one event and does not wrap within an event. The claim needs
+the largest number of candidates of one event and does not wrap within an event. A taker drops a
+writer in the same cycle as the taker is made live, so the live set is disjoint at every clock
+edge. The claim needs
 no held flag, so the live decision of a writer (an AND over its layers) stays out of the claim data
 and of the forward path.
 
 Fit issue
 ~~~~~~~~~
 
-There is one fit pipeline per port, and S3 issues the fit of every candidate that is live on
-arrival in the cycle after. Candidates that are live on arrival and dropped later can outnumber
+There is one fit pipeline per port, and the fit of every candidate that is live on arrival leaves
+S2 in a register. Candidates that are live on arrival and dropped later can outnumber
 the survivors many times over, for example when arrivals come in rising rank order. Because
 every port has its own pipeline, these fits cost no intake cycles. A fit result carries the slot
 and generation of its request, and the decision keeps it only while they still match the slot, so
@@ -199,8 +201,9 @@ from the free slots of the bank: the k-th port that needs a slot takes the k-th 
 found by a prefix count over the free vector. The pool has ``SLOTS = LINKS * SEGS_PER_LINK / 4 + 5P``
 slots per bank (237 at the default build). Live candidates hold disjoint claims on at least four
 layers, so at most ``LINKS * SEGS_PER_LINK / 4`` are live. In the cycle of a refill at most ``P``
-slots are taken in S0 and ``3P`` are in S1 to S3, and ``P`` are reserved, because the slots given
-back or dropped in S3 join the free vector only in the next cycle. A refill therefore always finds
+slots are taken in S0 and ``2P`` are in S1 and S2, and ``P`` are reserved, because the slots given
+back or dropped in S2 join the free vector only in the next cycle. That leaves ``P`` slots of
+margin. A refill therefore always finds
 a free slot, and an intake port never waits.
 The pool can only run short if these counts are exceeded, which an assertion checks. A refill that
 finds no slot holds the port until a slot is given back or dropped, so an exhausted pool stalls
