@@ -75,8 +75,8 @@ package tt_pkg;
     return build.channels * tt_lanes(build);
   endfunction
 
-  // Live candidates hold disjoint claims on at least four layers, and each port can hold five more
-  // slots: its reservation, the one it is taking in S0 and the three stages behind it.
+  // Live candidates hold disjoint claims on at least four layers, and each port can hold four more
+  // slots (its reservation, the one it takes in S0 and the two stages behind it), plus one of margin.
   function automatic int unsigned tt_cand_slots(tt_build_t build);
     return tt_links(build) * build.segs_per_link / 4 + 5 * tt_ports(build);
   endfunction

@@ -533,12 +533,17 @@ module tb_dedup_env
         for (int delay = 0; delay < 4; delay++) begin
           tt_cand_t a;
           tt_cand_t b;
+          logic [MAX_LAYERS-1:0] mask_a;
+          logic [MAX_LAYERS-1:0] mask_b;
           int layer;
           if (first == second && delay == 0) continue;
           open_event(bank);
           @(posedge clk);
-          a = new_cand(bank, first, draw_mask(first, int'(BUILD.min_layers)));
-          b = new_cand(bank, second, draw_mask(second, int'(BUILD.min_layers)));
+          // Two four-layer masks can miss each other from seven layers on, and the pair must share
+          mask_a = draw_mask(first, int'(BUILD.min_layers));
+          do mask_b = draw_mask(second, int'(BUILD.min_layers)); while ((mask_a & mask_b) == '0);
+          a = new_cand(bank, first, mask_a);
+          b = new_cand(bank, second, mask_b);
           for (int l = 0; l < int'(LAYERS); l++) begin
             a.segid[l].index = INDEX_W'(l);
             b.segid[l].index = INDEX_W'(SEGS / 2 + l);
