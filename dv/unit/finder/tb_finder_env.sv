@@ -1,6 +1,7 @@
 // Stimulus, candidate model and checks for one finder build.
 module tb_finder_env
   import tt_pkg::*;
+  import tb_stream_pkg::*;
 #(
     parameter tt_build_t BUILD = TT_BUILD_DEFAULT
 ) (
@@ -69,16 +70,6 @@ module tb_finder_env
   // RANDOM NUMBERS
   longint unsigned rng_state;
 
-  // Seeds are names, hashed into the generator state
-  function automatic longint unsigned seed_hash(string name);
-    longint unsigned hash;
-    hash = 64'hcbf2_9ce4_8422_2325;
-    for (int i = 0; i < name.len(); i++) begin
-      hash ^= 64'(name[i]);
-      hash *= 64'h0000_0100_0000_01b3;
-    end
-    return hash == 0 ? 64'd1 : hash;
-  endfunction
 
   function automatic int unsigned rnd(int unsigned range);
     rng_state ^= rng_state << 13;
@@ -99,11 +90,6 @@ module tb_finder_env
   int unsigned next_count[LAYERS];
   logic [WINDOW_W-1:0] next_dy[LAYERS];
   logic [WINDOW_W-1:0] next_da[LAYERS];
-
-  function automatic longint sort_value(tt_entry_t entry);
-    return (longint'(entry.sub) << 24) + ((longint'(entry.yproj) + longint'(8192)) << 8) +
-        (longint'(entry.half) << 7) + longint'(entry.index);  // yproj offset keeps the order signed
-  endfunction
 
   function automatic int clamp(int value, int low, int high);
     return value < low ? low : (value > high ? high : value);
@@ -163,9 +149,9 @@ module tb_finder_env
         int j;
         entry = build[layer][i];
         j = i - 1;
-        while (j >= 0 && sort_value(
+        while (j >= 0 && entry_key(
             build[layer][j]
-        ) > sort_value(
+        ) > entry_key(
             entry
         )) begin
           build[layer][j+1] = build[layer][j];
@@ -388,7 +374,7 @@ module tb_finder_env
     reference.yproj = candidate.ref_yproj;
     reference.half = candidate.segid[model_ref_layer(lane)].half;
     reference.index = candidate.segid[model_ref_layer(lane)].index;
-    key = sort_value(reference);
+    key = entry_key(reference);
     if (int'(candidate.lane) != lane) begin
       errors++;
       $error("event %0d: candidate of lane %0d on the port of lane %0d", dones, candidate.lane,

@@ -1,6 +1,7 @@
 // Testbench of the z-channel selector against a sorted-list model of the three channel streams.
 module tb_zsel;
   import tt_pkg::*;
+  import tb_stream_pkg::*;
 
   localparam tt_build_t BUILD = TT_BUILD_DEFAULT;
   localparam int unsigned LAYER = 2;
@@ -42,16 +43,6 @@ module tb_zsel;
   // RANDOM NUMBERS
   longint unsigned rng_state;
 
-  // Seeds are names, hashed into the generator state
-  function automatic longint unsigned seed_hash(string name);
-    longint unsigned hash;
-    hash = 64'hcbf2_9ce4_8422_2325;
-    for (int i = 0; i < name.len(); i++) begin
-      hash ^= 64'(name[i]);
-      hash *= 64'h0000_0100_0000_01b3;
-    end
-    return hash == 0 ? 64'd1 : hash;
-  endfunction
 
   function automatic int unsigned rnd(int unsigned range);
     rng_state ^= rng_state << 13;
@@ -73,18 +64,11 @@ module tb_zsel;
   int unsigned compared;
   int unsigned ties;
 
-  function automatic bit goes_before(tt_entry_t a, tt_entry_t b);
-    if (a.sub != b.sub) return a.sub < b.sub;
-    if (a.yproj != b.yproj) return $signed(a.yproj) < $signed(b.yproj);
-    if (a.half != b.half) return a.half < b.half;
-    return a.index < b.index;
-  endfunction
-
   function automatic void model_insert(int channel, tt_entry_t entry);
     int position;
     position = model[channel].size();
     for (int j = 0; j < model[channel].size(); j++) begin
-      if (goes_before(entry, model[channel][j])) begin
+      if (entry_before(entry, model[channel][j])) begin
         position = j;
         break;
       end
