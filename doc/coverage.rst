@@ -50,9 +50,10 @@ A cover point is any point of type ``user`` or ``covergroup`` in the data, which
 covergroup and every ``cover property``. They are read from the data without a list, so a new
 covergroup is counted as soon as a test samples it. A bin counts as hit when any test hit it.
 
-The finder arbiter (the ``always_comb`` that copies ``cand_ready_i`` into ``pop_ready``) is
-reported as ``UNOPTFLAT`` once coverage counters are in place, so instrumented builds pass
-``-Wno-UNOPTFLAT``. ``make lint`` still checks the design for it without counters.
+Instrumented builds pass ``-Wno-UNOPTFLAT``, because with coverage counters in place Verilator
+reported the round-robin arbiter of the finder as ``UNOPTFLAT``. The arbiter has since been
+removed (every lane has its own port to the remover), and whether the option is still needed has
+not been checked. ``make lint`` checks the design for it without counters.
 
 One run for tests and coverage
 ------------------------------
