@@ -422,3 +422,20 @@ the second simulator, which is how the race came to light.
 The tests listed in the cover point table were found to hit their bins in runs of the same tests
 in the second simulator, with a copy of the testbench that reported each bin at the end of the run.
 The Verilator coverage database with these covergroups has not been produced yet.
+
+Remover at the lane rate
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the remover took one port per finder lane, the whole suite ran once in Verilator with
+coverage counters, in a clean-clone run of ``.ci/run`` (``make test``). Of 128 tests, 127 passed.
+
+* Every dense-lanes test passed, at 97 cycles at 4, 5, 6, 7 and 8 layers, against 225 to 351
+  cycles before. The three dense-lanes tests left ``dv/known_failures.txt``.
+* Over every other top-level test with up to 32 segments per link the largest latency was 104
+  cycles (``top_dr6_turn``, ``top_l8_dr6_turn``). At 128 segments per link it was 288 cycles.
+* ``top_dr10_merger_stall`` failed on its own target. No packet was dropped, because its 60 events
+  sent during the merger stall fitted in the merger queue, and every packet still matched the
+  model. The same happened with five other seeds. The test now sends 120 events during the stall,
+  and each packet has at least three beats, which overflows the queue whatever the track counts.
+* The coverage database from that run gives 30 of 31 cover points. The one not hit is the
+  reported merger drop, which only ``top_dr10_merger_stall`` reaches.
