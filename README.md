@@ -48,12 +48,12 @@ plan `doc/verification.rst`. Software uses `sw/tt_regs.h`.
 
 The test command is `make test`. CI runs `.ci/run`, which installs what it needs and runs
 `make lint`, `make test`, `make elab` and `make formal`. Every step runs, and any failing step fails
-the run. `make coverage` and `make mutants` run outside CI for now (see the known issues). Known failures are listed with their reason in
-`dv/known_failures.txt` and do not fail the run.
+the run. `make coverage` and `make mutants` run outside CI for now (see the known issues). Known
+failures are listed with their reason in `dv/known_failures.txt` and do not fail the run.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default, small and large builds |
+| `make lint` | Verilator `-Wall` and slang on the six shipped builds (4 to 8 layers) |
 | `make test` | generator self-check, every unit and top-level test of `dv/tests.txt` in one run with coverage counters, then the accuracy and efficiency checks |
 | `make coverage` | line and branch coverage of the RTL and the cover points of the testbenches, from the data of `make test` when it ran the whole suite on the current sources, with the exclusions of `dv/coverage_exclusions.txt` (`doc/coverage.rst`) |
 | `make elab` | synthesis lint with the chip rules (no latch, loop, undriven or multiply driven net) |
@@ -84,7 +84,7 @@ A clean-clone run of `.ci/run` on the 8-core machine, with no other job running,
 
 | step | result | time | measured by |
 |---|---|---|---|
-| lint, seven builds | passed | 210 s | `.ci/run` |
+| lint, six builds | passed | 210 s | `.ci/run` |
 | test, 128 tests in 18 testbenches with coverage counters | 127 passed, 1 failed (`top_dr10_merger_stall`, see the known issues) | 2,242 s | `.ci/run` |
 | coverage report from that run | failed, on the failing test, its cover point and two stale exclusions | 4 s | `.ci/run` |
 | elab | passed | 8 s | `.ci/run` |
