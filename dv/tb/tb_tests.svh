@@ -352,7 +352,9 @@ task automatic test_dr10_merger_stall();
   generated_config();
   traffic(5, 1);
   merger_stall = 1;
-  traffic(60, 1);
+  // Every packet has at least three beats, so 120 packets overflow the merger queue whatever the
+  // track counts are
+  traffic(120, 1);
   wait_cycles(800);
   foreach (events[n])
     if (events[n].pretriggered && !events[n].contrib_seen && cycle - events[n].pre_cycle > 700)
