@@ -437,5 +437,6 @@ coverage counters, in a clean-clone run of ``.ci/run`` (``make test``). Of 128 t
   sent during the merger stall fitted in the merger queue, and every packet still matched the
   model. The same happened with five other seeds. The test now sends 120 events during the stall,
   and each packet has at least three beats, which overflows the queue whatever the track counts.
+  Run alone after the change, it dropped 55 packets and passed.
 * The coverage database from that run gives 30 of 31 cover points. The one not hit is the
   reported merger drop, which only ``top_dr10_merger_stall`` reaches.

@@ -85,7 +85,7 @@ A clean-clone run of `.ci/run` on the 8-core machine, with no other job running,
 | step | result | time | measured by |
 |---|---|---|---|
 | lint, six builds | passed | 210 s | `.ci/run` |
-| test, 128 tests in 18 testbenches with coverage counters | 127 passed, 1 failed (`top_dr10_merger_stall`, see the known issues) | 2,242 s | `.ci/run` |
+| test, 128 tests in 18 testbenches with coverage counters | 127 passed, 1 failed (`top_dr10_merger_stall`, since changed, see the known issues) | 2,242 s | `.ci/run` |
 | coverage report from that run | failed, on the failing test, its cover point and two stale exclusions | 4 s | `.ci/run` |
 | elab | passed | 8 s | `.ci/run` |
 | formal, nine jobs side by side | passed | 199 s | `.ci/run` |
@@ -117,12 +117,12 @@ Each figure names the target that measured it. Targets of the requirements are g
 
 ## Known issues
 
-- `top_dr10_merger_stall` no longer reaches its target. Its 60 events sent during the merger stall
-  now fit in the merger queue, so no packet is dropped, and every packet and word still matches the
-  model. The testbench's random streams moved when the cover points were added, and the test had
-  relied on enough tracks to overflow the queue. The test now sends 120 events during the stall,
-  which overflows the queue whatever the track counts are (see `dv/known_failures.txt` for whether
-  that change has passed yet).
+- `top_dr10_merger_stall` stopped reaching its target in the clean-clone run. Its 60 events sent
+  during the merger stall fitted in the merger queue, so no packet was dropped, although every
+  packet and word still matched the model. The test relied on enough tracks to overflow the queue,
+  and the testbench's random streams moved when the cover points were added. It now sends 120
+  events during the stall, which overflows the queue whatever the track counts are (55 packets
+  dropped with seed `holly`, test passes). The whole suite has not been run again since.
 - `make coverage` is not part of CI yet. On the last clean-clone run it failed only on the failing
   test above, on the merger-drop cover point that this test hits, and on two exclusions whose lines
   had moved (since corrected). It has not yet passed a whole run.
