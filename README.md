@@ -112,6 +112,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | formal proofs | 9 jobs pass: FIFO, stream slice, buffer slots, event order and retirement of the sequencer, link timers (unbounded), configuration lock (bounded, depth 10), buffer readout order (bounded, depth 12, not shown to be enough) | | `make formal` (`formal/README.rst`) |
 | mutants | 27 killed, m09 proved equivalent by eqy, 2 waived, on the table before the last draw; the three rows drawn after the remover change have not been run | 30 drawn, at most 2 waived | `make mutants` |
 | synthesis per unit at the slow corner | `tt_fit` +50 ps, `tt_fit_tables` +324 ps, `tt_dedup` -251 ps (estimate +102 ps), others as in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` |
+| synthesis of the whole default build at the slow corner | 3,320,640 cells, -468.5 ps (estimate -197 ps), all 200 worst endpoints in the remover's slot allocator | 2,600 ps | `make synth SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt` and `tt_zsel` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | | `make pnr`, `make equiv` |
 | gate-level smoke test, small build, before the remover change | reset check and smoke test with the reference model pass from unknown state | | `make gls` |
 
@@ -136,9 +137,10 @@ Each figure names the target that measured it. Targets of the requirements are g
   synthesis report (`make synth-unit-tt_dedup`), on the loop from the free vector through the
   prefix count and the pick of each port's slot back to the free vector. The layout estimate meets
   the clock with 102 ps to spare. One attempt so far.
-- The whole default build has not been synthesized in one run. The last run was stopped by the
-  kernel for want of memory at 12 GB, on a machine shared with other jobs. `SYNTH_KEEP` now lets a
-  run build the repeated units once, and that run has not been made (`syn/README.rst`).
+- The whole default build (`make synth` with `SYNTH_KEEP`, repeated units built once) gives
+  3,320,640 cells, 344,965 registers and 484,299 um2 with no latch, and misses 2,600 ps by 468.5 ps
+  in the report and 197 ps in the layout estimate. The 200 worst endpoints are all in the slot
+  allocator above (`syn/README.rst`).
 - The remover took one port per finder lane, which gives one fit pipeline per port and as many read
   ports on the link segment stores, the fit tables and the decision's result table. `tt_dedup` grew
   from 632,000 to 935,000 cells. `tt_link_input`, `tt_finder` and `tt_decision` have not been
