@@ -253,7 +253,8 @@ module tt_dedup
     end
   end
 
-  // A reserved or in-flight slot is never dropped, so its generation holds still until it is live.
+  // A reserved or in-flight slot is neither dropped nor given back before its candidate leaves S2,
+  // so the generation read here is the one the candidate keeps.
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
       s1_gen[port] = gen_span[s1_q[port].cand.be_bank][s1_q[port].slot];

@@ -1,6 +1,7 @@
 // Stimulus, survivor model and checks of the duplicate remover for one build.
 module tb_dedup_env
   import tt_pkg::*;
+  import tb_stream_pkg::*;
 #(
     parameter tt_build_t BUILD = TT_BUILD_DEFAULT
 ) (
@@ -65,17 +66,6 @@ module tb_dedup_env
 
   // RANDOM NUMBERS
   longint unsigned rng_state;
-
-  // Seeds are names, hashed into the generator state
-  function automatic longint unsigned seed_hash(string name);
-    longint unsigned hash;
-    hash = 64'hcbf2_9ce4_8422_2325;
-    for (int i = 0; i < name.len(); i++) begin
-      hash ^= 64'(name[i]);
-      hash *= 64'h0000_0100_0000_01b3;
-    end
-    return hash == 0 ? 64'd1 : hash;
-  endfunction
 
   function automatic int unsigned rnd(int unsigned range);
     rng_state ^= rng_state << 13;
