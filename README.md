@@ -114,6 +114,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | synthesis per unit at the slow corner | `tt_fit` +50 ps, `tt_fit_tables` +324 ps, `tt_dedup` -251 ps (estimate +102 ps), others as in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` |
 | synthesis of the whole default build at the slow corner | 3,320,640 cells, -468.5 ps (estimate -197 ps), all 200 worst endpoints in the remover's slot allocator | 2,600 ps | `make synth SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt` and `tt_zsel` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | | `make pnr`, `make equiv` |
+| layout of `tt_fit`, `tt_link_input` (default build, nine read ports), `tt_fit_tables` and `tt_finder` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | 2,600 ps | `make pnr PNR_TOP=tt_fit`, `tt_link_input_default`, `tt_fit_tables_small` and `tt_finder_small`, then `make equiv` |
 | gate-level smoke test, small build, before the remover change | reset check and smoke test with the reference model pass from unknown state | | `make gls` |
 
 ## Known issues
@@ -143,12 +144,13 @@ Each figure names the target that measured it. Targets of the requirements are g
   allocator above (`syn/README.rst`).
 - The remover took one port per finder lane, which gives one fit pipeline per port and as many read
   ports on the link segment stores, the fit tables and the decision's result table. `tt_dedup` grew
-  from 632,000 to 935,000 cells. `tt_link_input`, `tt_finder` and `tt_decision` have not been
-  synthesized again at the new port count.
-- Layout was run for `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt` and `tt_zsel` (at the small
-  build). `tt_link_input`, `tt_finder`, `tt_dedup`, `tt_fit`, `tt_fit_tables`, `tt_decision` and
-  the top have not been laid out. The gate-level smoke test ran on the RTL before the remover
-  change.
+  from 632,000 to 935,000 cells. `tt_link_input` with nine read ports gives 29,095 cells
+  (`make synth-unit-tt_link_input_default`), and `tt_finder` 152,816 (`make synth-unit-tt_finder`).
+  `tt_decision` has not been synthesized again at the new port count.
+- Layout was run for `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt`, `tt_fit` and `tt_link_input`
+  at the default build, and for `tt_zsel`, `tt_fit_tables` and `tt_finder` at the small build.
+  `tt_dedup`, `tt_decision` and the top have not been laid out. The gate-level smoke test ran on
+  the RTL before the remover change.
 - Formal proofs of the duplicate remover (no candidate live twice, no two live candidates sharing
   a segment, the final flag within a bound) are not written yet. The readout order proof of the
   buffer is bounded at depth 12, which is not shown to be enough.
