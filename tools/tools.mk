@@ -81,9 +81,9 @@ synth_dir = $(FLOW_ROOT)/synth/$(1)
 # synth-NAME synthesizes one shipped build at the slow corner; synth is the default build.
 synth: synth-$(call build_name,$(DEFAULT_BUILD))
 
-# synth-unit-MODULE synthesizes one unit alone at its default parameters. A unit too large for
-# layout at those parameters has a wrapper in syn/units/ that sets a smaller build, and MODULE is
-# then the wrapper's name.
+# synth-unit-MODULE synthesizes one unit alone at its default parameters. A unit laid out at other
+# parameters (a smaller build, or the default build's port count) has a wrapper in syn/units/
+# that sets them, and MODULE is then the wrapper's name.
 UNIT_WRAPPERS := $(wildcard syn/units/*.sv)
 unit_wrapper = $(filter syn/units/$(1).sv,$(UNIT_WRAPPERS))
 
