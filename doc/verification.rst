@@ -3,47 +3,47 @@ Timmins-TTP verification
 
 The top-level testbench drives ``tt_top`` at its ports only and checks the three output streams
 against a transaction-level reference model. Both were written from the interface specification
-(``doc/interface.rst``), without reference to the RTL. Unit testbenches live beside the units in
-``dv/unit`` and are described with them.
+(``doc/interface.rst``) without reference to the RTL. The unit testbenches are in ``dv/unit`` beside
+the units and are described with them.
 
 Testbench
 ---------
 
 ``dv/tb/tb_top.sv`` instantiates ``tt_top`` with the parameters ``LAYERS``, ``SEGS_PER_LINK`` and
 ``EVENTS``. The other builds are thin wrappers in folders named after their parameters (for example
-``dv/tb/l5s32e8``), because the test runner builds one binary per testbench folder. Inputs are driven
-on the falling edge and everything is sampled on the rising edge, so the monitor sees the values the
-design sampled.
+``dv/tb/l5s32e8``), because the test runner builds one binary per testbench folder. Inputs are
+driven on the falling edge and everything is sampled on the rising edge, so the monitor sees the
+values the design sampled.
 
 The testbench contains these models:
 
-* front-end links that replay per-link word lists with random gaps and odd parity, and can send a
-  bad parity bit, a wrong marker count, no marker, half an event and then silence, or a long stream
-  without a marker;
-* the central trigger processor, which sends pretriggers with increasing event numbers, honours
-  ``busy_o`` or ignores it per event, and sends L1 and L2 accepts and rejects after random delays in
-  event order, with optional lost strobes, stray numbers and strobes with accept and reject both
-  high;
-* backpressuring sinks on the merger and DAQ streams, and a merger sink that can stall for many
-  events;
-* an APB master for the run-control host, which writes the configuration, commits it and rewrites
-  parts of it while events run, with some commits placed so that the swap meets a pretrigger or an
+* Front-end links that replay per-link word lists with random gaps and odd parity. A link can also
+  send a bad parity bit, a wrong marker count, no marker, half an event followed by silence, or a
+  long stream without a marker.
+* The central trigger processor. It sends pretriggers with increasing event numbers, honours
+  ``busy_o`` or ignores it per event, and sends L1 and L2 accepts and rejects in event order after
+  random delays. Lost strobes, stray numbers and strobes with accept and reject both high are
+  optional.
+* Sinks with backpressure on the merger and DAQ streams, and a merger sink that can stall for many
+  events.
+* An APB master for the run-control host. It writes the configuration, commits it and rewrites parts
+  of it while events run, and some commits are placed so that the swap meets a pretrigger or an
   end-of-event marker.
 
-A link tracker in the monitor applies the attribution rule of the specification at the ports: each
-word
-or marker belongs to the oldest event that its link has not closed, and a link closes an event at its
-marker or when the inactivity timer or the event limit expires. The tracker keeps the words of each
-event per link, the close cycle and whether a timer closed it. The link drivers never send a word
-within four cycles of a timer expiry on that link. This keeps the attribution independent of the
-exact cycle in which the design counts the timer.
+A link tracker in the monitor applies the attribution rule of the specification at the ports. Each
+word or marker belongs to the oldest event that its link has not closed, and a link closes an event
+at its marker or when the inactivity timer or the event limit expires. The tracker keeps the words
+of each event per link, the close cycle and whether a timer closed the event. The link drivers never
+send a word within four cycles of a timer expiry on that link, which keeps the attribution
+independent of the exact cycle in which the design counts the timer.
 
 Builds
 ------
 
 The parameters are swept over six builds, which are also the lint builds of the ``Makefile``. The
-table gives the values of each parameter's range that every build adds to the sweep. A build of a
-top-level testbench takes several minutes, so we add one only where it reaches a new value.
+table gives, for each build, the values of the parameter ranges that it adds to the sweep. A build
+of a top-level testbench takes several minutes, so we add one only where it reaches a new value.
+
 
 =============  ======  =============  ======  ==================================================
 folder         LAYERS  SEGS_PER_LINK  EVENTS  values covered
@@ -64,25 +64,27 @@ Reference model
 ---------------
 
 ``dv/model/tt_model_pkg.sv`` holds plain classes (``tt_config``, ``tt_event_input``, ``tt_model``,
-``tt_event_result``). For one event the model takes the words attributed to it on each link, the
-configuration it ran with and three facts that depend on timing and are taken from the contribution
-word: processed, slotted and (from the tracker) which links closed by a timer. It computes:
+``tt_event_result``). For one event the model takes the words attributed to it on each link and the
+configuration it ran with. Three facts depend on timing and are taken from the contribution word
+and the tracker: whether the event was processed, whether it had a slot, and which links a timer
+closed. From these the model computes:
 
-* framing, parity and capacity errors per link and the stored words of the readout;
-* projection, the z-channel streams in the total key order, the candidates of every lane, the
-  duplicate rule over all candidates and the fit in integer arithmetic;
-* the condition bits, with prescale counters that advance over processed events in event order;
-* the contribution word (every field except ``late``), the merger packet and the DAQ packet.
+* The framing, parity and capacity errors of each link and the stored words of the readout.
+* The projection, the z-channel streams in the total key order, the candidates of every lane, the
+  duplicate rule over all candidates and the fit in integer arithmetic.
+* The condition bits, with prescale counters that advance over processed events in event order.
+* The contribution word (every field except ``late``), the merger packet and the DAQ packet.
 
-The configuration of an event is found from the configuration ID of its contribution word. Every
-commit the testbench makes uses a new ID, and the testbench records the access cycle of each
-``COMMIT`` write and the cycle in which the next banked write completed, which bounds the swap. An
-event pretriggered in the access cycle of the commit write or earlier must carry the old
-configuration. An event pretriggered later may carry either until the next banked write has
-completed, because the swap waits while the shadow is locked.
+The configuration of an event is found from the configuration ID in its contribution word. Every
+commit the testbench makes uses a new ID. The testbench records the access cycle of each ``COMMIT``
+write and the cycle in which the next banked write completed, which bounds the swap. An event
+pretriggered in the access cycle of the commit write or earlier must carry the old configuration.
+An event pretriggered later may carry either until the next banked write has completed, because the
+swap waits while the shadow is locked.
 
 Checks
 ------
+
 
 =================================  ===============================================================
 check                              rule
@@ -115,12 +117,16 @@ identity                           ``ID`` and ``BUILD`` read as specified
 =================================  ===============================================================
 
 The latency of an event is counted from the last word or marker on an enabled link, or from the
-timer expiry when a timer closed the link, to the cycle of ``contrib_valid_o``. Where a timer closed
-an event and the latency is within one cycle of ``BUDGET``, the late flag is not checked.
+timer expiry when a timer closed the link, to the cycle of ``contrib_valid_o``. The late flag is not
+checked where a timer closed the event and the latency is within one cycle of ``BUDGET``.
 
 Every test has a cycle watchdog (``+watchdog``, 2,000,000 cycles unless given) that ends the run
-with ``$fatal``. At the end of a test the testbench drains the block, waits until no output has moved
-for 3,000 cycles and reports every event without a contribution word or readout.
+with ``$fatal``. At the end of a test the testbench drains the block, waits until no output has
+moved for 3,000 cycles and reports every event without a contribution word or readout.
+
+At the end of each run the testbench prints summary lines with the maximum latency, at up to 32
+segments per link and over all events, and the lowest DAQ rate in beats per cycle over packets of
+32 beats or more.
 
 Tests
 -----
@@ -269,28 +275,25 @@ covergroup and coverpoint               where sampled and bins                  
                                         ``matched``, ``lost`` and ``stray``
 ======================================  ================================================  ==========================
 
-The segments of the corner points are those the finder may use: on a link enabled in the event's
-configuration, before the marker, within ``SEGS_PER_LINK`` and with good parity.
-
-The summary lines at the end of each run still report the maximum latency, at up to 32 segments
-per link and over all events, and the lowest DAQ rate in beats per cycle over packets of 32 beats or
-more.
+The segments of the corner points are those the finder may use. They are on a link enabled in the
+event's configuration, before the marker, within ``SEGS_PER_LINK`` and with good parity.
 
 Case files
 ----------
 
-The test ``case`` reads a case file (``+case=<path>``) in the format written by ``dv/gen/tt_gen.py``.
-It checks the ``build`` line against the parameters, applies the ``apb`` lines and a commit, and sends
-the ``w`` lines of each event in order with random gaps. With ``+results=<file>`` the testbench writes
-one ``trk`` line per surviving track that matched the model and one ``ev`` line per event.
+The test ``case`` reads a case file (``+case=<path>``) in the format written by
+``dv/gen/tt_gen.py``. It checks the ``build`` line against the parameters, applies the ``apb`` lines
+and a commit, and sends the ``w`` lines of each event in order with random gaps. With
+``+results=<file>`` the testbench writes one ``trk`` line per surviving track that matched the model
+and one ``ev`` line per event.
 
 Choices where the specification is open
 ---------------------------------------
 
 * A link disabled in the event's configuration reports no errors and a word count of zero in its
   readout block and in the summary.
-* Error bits are listed from the most significant bit: ``[57:54]`` is timeout, framing, parity,
-  capacity, and ``[3j+2:3j]`` is timeout, framing or capacity, parity.
+* Error bits are listed from the most significant bit. In ``[57:54]`` they are timeout, framing,
+  parity and capacity, and in ``[3j+2:3j]`` they are timeout, framing or capacity, and parity.
 * A parity error on a word past ``SEGS_PER_LINK`` still sets the parity flag.
 * ``yp_i`` of the fit wraps to 14 bits.
 * The track count of an overflow-only readout header may be zero or the number of tracks.
@@ -298,8 +301,8 @@ Choices where the specification is open
 * The testbench never sends the L2 strobe of an event in the cycle of its own L1 accept. The
   specification orders a pretrigger before strobes of the same cycle but says nothing about L1
   before L2, and the design treats such an L2 as stray.
-* Queue entries are freed in event order in the design, so an event held at L2 blocks new
-  pretriggers after ``2 * EVENTS`` events even with free slots. DR-9 is tested below that depth.
+* The design frees queue entries in event order, so an event held at L2 blocks new pretriggers
+  after ``2 * EVENTS`` events even with free slots. DR-9 is tested below that depth.
 
 Running
 -------
@@ -308,12 +311,48 @@ The runner builds each testbench folder once and runs the lines of ``dv/tests.tx
 
     python3 dv/run_tests.py --filter '^top_'
 
+``make test`` runs the whole list the same way, with coverage counters (``doc/coverage.rst``).
+
 Results
 -------
 
-Run of every ``top_*`` line on the RTL as it stood when the testbenches were built, with the
-binaries of the runner and the plusargs and seeds of ``dv/tests.txt``. Failing tests stay in the
-list, and ``dv/known_failures.txt`` names those that wait for a design change.
+Failing tests stay in ``dv/tests.txt``, and ``dv/known_failures.txt`` names those that wait for a
+design change.
+
+Suite with the remover at the lane rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the remover took one port per finder lane, the whole suite ran once in Verilator with
+coverage counters, in a clean-clone run of ``.ci/run`` (``make test``). Of 128 tests, 127 passed.
+
+=====================================  =======================================================
+item                                   result
+=====================================  =======================================================
+dense-lanes tests, 4 to 8 layers       pass at 97 cycles, against 225 to 351 cycles before.
+                                       The three dense-lanes tests left
+                                       ``dv/known_failures.txt``
+largest latency, other top-level       104 cycles (``top_dr6_turn``, ``top_l8_dr6_turn``)
+tests up to 32 segments per link
+largest latency, 128 segments per      288 cycles
+link
+``top_dr10_merger_stall``              fail on its own target, see below
+cover points                           30 of 31 hit. The one not hit is the reported merger
+                                       drop, which only ``top_dr10_merger_stall`` reaches
+=====================================  =======================================================
+
+``top_dr10_merger_stall`` dropped no packet, because the 60 events it sent during the merger stall
+fitted in the merger queue. Every packet still matched the model, and the same happened with five
+other seeds. The test now sends 120 events during the stall, and each packet has at least three
+beats, which overflows the queue whatever the track counts. Run alone after the change, it dropped
+55 packets and passed.
+
+First run
+~~~~~~~~~
+
+The first run covered every ``top_*`` line on the RTL as it stood when the testbenches were built,
+with the binaries of the runner (``python3 dv/run_tests.py --filter '^top_'``) and the plusargs and
+seeds of ``dv/tests.txt``.
+
 
 ==========================  =======  ========================================================
 test                        result   notes
@@ -362,7 +401,7 @@ top_l8_dr6_turn             fail     the same assertion at the first clock edge.
 ==========================  =======  ========================================================
 
 The assertion at the first edge depends on the random initial state that the seed gives the
-registers, which is why it hits only four tests. It fires while reset is held, so it points at the
+registers, which is why it hit only four tests. It fires while reset is held, so it points at the
 formatter (``tt_outfmt``), whose output FIFO is addressed before its registers have taken their
 reset values (interface specification, section "Reset").
 
@@ -372,17 +411,18 @@ so with the new timeout of 100 that event's own timer closed the link first. The
 applied only in the odd rounds. The design agreed with the link tracker throughout.
 
 The largest latency at up to 32 segments per link was 225 cycles, in ``top_r2_dense_lanes`` (R2-5,
-192 candidates in one channel). Without that pattern the largest was 117 cycles, in
-``top_l8_dr6_turn`` at eight layers, and 111 cycles in ``top_dr6_turn`` at six layers, against the
+192 candidates in one channel). Without that pattern the largest was 117 cycles in
+``top_l8_dr6_turn`` at eight layers and 111 cycles in ``top_dr6_turn`` at six layers, against the
 limit of 192.
 
-Sweep builds
-~~~~~~~~~~~~
+Sweep builds in the second simulator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests of the sweep builds, ``top_late_budget`` and the dense-lanes tests ran in the second
 simulator through the runner (``make sim-alt`` with ``TEST_ARGS='--filter ...'``), with the seeds
 of ``dv/tests.txt``. The Verilator builds with coverage of the six testbenches had not finished
 when these results were taken.
+
 
 ==========================  =======  ========================================================
 test                        result   notes
@@ -406,37 +446,19 @@ top_late_budget             pass     late flag set on the 30 processed events un
                                      42 cycles)
 ==========================  =======  ========================================================
 
-Every dense-lanes event matched the model, and only its latency failed. The latency is the number
-of candidates in the channel plus 31 to 34 cycles, as expected from a remover that takes one
-candidate per channel per cycle, so the dense pattern meets 192 cycles at four and five layers and
-misses it from six layers up.
+Every dense-lanes event matched the model, and only its latency failed. The latency was the number
+of candidates in the channel plus 31 to 34 cycles, as expected from a remover that took one
+candidate per channel per cycle. The dense pattern therefore met 192 cycles at four and five layers
+and missed it from six layers up.
 
 The existing ``top_*`` tests were rerun in the same way after the covergroups were added, except
-``top_reconfig_acceptance``, which was not rerun. Two failed on an event counter, ``top_dr2_lost_l2``
-(stray L1 read 152, expected 153) and ``top_l4_random_bp`` (stray L2 read 116, expected 117). In
-both a stray strobe arrived in the access cycle of the counter's read, which the monitor counted
-ahead of the design. The testbench now stops stray strobes two cycles before it reads the
-counters, and both tests pass. The covergroup objects moved the random streams of the drivers in
-the second simulator, which is how the race came to light.
+``top_reconfig_acceptance``. Two failed on an event counter, ``top_dr2_lost_l2`` (stray L1 read
+152, expected 153) and ``top_l4_random_bp`` (stray L2 read 116, expected 117). In both a stray
+strobe arrived in the access cycle of the counter's read, and the monitor counted it ahead of the
+design. The testbench now stops stray strobes two cycles before it reads the counters, and both
+tests pass. The covergroup objects had moved the random streams of the drivers in the second
+simulator, which is how the race came to light.
 
 The tests listed in the cover point table were found to hit their bins in runs of the same tests
 in the second simulator, with a copy of the testbench that reported each bin at the end of the run.
-The Verilator coverage database with these covergroups has not been produced yet.
-
-Remover at the lane rate
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-After the remover took one port per finder lane, the whole suite ran once in Verilator with
-coverage counters, in a clean-clone run of ``.ci/run`` (``make test``). Of 128 tests, 127 passed.
-
-* Every dense-lanes test passed, at 97 cycles at 4, 5, 6, 7 and 8 layers, against 225 to 351
-  cycles before. The three dense-lanes tests left ``dv/known_failures.txt``.
-* Over every other top-level test with up to 32 segments per link the largest latency was 104
-  cycles (``top_dr6_turn``, ``top_l8_dr6_turn``). At 128 segments per link it was 288 cycles.
-* ``top_dr10_merger_stall`` failed on its own target. No packet was dropped, because its 60 events
-  sent during the merger stall fitted in the merger queue, and every packet still matched the
-  model. The same happened with five other seeds. The test now sends 120 events during the stall,
-  and each packet has at least three beats, which overflows the queue whatever the track counts.
-  Run alone after the change, it dropped 55 packets and passed.
-* The coverage database from that run gives 30 of 31 cover points. The one not hit is the
-  reported merger drop, which only ``top_dr10_merger_stall`` reaches.
+The Verilator coverage database with these covergroups had not been produced at that time.
