@@ -44,7 +44,6 @@ The parameters are swept over six builds, which are also the lint builds of the 
 table gives, for each build, the values of the parameter ranges that it adds to the sweep. A build
 of a top-level testbench takes several minutes, so we add one only where it reaches a new value.
 
-
 =============  ======  =============  ======  ==================================================
 folder         LAYERS  SEGS_PER_LINK  EVENTS  values covered
 =============  ======  =============  ======  ==================================================
@@ -84,7 +83,6 @@ swap waits while the shadow is locked.
 
 Checks
 ------
-
 
 =================================  ===============================================================
 check                              rule
@@ -325,20 +323,19 @@ Suite with the remover at the lane rate
 After the remover took one port per finder lane, the whole suite ran once in Verilator with
 coverage counters, in a clean-clone run of ``.ci/run`` (``make test``). Of 128 tests, 127 passed.
 
-=====================================  =======================================================
-item                                   result
-=====================================  =======================================================
-dense-lanes tests, 4 to 8 layers       pass at 97 cycles, against 225 to 351 cycles before.
-                                       The three dense-lanes tests left
-                                       ``dv/known_failures.txt``
-largest latency, other top-level       104 cycles (``top_dr6_turn``, ``top_l8_dr6_turn``)
-tests up to 32 segments per link
-largest latency, 128 segments per      288 cycles
-link
-``top_dr10_merger_stall``              fail on its own target, see below
-cover points                           30 of 31 hit. The one not hit is the reported merger
-                                       drop, which only ``top_dr10_merger_stall`` reaches
-=====================================  =======================================================
+==============================  ==============================================================
+item                            result
+==============================  ==============================================================
+dense-lanes tests               pass at 97 cycles at 4 to 8 layers, against 225 to 351 cycles
+                                before. The three dense-lanes tests left
+                                ``dv/known_failures.txt``
+largest latency, 32 segments    104 cycles over the other top-level tests with up to 32
+                                segments per link (``top_dr6_turn``, ``top_l8_dr6_turn``)
+largest latency, 128 segments   288 cycles
+``top_dr10_merger_stall``       fail on its own target, see below
+cover points                    30 of 31 hit. The one not hit is the reported merger drop,
+                                which only ``top_dr10_merger_stall`` reaches
+==============================  ==============================================================
 
 ``top_dr10_merger_stall`` dropped no packet, because the 60 events it sent during the merger stall
 fitted in the merger queue. Every packet still matched the model, and the same happened with five
@@ -352,7 +349,6 @@ First run
 The first run covered every ``top_*`` line on the RTL as it stood when the testbenches were built,
 with the binaries of the runner (``python3 dv/run_tests.py --filter '^top_'``) and the plusargs and
 seeds of ``dv/tests.txt``.
-
 
 ==========================  =======  ========================================================
 test                        result   notes
@@ -422,7 +418,6 @@ The tests of the sweep builds, ``top_late_budget`` and the dense-lanes tests ran
 simulator through the runner (``make sim-alt`` with ``TEST_ARGS='--filter ...'``), with the seeds
 of ``dv/tests.txt``. The Verilator builds with coverage of the six testbenches had not finished
 when these results were taken.
-
 
 ==========================  =======  ========================================================
 test                        result   notes
