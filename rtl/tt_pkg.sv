@@ -22,13 +22,9 @@ package tt_pkg;
   localparam int unsigned MAX_LAYERS = 8;
   localparam int unsigned MAX_LINKS = 2 * MAX_LAYERS;
   localparam int unsigned MAX_CHANNELS = 3;
-  localparam int unsigned MAX_LANES = MAX_LAYERS - 3;
-  localparam int unsigned MAX_SEGS = 128;
-  localparam int unsigned MAX_EVENTS = 32;
   localparam int unsigned NUM_CONDITIONS = 8;
   localparam int unsigned NUM_PADROWS = 16;
 
-  localparam int unsigned LAYER_W = 3;
   localparam int unsigned LINK_W = 4;
   localparam int unsigned CHANNEL_W = 2;
   localparam int unsigned LANE_W = 3;
@@ -85,9 +81,9 @@ package tt_pkg;
     return 2 * build.events;
   endfunction
 
-  // Reference layer of a lane: layers ordered by distance from the middle, lower layer first on a tie
+  // Reference layer of a lane: layers by distance from the middle, the lower one first on a tie
   function automatic int unsigned tt_ref_layer(tt_build_t build, int unsigned lane);
-    int unsigned order[MAX_LAYERS];
+    int unsigned order [MAX_LAYERS];
     int unsigned count;
     count = 0;
     for (int unsigned distance = 0; distance < 2 * MAX_LAYERS; distance++) begin
@@ -106,77 +102,77 @@ package tt_pkg;
 
   // SEGMENT WORD
   typedef struct packed {
-    logic [PID_W-1:0]           pid;
-    logic [PADROW_W-1:0]        padrow;
-    logic signed [DEFL_W-1:0]   defl;
-    logic signed [Y_W-1:0]      y;
+    logic [PID_W-1:0]         pid;
+    logic [PADROW_W-1:0]      padrow;
+    logic signed [DEFL_W-1:0] defl;
+    logic signed [Y_W-1:0]    y;
   } tt_seg_t;
 
   localparam logic signed [Y_W-1:0] MARKER_Y = 13'h1000;  // y of the end-of-event marker
 
   // Segment as kept in the segment store for the fit
   typedef struct packed {
-    logic signed [Y_W-1:0]  y;
-    logic [PADROW_W-1:0]    padrow;
-    logic [PID_W-1:0]       pid;
+    logic signed [Y_W-1:0] y;
+    logic [PADROW_W-1:0]   padrow;
+    logic [PID_W-1:0]      pid;
   } tt_stored_seg_t;
 
   typedef struct packed {
-    logic                be_bank;
-    logic [INDEX_W-1:0]  index;
+    logic               be_bank;
+    logic [INDEX_W-1:0] index;
   } tt_store_rd_t;
 
   // EVENT TAG
   typedef struct packed {
-    logic [QIDX_W-1:0]  qidx;
-    logic               processed;
-    logic               be_bank;     // back-end bank, valid when processed
-    logic               cfg_bank;    // configuration bank sampled at the pretrigger
-    logic               slot_valid;  // event holds a buffer slot
-    logic [SLOT_W-1:0]  slot;
+    logic [QIDX_W-1:0] qidx;
+    logic              processed;
+    logic              be_bank;     // back-end bank, valid when processed
+    logic              cfg_bank;    // configuration bank sampled at the pretrigger
+    logic              slot_valid;  // event holds a buffer slot
+    logic [SLOT_W-1:0] slot;
   } tt_tag_t;
 
   typedef logic [TIME_W-1:0] tt_time_t;
 
   // Link close report, sent once per event and link
   typedef struct packed {
-    logic               timeout;   // closed by the inactivity timer or the event limit
-    logic               framing;   // marker count differs from the words received
-    logic               parity;    // at least one parity error
-    logic               capacity;  // words dropped over the capacity
+    logic timeout;   // closed by the inactivity timer or the event limit
+    logic framing;   // marker count differs from the words received
+    logic parity;    // at least one parity error
+    logic capacity;  // words dropped over the capacity
   } tt_link_err_t;
 
   typedef struct packed {
     logic [QIDX_W-1:0]  qidx;
     logic               slot_valid;
     logic [SLOT_W-1:0]  slot;
-    logic [COUNT_W-1:0] count;     // words stored for readout
+    logic [COUNT_W-1:0] count;       // words stored for readout
     tt_link_err_t       err;
-    tt_time_t           last_time; // cycle of the last word or marker, or of the expiry
+    tt_time_t           last_time;   // cycle of the last word or marker, or of the expiry
   } tt_close_t;
 
   // Raw word into the multievent buffer
   typedef struct packed {
-    logic [SLOT_W-1:0]   slot;
-    logic [INDEX_W-1:0]  index;
-    logic [31:0]         word;
+    logic [SLOT_W-1:0]  slot;
+    logic [INDEX_W-1:0] index;
+    logic [31:0]        word;
   } tt_raw_wr_t;
 
   // PROJECTED SEGMENT AND STREAM ENTRY
   typedef struct packed {
-    logic signed [YPROJ_W-1:0]  yproj;
-    logic signed [ALPHA_W-1:0]  alpha;
-    logic                       half;
-    logic [INDEX_W-1:0]         index;
-    logic [PADROW_W-1:0]        padrow;
+    logic signed [YPROJ_W-1:0] yproj;
+    logic signed [ALPHA_W-1:0] alpha;
+    logic                      half;
+    logic [INDEX_W-1:0]        index;
+    logic [PADROW_W-1:0]       padrow;
   } tt_proj_t;
 
   typedef struct packed {
-    logic [SUB_W-1:0]           sub;
-    logic signed [YPROJ_W-1:0]  yproj;
-    logic signed [ALPHA_W-1:0]  alpha;
-    logic                       half;
-    logic [INDEX_W-1:0]         index;
+    logic [SUB_W-1:0]          sub;
+    logic signed [YPROJ_W-1:0] yproj;
+    logic signed [ALPHA_W-1:0] alpha;
+    logic                      half;
+    logic [INDEX_W-1:0]        index;
   } tt_entry_t;
 
   // Sort key: subchannel, y_proj as offset binary, half-chamber, index
@@ -188,18 +184,18 @@ package tt_pkg;
 
   // CANDIDATE
   typedef struct packed {
-    logic                half;
-    logic [INDEX_W-1:0]  index;
+    logic               half;
+    logic [INDEX_W-1:0] index;
   } tt_segid_t;
 
   typedef struct packed {
-    logic                               be_bank;
-    logic [CHANNEL_W-1:0]               channel;
-    logic [LANE_W-1:0]                  lane;
-    logic [MAX_LAYERS-1:0]              mask;
-    tt_segid_t [MAX_LAYERS-1:0]         segid;
-    logic [SUB_W-1:0]                   ref_sub;
-    logic signed [YPROJ_W-1:0]          ref_yproj;
+    logic                       be_bank;
+    logic [CHANNEL_W-1:0]       channel;
+    logic [LANE_W-1:0]          lane;
+    logic [MAX_LAYERS-1:0]      mask;
+    tt_segid_t [MAX_LAYERS-1:0] segid;
+    logic [SUB_W-1:0]           ref_sub;
+    logic signed [YPROJ_W-1:0]  ref_yproj;
   } tt_cand_t;
 
   // Larger value ranks higher: more layers, lower channel, lower lane, lower reference key
@@ -210,29 +206,34 @@ package tt_pkg;
     logic [3:0] hits;
     hits = '0;
     for (int layer = 0; layer < MAX_LAYERS; layer++) hits += 4'(cand.mask[layer]);
-    ref_key = {cand.ref_sub, ~cand.ref_yproj[YPROJ_W-1], cand.ref_yproj[YPROJ_W-2:0],
-               cand.segid[ref_layer].half, cand.segid[ref_layer].index};
+    ref_key = {
+      cand.ref_sub,
+      ~cand.ref_yproj[YPROJ_W-1],
+      cand.ref_yproj[YPROJ_W-2:0],
+      cand.segid[ref_layer].half,
+      cand.segid[ref_layer].index
+    };
     return {hits, ~cand.channel, ~cand.lane, ~ref_key};
   endfunction
 
   // Candidate issued to a fit pipeline
   typedef struct packed {
-    logic [CSLOT_W-1:0]  cslot;
-    logic [GEN_W-1:0]    gen;
-    tt_cand_t            cand;
+    logic [CSLOT_W-1:0] cslot;
+    logic [GEN_W-1:0]   gen;
+    tt_cand_t           cand;
   } tt_fit_req_t;
 
   // TRACK RECORD (one stream beat)
   typedef struct packed {
-    logic [1:0]                 kind;       // 2'b01 for a track record
-    logic signed [QPT_W-1:0]    qpt;
-    logic [PIDSUM_W-1:0]        pid_sum;
-    logic [MAX_LAYERS-1:0]      mask;
-    logic [CHANNEL_W-1:0]       channel;
-    logic [LANE_W-1:0]          lane;
-    logic                       ref_half;
-    logic [INDEX_W-1:0]         ref_index;
-    logic signed [YPROJ_W-1:0]  ref_yproj;
+    logic [1:0]                kind;       // 2'b01 for a track record
+    logic signed [QPT_W-1:0]   qpt;
+    logic [PIDSUM_W-1:0]       pid_sum;
+    logic [MAX_LAYERS-1:0]     mask;
+    logic [CHANNEL_W-1:0]      channel;
+    logic [LANE_W-1:0]         lane;
+    logic                      ref_half;
+    logic [INDEX_W-1:0]        ref_index;
+    logic signed [YPROJ_W-1:0] ref_yproj;
   } tt_record_t;
 
   localparam logic [1:0] KIND_TRACK = 2'b01;
@@ -241,148 +242,149 @@ package tt_pkg;
 
   // Fit result, kept per candidate slot
   typedef struct packed {
-    logic [CSLOT_W-1:0]  cslot;
-    logic [GEN_W-1:0]    gen;
-    logic                be_bank;
-    logic [3:0]          hits;
-    tt_record_t          record;
+    logic [CSLOT_W-1:0] cslot;
+    logic [GEN_W-1:0]   gen;
+    logic               be_bank;
+    logic [3:0]         hits;
+    tt_record_t         record;
   } tt_fit_res_t;
 
   // CONTRIBUTION WORD
   typedef struct packed {
-    logic [7:0]                 tracks;         // survivors, saturating at 255
-    logic [1:0]                 reserved;
-    logic                       not_processed;
-    logic                       overflow;
-    logic                       timeout;
-    logic                       link_error;
-    logic                       late;
-    logic                       trigger;
-    logic [NUM_CONDITIONS-1:0]  prescaled;
-    logic [NUM_CONDITIONS-1:0]  raw;
-    logic [CFGID_W-1:0]         cfg_id;
-    logic [EVNUM_W-1:0]         evnum;
+    logic [7:0]                tracks;         // survivors, saturating at 255
+    logic [1:0]                reserved;
+    logic                      not_processed;
+    logic                      overflow;
+    logic                      timeout;
+    logic                      link_error;
+    logic                      late;
+    logic                      trigger;
+    logic [NUM_CONDITIONS-1:0] prescaled;
+    logic [NUM_CONDITIONS-1:0] raw;
+    logic [CFGID_W-1:0]        cfg_id;
+    logic [EVNUM_W-1:0]        evnum;
   } tt_contrib_t;
 
   // PER-EVENT CONFIGURATION (one copy per bank)
   typedef struct packed {
-    logic                   member;
-    logic [SUB_W-1:0]       sub;
+    logic             member;
+    logic [SUB_W-1:0] sub;
   } tt_zsel_entry_t;
 
   typedef struct packed {
-    logic                       enable;
-    logic                       pair;
-    logic [1:0]                 charge;     // 0 and 3 any, 1 positive, 2 negative
-    logic [7:0]                 min_count;
-    logic [PID_W-1:0]           pid_thr;
-    logic [QPT_W-1:0]           qpt_limit;
-    logic [15:0]                prescale;
+    logic             enable;
+    logic             pair;
+    logic [1:0]       charge;     // 0 and 3 any, 1 positive, 2 negative
+    logic [7:0]       min_count;
+    logic [PID_W-1:0] pid_thr;
+    logic [QPT_W-1:0] qpt_limit;
+    logic [15:0]      prescale;
   } tt_condition_t;
 
   typedef struct packed {
-    logic [CFGID_W-1:0]                                          cfg_id;
-    logic [MAX_LINKS-1:0]                                        link_enable;
-    logic [TIMER_W-1:0]                                          timeout;
-    logic [TIMER_W-1:0]                                          event_limit;
-    logic [TIME_W-1:0]                                           budget;
-    logic [MAX_LAYERS-1:0][CONST_W-1:0]                          yproj_c;
-    logic [MAX_LAYERS-1:0][CONST_W-1:0]                          alpha_c;
-    logic [MAX_LAYERS-1:0][WINDOW_W-1:0]                         dy;
-    logic [MAX_LAYERS-1:0][WINDOW_W-1:0]                         da;
-    tt_condition_t [NUM_CONDITIONS-1:0]                          cond;
+    logic [CFGID_W-1:0]                                                 cfg_id;
+    logic [MAX_LINKS-1:0]                                               link_enable;
+    logic [TIMER_W-1:0]                                                 timeout;
+    logic [TIMER_W-1:0]                                                 event_limit;
+    logic [TIME_W-1:0]                                                  budget;
+    logic [MAX_LAYERS-1:0][CONST_W-1:0]                                 yproj_c;
+    logic [MAX_LAYERS-1:0][CONST_W-1:0]                                 alpha_c;
+    logic [MAX_LAYERS-1:0][WINDOW_W-1:0]                                dy;
+    logic [MAX_LAYERS-1:0][WINDOW_W-1:0]                                da;
+    tt_condition_t [NUM_CONDITIONS-1:0]                                 cond;
     tt_zsel_entry_t [MAX_LAYERS-1:0][NUM_PADROWS-1:0][MAX_CHANNELS-1:0] zsel;
   } tt_evcfg_t;
 
   // Direct (unbanked) settings
   typedef struct packed {
-    logic [5:0]  slot_thresh;   // busy while fewer buffer slots are free
-    logic [6:0]  queue_thresh;  // busy while fewer queue entries are free
+    logic [5:0] slot_thresh;   // busy while fewer buffer slots are free
+    logic [6:0] queue_thresh;  // busy while fewer queue entries are free
   } tt_ctrl_t;
 
   // TABLE BUS
   typedef struct packed {
-    logic         valid;
-    logic         write;
-    logic [15:0]  addr;
-    logic [31:0]  wdata;
+    logic        valid;
+    logic        write;
+    logic [15:0] addr;
+    logic [31:0] wdata;
   } tt_tbl_req_t;
 
   typedef struct packed {
-    logic         ready;   // completes the request in this cycle
-    logic         error;   // no table at that address
-    logic [31:0]  rdata;
+    logic        ready;  // completes the request in this cycle
+    logic        error;  // no table at that address
+    logic [31:0] rdata;
   } tt_tbl_rsp_t;
 
   // Fit coefficients of one layer mask
   typedef struct packed {
-    logic signed [MAX_LAYERS-1:0][COEF_W-1:0]  a;
-    logic signed [MAX_LAYERS-1:0][COEF_W-1:0]  b;
-    logic signed [COEF_W-1:0]                  k;
-    logic signed [COEF_W-1:0]                  c2;
+    logic signed [MAX_LAYERS-1:0][COEF_W-1:0] a;
+    logic signed [MAX_LAYERS-1:0][COEF_W-1:0] b;
+    logic signed [COEF_W-1:0]                 k;
+    logic signed [COEF_W-1:0]                 c2;
   } tt_coef_t;
 
   // EVENT COUNTERS (increment pulses into the register file)
   typedef struct packed {
-    logic  pretrigger;
-    logic  not_processed;
-    logic  overflow;
-    logic [QIDX_W:0]  lost_l1;  // events rejected as lost at L1 in this cycle
-    logic [QIDX_W:0]  lost_l2;
-    logic  stray_l1;
-    logic  stray_l2;
-    logic  late;
-    logic  trigger;
-    logic  merger_drop;
-    logic  readout;
-    logic  queue_full;  // pretrigger dropped on a full event queue
+    logic pretrigger;
+    logic not_processed;
+    logic overflow;
+    logic [QIDX_W:0] lost_l1;  // events rejected as lost at L1 in this cycle
+    logic [QIDX_W:0] lost_l2;
+    logic stray_l1;
+    logic stray_l2;
+    logic late;
+    logic trigger;
+    logic merger_drop;
+    logic readout;
+    logic queue_full;  // pretrigger dropped on a full event queue
   } tt_event_count_t;
 
   typedef struct packed {
-    logic  words;
-    logic  parity;
-    logic  framing;
-    logic  stray;
-    logic  capacity;
-    logic  timeout;
+    logic words;
+    logic parity;
+    logic framing;
+    logic stray;
+    logic capacity;
+    logic timeout;
   } tt_link_count_t;
 
   // EVENT HAND-OVERS
-  localparam int unsigned SUMMARY_W = 3 * MAX_LINKS;  // per link: timeout, framing or capacity, parity
+  // Three bits per link (timeout, framing or capacity, parity)
+  localparam int unsigned SUMMARY_W = 3 * MAX_LINKS;
 
   // Decision request, issued in event order once the event's input has closed
   typedef struct packed {
-    logic [QIDX_W-1:0]     qidx;
-    logic [EVNUM_W-1:0]    evnum;
-    logic [CFGID_W-1:0]    cfg_id;
-    logic                  cfg_bank;
-    logic                  processed;
-    logic                  be_bank;
-    logic                  slot_valid;
-    logic [SLOT_W-1:0]     slot;
-    logic                  link_error;
-    logic                  timeout;
-    tt_time_t              last_time;
-    logic [SUMMARY_W-1:0]  summary;
+    logic [QIDX_W-1:0]    qidx;
+    logic [EVNUM_W-1:0]   evnum;
+    logic [CFGID_W-1:0]   cfg_id;
+    logic                 cfg_bank;
+    logic                 processed;
+    logic                 be_bank;
+    logic                 slot_valid;
+    logic [SLOT_W-1:0]    slot;
+    logic                 link_error;
+    logic                 timeout;
+    tt_time_t             last_time;
+    logic [SUMMARY_W-1:0] summary;
   } tt_dec_req_t;
 
   // Formatter request, issued in event order with the contribution word
   typedef struct packed {
-    logic                  processed;
-    logic                  be_bank;
-    logic                  slot_valid;
-    logic [SLOT_W-1:0]     slot;
-    logic [TRACKS_W-1:0]   tracks;
-    tt_contrib_t           contrib;
-    logic [SUMMARY_W-1:0]  summary;
+    logic                 processed;
+    logic                 be_bank;
+    logic                 slot_valid;
+    logic [SLOT_W-1:0]    slot;
+    logic [TRACKS_W-1:0]  tracks;
+    tt_contrib_t          contrib;
+    logic [SUMMARY_W-1:0] summary;
   } tt_fmt_req_t;
 
   // Multievent buffer interfaces
   typedef struct packed {
-    logic [SLOT_W-1:0]   slot;
-    logic [EVNUM_W-1:0]  evnum;
-    logic [CFGID_W-1:0]  cfg_id;
-    logic                processed;
+    logic [SLOT_W-1:0]  slot;
+    logic [EVNUM_W-1:0] evnum;
+    logic [CFGID_W-1:0] cfg_id;
+    logic               processed;
   } tt_meb_alloc_t;
 
   typedef enum logic [0:0] {
@@ -391,23 +393,23 @@ package tt_pkg;
   } tt_meb_op_e;
 
   typedef struct packed {
-    tt_meb_op_e          op;
-    logic                slot_valid;
-    logic [SLOT_W-1:0]   slot;
-    logic [EVNUM_W-1:0]  evnum;
-    logic [CFGID_W-1:0]  cfg_id;
-    logic                processed;
+    tt_meb_op_e         op;
+    logic               slot_valid;
+    logic [SLOT_W-1:0]  slot;
+    logic [EVNUM_W-1:0] evnum;
+    logic [CFGID_W-1:0] cfg_id;
+    logic               processed;
   } tt_meb_cmd_t;
 
   typedef struct packed {
-    logic [SLOT_W-1:0]   slot;
-    logic [CSLOT_W-1:0]  index;
-    tt_record_t          record;
+    logic [SLOT_W-1:0]  slot;
+    logic [CSLOT_W-1:0] index;
+    tt_record_t         record;
   } tt_trk_wr_t;
 
   typedef struct packed {
-    logic [SLOT_W-1:0]    slot;
-    logic [TRACKS_W-1:0]  count;
+    logic [SLOT_W-1:0]   slot;
+    logic [TRACKS_W-1:0] count;
   } tt_trk_done_t;
 
   // ARITHMETIC HELPERS
