@@ -1,11 +1,11 @@
-// Two-port RAM with one write and one read port, in flops when small and tiled from register files otherwise.
+// Two-port RAM, in flops when small and tiled from register files otherwise.
 module tt_ram_1r1w #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 128,
     localparam int unsigned AddrWidth = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input logic clk_i,
-    input logic rst_ni,  // only qualifies the assertions, the array itself is not reset
+    input logic rst_ni, // only qualifies the assertions, the array itself is not reset
 
     input logic                 we_i,
     input logic [AddrWidth-1:0] waddr_i,
@@ -135,17 +135,22 @@ module tt_ram_1r1w #(
     $error("tt_ram_1r1w needs WIDTH and DEPTH of at least 1");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(we_i) && !$isunknown(re_i))
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (!$isunknown(we_i) && !$isunknown(re_i))
   else $error("unknown write or read enable");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) we_i |-> int'(waddr_i) < DEPTH)
+  assert property (we_i |-> int'(waddr_i) < DEPTH)
   else $error("write address out of range");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> int'(raddr_i) < DEPTH)
+  assert property (re_i |-> int'(raddr_i) < DEPTH)
   else $error("read address out of range");
 
-  // The register file gives no defined value when one address is read and written in the same cycle.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(we_i && re_i && waddr_i == raddr_i))
+  // The register file gives no defined value when one address is read and written in one cycle.
+  assert property (!(we_i && re_i && waddr_i == raddr_i))
   else $error("read and write of one address in the same cycle");
 
 endmodule

@@ -6,7 +6,7 @@ module tt_ram_row_select #(
     localparam int unsigned RowIndexWidth = ROWS > 1 ? $clog2(ROWS) : 1
 ) (
     input logic clk_i,
-    input logic rst_ni,  // only qualifies the assertions
+    input logic rst_ni, // only qualifies the assertions
 
     input  logic                                    read_i,
     input  logic [RowIndexWidth-1:0]                row_i,
@@ -52,9 +52,12 @@ module tt_ram_row_select #(
     $error("tt_ram_row_select needs at least one row and WIDTH between 1 and ROW_WIDTH");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> !$isunknown(
-      row_i
-  ) && int'(row_i) < ROWS)
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (read_i |-> !$isunknown(row_i) && int'(row_i) < ROWS)
   else $error("read row unknown or out of range");
 
 endmodule

@@ -5,7 +5,7 @@ module tt_ram_sp #(
     localparam int unsigned AddrWidth = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input logic clk_i,
-    input logic rst_ni,  // only qualifies the assertions, the array itself is not reset
+    input logic rst_ni, // only qualifies the assertions, the array itself is not reset
 
     input  logic                 en_i,
     input  logic                 we_i,
@@ -181,8 +181,12 @@ module tt_ram_sp #(
     $error("tt_ram_sp needs WIDTH and DEPTH of at least 1");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   en_i |-> !$isunknown(we_i) && int'(addr_i) < DEPTH)
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (en_i |-> !$isunknown(we_i) && int'(addr_i) < DEPTH)
   else $error("access with unknown control or address out of range");
 
 endmodule
