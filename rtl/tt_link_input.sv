@@ -1,4 +1,4 @@
-// Link input: framing, parity, masking, segment store and projection for one front-end link.
+// Input stage of one front-end link.
 module tt_link_input
   import tt_pkg::*;
 #(
@@ -89,7 +89,7 @@ module tt_link_input
   tt_tag_t                               head;
   logic                                  close_now;
   logic      [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
-  /* verilator lint_off UNUSEDSIGNAL */  // only a few fields of the event configuration concern a link
+  /* verilator lint_off UNUSEDSIGNAL */  // a link reads few fields of the configuration
   tt_evcfg_t                             head_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -239,7 +239,8 @@ module tt_link_input
       read_data = '0;
       for (int unsigned bank = 0; bank < 2; bank++) begin
         for (int unsigned index = 0; index < SEGS; index++) begin
-          if (store_rd_i[port].be_bank == bank[0] && store_rd_i[port].index == INDEX_W'(index)) begin
+          if (store_rd_i[port].be_bank == bank[0]
+              && store_rd_i[port].index == INDEX_W'(index)) begin
             read_data |= store_q[bank][index];
           end
         end
@@ -389,27 +390,30 @@ module tt_link_input
   end
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_open_i |-> queue_ready)
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (ev_open_i |-> queue_ready)
   else $error("link %0d: open-event queue overflow", LINK);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid == (queue_count != '0))
+  assert property (head_valid == (queue_count != '0))
   else $error("link %0d: head valid disagrees with the queue count", LINK);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accepted_q <= CAPACITY)
+  assert property (accepted_q <= CAPACITY)
   else $error("link %0d: segment index past capacity", LINK);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) raw_valid_o |-> int'(raw_o.index) < SEGS)
+  assert property (raw_valid_o |-> int'(raw_o.index) < SEGS)
   else $error("link %0d: raw word index out of range", LINK);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) proj_valid_o |-> int'(proj_o.index) < SEGS)
+  assert property (proj_valid_o |-> int'(proj_o.index) < SEGS)
   else $error("link %0d: projected index out of range", LINK);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid_o |-> int'(close_o.count) <= SEGS)
+  assert property (close_valid_o |-> int'(close_o.count) <= SEGS)
   else $error("link %0d: close count above capacity", LINK);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {close_valid_o, raw_valid_o, proj_valid_o}
-  ))
+  assert property (!$isunknown({close_valid_o, raw_valid_o, proj_valid_o}))
   else $error("link %0d: unknown valid", LINK);
 
 endmodule
