@@ -1,4 +1,4 @@
-// Event sequencer: strobes, event queue, processed decision, busy and event close.
+// Event queue and trigger sequence of the track trigger processor.
 module tt_event_seq
   import tt_pkg::*;
 #(
@@ -608,7 +608,8 @@ module tt_event_seq
   assign queue_free_o = FULL - count_q;
 
   // COUNTERS
-  // Lost events are counted one cycle after the match to keep the population count off the match path.
+  // Lost events are counted one cycle after the match to keep the population count off the match
+  // path.
   tt_entry_mask_t l1_lost_q;
   tt_entry_mask_t l2_lost_q;
 
@@ -633,54 +634,53 @@ module tt_event_seq
   end
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      from_head_q == ~((DEPTH'(1) << head_q) - 1'b1))
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (from_head_q == ~((DEPTH'(1) << head_q) - 1'b1))
   else $error("head mask out of step with the head");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= FULL)
+  assert property (count_q <= FULL)
   else $error("event queue count above depth");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) == int'(count_q))
+  assert property ($countones(valid_q) == int'(count_q))
   else $error("event queue count disagrees with the valid entries");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> ev_open_o)
+  assert property (alloc_valid_o |-> ev_open_o)
   else $error("slot allocated without an event");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dec_req_valid_o && !dec_req_ready_i |=> dec_req_valid_o && $stable(
-      dec_req_o
-  ))
+  assert property (dec_req_valid_o && !dec_req_ready_i |=> dec_req_valid_o && $stable(dec_req_o))
   else $error("decision request changed while waiting");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dec_done_i |-> valid_q[PTR_W'(dec_done_qidx_i)] && requested_q[PTR_W'(dec_done_qidx_i)]
-      && !dec_done_q[PTR_W'(dec_done_qidx_i)])
+  assert property (dec_done_i |-> valid_q[PTR_W'(dec_done_qidx_i)]
+      && requested_q[PTR_W'(dec_done_qidx_i)] && !dec_done_q[PTR_W'(dec_done_qidx_i)])
   else $error("decision done for an entry without an open request");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fe_done_i |-> fe_active_q && fe_started_q)
+  assert property (fe_done_i |-> fe_active_q && fe_started_q)
   else $error("front end done without a started event");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fe_start_o |-> fe_active_q)
+  assert property (fe_start_o |-> fe_active_q)
   else $error("front-end start without an active event");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) be_release_i |-> bank_busy_q[be_release_bank_i])
+  assert property (be_release_i |-> bank_busy_q[be_release_bank_i])
   else $error("release of a free back-end bank");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (l1_hit & l2_hit) == '0)
+  assert property ((l1_hit & l2_hit) == '0)
   else $error("one entry matched at both levels");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) meb_cmd_valid_o == (cmd_count != '0))
+  assert property (meb_cmd_valid_o == (cmd_count != '0))
   else $error("command FIFO valid disagrees with its count");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (cmd_pending_q & ~valid_q) == '0)
+  assert property ((cmd_pending_q & ~valid_q) == '0)
   else $error("buffer command pending on a free entry");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fe_start_o |=> !fe_start_o)
+  assert property (fe_start_o |=> !fe_start_o)
   else $error("front-end start longer than one cycle");
 
   for (genvar link = 0; link < LINKS; link++) begin : g_close_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        close_valid_i[link] |-> valid_q[PTR_W'(close_i[link].qidx)]
+    assert property (close_valid_i[link] |-> valid_q[PTR_W'(close_i[link].qidx)]
         && !closed_q[PTR_W'(close_i[link].qidx)][link])
     else $error("link %0d closed an entry that is not open on it", link);
   end
