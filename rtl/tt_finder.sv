@@ -1,4 +1,4 @@
-// Track finder of one z-channel: reference lanes walking the sorted layer streams.
+// Track finder of one z-channel.
 module tt_finder
   import tt_pkg::*;
 #(
@@ -160,35 +160,36 @@ module tt_finder
   assign pop_ready    = cand_ready_i;
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !walking_q)
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (start_i |-> !walking_q)
   else $error("finder %0d started during a walk", CHANNEL);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !start_pending_q)
+  assert property (start_i |-> !start_pending_q)
   else $error("finder %0d got a second start while one was pending", CHANNEL);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done_o |=> !walk_done_o)
+  assert property (walk_done_o |=> !walk_done_o)
   else $error("walk_done of channel %0d longer than one cycle", CHANNEL);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) event_done_o |-> queues_empty)
+  assert property (event_done_o |-> queues_empty)
   else $error("event of channel %0d done with queued candidates", CHANNEL);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_port_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        cand_valid_o[lane] && !cand_ready_i[lane] |=> cand_valid_o[lane] && $stable(
+    assert property (cand_valid_o[lane] && !cand_ready_i[lane] |=> cand_valid_o[lane] && $stable(
         cand_o[lane]
     ))
     else $error("candidate of channel %0d lane %0d changed while waiting", CHANNEL, lane);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        cand_valid_o[lane] |-> cand_o[lane].be_bank == be_bank_q)
+    assert property (cand_valid_o[lane] |-> cand_o[lane].be_bank == be_bank_q)
     else $error("candidate of channel %0d lane %0d carries the wrong bank", CHANNEL, lane);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        cand_valid_o[lane] |-> cand_o[lane].lane == LANE_W'(lane))
+    assert property (cand_valid_o[lane] |-> cand_o[lane].lane == LANE_W'(lane))
     else $error("candidate of channel %0d left on the port of another lane", CHANNEL);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        int'(queue_count[lane]) <= int'(QUEUE_DEPTH))
+    assert property (int'(queue_count[lane]) <= int'(QUEUE_DEPTH))
     else $error("queue of lane %0d above its depth", lane);
   end
 

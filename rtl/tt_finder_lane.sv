@@ -1,4 +1,4 @@
-// One reference lane of a track finder: walks its reference layer against every other layer.
+// Reference lane of a track finder.
 module tt_finder_lane
   import tt_pkg::*;
 #(
@@ -195,7 +195,8 @@ module tt_finder_lane
       end
 
       assign aligned[layer] = !below_ref[0];
-      assign hit[layer] = aligned[layer] && ((in_window[0] && near[0]) || (in_window[1] && near[1]));
+      assign hit[layer] = aligned[layer]
+          && ((in_window[0] && near[0]) || (in_window[1] && near[1]));
       assign hit_segid[layer] = in_window[0] && near[0] ?
           '{half: view_q[0].half, index: view_q[0].index} :
           '{half: view_q[1].half, index: view_q[1].index};
@@ -257,17 +258,6 @@ module tt_finder_lane
           view_q <= view_d;
         end
       end
-
-      // ASSERTIONS
-      assert property (@(posedge clk_i) disable iff (!rst_ni) pos_q <= count_i[layer] || !busy_o)
-      else $error("lane %0d layer %0d ran past its stream", LANE, layer);
-
-      assert property (@(posedge clk_i) disable iff (!rst_ni) run |-> pos_d >= pos_q)
-      else $error("lane %0d layer %0d moved backwards", LANE, layer);
-
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          busy_o |-> ((view_valid_q + 1'b1) & view_valid_q) == '0)
-      else $error("lane %0d layer %0d view valid bits are not a prefix", LANE, layer);
     end
   end
 
@@ -316,16 +306,42 @@ module tt_finder_lane
     $error("tt_finder_lane needs a stream depth that is a multiple of eight");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cand_valid_o |-> cand_ready_i)
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (cand_valid_o |-> cand_ready_i)
   else $error("lane %0d pushed into a full queue", LANE);
 
   logic ref_in_order;
   assign ref_in_order = tt_entry_key(ref_q) <= tt_entry_key(next_q);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step && next_valid_q |-> ref_in_order)
+  assert property (step && next_valid_q |-> ref_in_order)
   else $error("lane %0d reference stream out of order", LANE);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_i |-> !busy_o)
+  assert property (launch_i |-> !busy_o)
   else $error("lane %0d launched while walking", LANE);
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_check
+    if (layer != REF) begin : g_check
+      tt_ptr_t position;
+      tt_ptr_t position_next;
+      logic [VIEW-1:0] view_valid;
+
+      assign position = g_layer[layer].g_other.pos_q;
+      assign position_next = g_layer[layer].g_other.pos_d;
+      assign view_valid = g_layer[layer].g_other.view_valid_q;
+
+      assert property (position <= count_i[layer] || !busy_o)
+      else $error("lane %0d layer %0d ran past its stream", LANE, layer);
+
+      assert property (run |-> position_next >= position)
+      else $error("lane %0d layer %0d moved backwards", LANE, layer);
+
+      assert property (busy_o |-> ((view_valid + 1'b1) & view_valid) == '0)
+      else $error("lane %0d layer %0d view valid bits are not a prefix", LANE, layer);
+    end
+  end
 
 endmodule
