@@ -1,4 +1,4 @@
-// One fit and pt pipeline: hit reads, tilt correction, line fit and inverse radius.
+// Track fit and pt pipeline of one remover port.
 module tt_fit
   import tt_pkg::*;
 #(

@@ -147,7 +147,8 @@ module tt_fit_tables
       for (int unsigned pipe = 0; pipe < PIPES; pipe++) begin
         coef_o[pipe] <= '0;
         for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-          coef_o[pipe].a[layer] <= fit_q[coef_rd_bank_i[pipe]][coef_rd_mask_i[pipe][LAYERS-1:0]][layer];
+          coef_o[pipe].a[layer] <=
+              fit_q[coef_rd_bank_i[pipe]][coef_rd_mask_i[pipe][LAYERS-1:0]][layer];
           coef_o[pipe].b[layer] <=
               fit_q[coef_rd_bank_i[pipe]][coef_rd_mask_i[pipe][LAYERS-1:0]][LAYERS+layer];
           tilt_o[pipe][layer] <= tilt_q[tilt_rd_bank_i[pipe]][layer][tilt_rd_padrow_i[pipe][layer]];
@@ -159,24 +160,22 @@ module tt_fit_tables
   end
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_q.ready |-> $past(tbl_req_i.valid))
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (rsp_q.ready |-> $past(tbl_req_i.valid))
   else $error("table response without a request");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tbl_req_i.valid && !rsp_q.ready |=> tbl_req_i.valid && $stable(
-      tbl_req_i.addr
-  ))
+  assert property (tbl_req_i.valid && !rsp_q.ready |=> tbl_req_i.valid && $stable(tbl_req_i.addr))
   else $error("table request withdrawn before its response");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_q.ready |=> !rsp_q.ready)
+  assert property (rsp_q.ready |=> !rsp_q.ready)
   else $error("table response longer than one cycle");
 
   for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_pipe_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-        coef_rd_bank_i[pipe]
-    ) && !$isunknown(
-        tilt_rd_bank_i[pipe]
-    ))
+    assert property (!$isunknown(coef_rd_bank_i[pipe]) && !$isunknown(tilt_rd_bank_i[pipe]))
     else $error("unknown table bank on read port %0d", pipe);
   end
 
