@@ -1,4 +1,4 @@
-// Multievent buffer: slot ring, segment and track rings in SRAM, and the DAQ readout engine.
+// Multievent buffer and DAQ readout.
 module tt_meb
   import tt_pkg::*;
 #(
@@ -193,12 +193,12 @@ module tt_meb
     logic allocate;
     logic free_command;
     logic readout_command;
+    logic release_slot;
 
     assign allocate = alloc_valid_i && alloc_i.slot == SLOT_W'(slot);
     assign free_command = cmd_free && cmd.slot == SLOT_W'(slot);
     assign readout_command = cmd_readout && cmd.slot == SLOT_W'(slot);
 
-    logic release_slot;
     assign release_slot = state_q[slot] == SLOT_FILLING && complete[slot]
         && (release_q[slot] || free_command) && !readout_command
         || state_q[slot] == SLOT_HELD && free_command && !readout_command
@@ -734,17 +734,19 @@ module tt_meb
     $error("tt_meb needs SEGS_PER_LINK to be a multiple of four");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_valid_i |-> state_q[alloc_i.slot] == SLOT_FREE)
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (alloc_valid_i |-> state_q[alloc_i.slot] == SLOT_FREE)
   else $error("slot allocated twice");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_valid_i |-> int'(alloc_i.slot) < EVENTS)
+  assert property (alloc_valid_i |-> int'(alloc_i.slot) < EVENTS)
   else $error("slot out of range");
 
   for (genvar link = 0; link < LINKS; link++) begin : g_link_assert
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        raw_valid_i[link] |-> state_q[raw_i[link].slot] != SLOT_FREE
+    assert property (raw_valid_i[link] |-> state_q[raw_i[link].slot] != SLOT_FREE
         && !desc_q[raw_i[link].slot].closed[link])
     else $error("segment written to a free or closed slot");
   end
@@ -761,49 +763,38 @@ module tt_meb
       end
     end
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        g_slot[slot].release_slot |-> complete[slot] && !pending_write)
+    assert property (g_slot[slot].release_slot |-> complete[slot] && !pending_write)
     else $error("slot freed while writes are outstanding");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      trk_done_valid_i |-> state_q[trk_done_i.slot] != SLOT_FREE && int'(trk_done_i.count) <= SLOTS_PER_EVENT)
+  assert property (trk_done_valid_i |-> state_q[trk_done_i.slot] != SLOT_FREE
+      && int'(trk_done_i.count) <= SLOTS_PER_EVENT)
   else $error("track count for a free slot or over the ring");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      trk_wr_valid_i |-> state_q[trk_wr_i.slot] != SLOT_FREE && int'(trk_wr_i.index) < SLOTS_PER_EVENT)
+  assert property (trk_wr_valid_i |-> state_q[trk_wr_i.slot] != SLOT_FREE
+      && int'(trk_wr_i.index) < SLOTS_PER_EVENT)
   else $error("track record for a free slot or over the ring");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_free |-> state_q[cmd.slot] inside {SLOT_FILLING, SLOT_HELD})
+  assert property (cmd_free |-> state_q[cmd.slot] inside {SLOT_FILLING, SLOT_HELD})
   else $error("free command for a slot that is not filled or held");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_readout |-> state_q[cmd.slot] inside {SLOT_FILLING, SLOT_HELD})
+  assert property (cmd_readout |-> state_q[cmd.slot] inside {SLOT_FILLING, SLOT_HELD})
   else $error("readout command for a slot that is not filled or held");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_start |-> desc_q[readout_head.slot].evnum == readout_head.evnum)
+  assert property (read_start |-> desc_q[readout_head.slot].evnum == readout_head.evnum)
   else $error("readout command does not match the slot's event");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_push[0] |-> int'(fetch_count[0]) < FETCH_DEPTH)
+  assert property (fetch_push[0] |-> int'(fetch_count[0]) < FETCH_DEPTH)
   else $error("fetch queue overrun on the even bank");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_push[1] |-> int'(fetch_count[1]) < FETCH_DEPTH)
+  assert property (fetch_push[1] |-> int'(fetch_count[1]) < FETCH_DEPTH)
   else $error("fetch queue overrun on the odd bank");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_state_q == OUT_IDLE |-> fetch_count[0] == '0 && fetch_count[1] == '0 && fetch_inflight_q == '0)
+  assert property (out_state_q == OUT_IDLE
+      |-> fetch_count[0] == '0 && fetch_count[1] == '0 && fetch_inflight_q == '0)
   else $error("fetched words left after the packet");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      daq_tvalid_o && !daq_tready_i |=> daq_tvalid_o && $stable(
-      daq_tdata_o
-  ) && $stable(
-      daq_tlast_o
-  ))
+  assert property (daq_tvalid_o && !daq_tready_i |=> daq_tvalid_o && $stable(daq_beat))
   else $error("DAQ beat changed while stalled");
 
 endmodule

@@ -1,4 +1,4 @@
-// Segment ring of one link: word pairing, write stage and the even and odd SRAM banks.
+// Segment ring of one link in the multievent buffer.
 module tt_meb_seg_ring
   import tt_pkg::*;
 #(
