@@ -1,4 +1,4 @@
-// Output formatter: merger stream framing, track ring writes and back-end bank release.
+// Output formatter for the sector merger stream.
 module tt_outfmt
   import tt_pkg::*;
 #(
@@ -442,49 +442,42 @@ module tt_outfmt
   assign merger_tlast_o = merger_beat.last;
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_ready)
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  assert property (out_push |-> out_ready)
   else $error("merger beat pushed without room");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fmt_valid_i && !fmt_ready_o |=> fmt_valid_i && $stable(
-      fmt_i
-  ))
+  assert property (fmt_valid_i && !fmt_ready_o |=> fmt_valid_i && $stable(fmt_i))
   else $error("formatter request changed while waiting");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merger_tvalid_o && !merger_tready_i |=> merger_tvalid_o
-      && $stable(
-      merger_tdata_o
-  ) && $stable(
-      merger_tlast_o
-  ))
+  assert property (merger_tvalid_o && !merger_tready_i |=> merger_tvalid_o && $stable(merger_beat))
   else $error("merger beat changed while stalled");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> 32'(emit_slot) < SLOTS)
+  assert property (emit |-> 32'(emit_slot) < SLOTS)
   else $error("walk emitted a slot out of range");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      packet_end |-> track_index_q == CSLOT_W'(current_q.tracks))
+  assert property (packet_end |-> track_index_q == CSLOT_W'(current_q.tracks))
   else $error("records copied differ from the survivor count");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) record_valid_q |-> state_q == StateWalk)
+  assert property (record_valid_q |-> state_q == StateWalk)
   else $error("record returned outside the walk");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> state_q == StateWalk)
+  assert property (emit |-> state_q == StateWalk)
   else $error("walk running outside its state");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slice_valid == (out_count_q != '0))
+  assert property (slice_valid == (out_count_q != '0))
   else $error("output queue head missing while beats are queued");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(stage_count_q) + int'(ram_read_q) <= StageDepth)
+  assert property (int'(stage_count_q) + int'(ram_read_q) <= StageDepth)
   else $error("output stage overbooked");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(stage_fill) <= StageDepth)
+  assert property (int'(stage_fill) <= StageDepth)
   else $error("output stage overflow");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ram_empty |-> int'(stage_count_q) + int'(ram_read_q) == int'(out_count_q))
+  assert property (ram_empty |-> int'(stage_count_q) + int'(ram_read_q) == int'(out_count_q))
   else $error("output queue count disagrees with the stage");
 
 `ifndef SYNTHESIS

@@ -1,4 +1,4 @@
-// Z-channel selector of one layer: channel lookup and one insertion sorter per channel.
+// Z-channel selector and stream sorters of one layer.
 module tt_zsel
   import tt_pkg::*;
 #(
