@@ -329,6 +329,7 @@ address         name                  kind  reset        fields
 0x0010          ``THRESH``            RW    0x0000_0101  ``[5:0]`` ``SLOT_THRESH``, ``[14:8]`` ``QUEUE_THRESH``
 0x0014          ``FREE``              RO    build        ``[5:0]`` free buffer slots, ``[14:8]`` free queue entries
 0x0018          ``CNT_CLEAR``         WO    0            write 1 to ``[0]`` to clear every counter
+0x001C          ``VERSION``           RO    0x00010000   ``[23:16]`` major, ``[15:8]`` minor, ``[7:0]`` patch
 0x0040+4n       event counters        RO    0            see below, 32 bits each, wrapping
 0x0100+32j+4n   link counters         RO    0            link ``j``, see below
 0x1000          ``CFG_ID``            B     0            ``[7:0]`` configuration ID
@@ -352,6 +353,13 @@ link ``j`` and layer mask ``m`` count from zero; entries for layers, links or ma
 zero and ignore writes.
 
 ``BUILD`` reads ``[3:0]`` layers, ``[15:8]`` ``SEGS_PER_LINK - 1``, ``[21:16]`` ``EVENTS``.
+
+``VERSION`` holds the release of the register map and the block, 1.0.0 for this release. The major
+number changes when a register is moved, removed or given a new meaning, the minor number when
+registers or fields are added, and the patch number for fixes that leave the map as it is. Software
+must read ``VERSION`` before any other access apart from ``ID``, and must not configure the block
+when the major number differs from the one it was written for. A higher minor or patch number is
+compatible, so software can leave the registers and fields it does not know at their reset values.
 
 Event counters, at ``0x0040 + 4n``: n = 0 pretriggers, 1 not processed, 2 overflow (no slot), 3 lost
 L1, 4 lost L2, 5 stray L1, 6 stray L2, 7 late, 8 triggers, 9 merger drops, 10 readouts,
