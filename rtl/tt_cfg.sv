@@ -49,6 +49,10 @@ module tt_cfg
   localparam logic [31:0] BUILD_VALUE = {
     10'd0, 6'(BUILD.events), 8'(BUILD.segs_per_link - 1), 4'd0, 4'(BUILD.layers)
   };
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
+  localparam logic [7:0] VERSION_PATCH = 8'd0;
+  localparam logic [31:0] VERSION_VALUE = {8'd0, VERSION_MAJOR, VERSION_MINOR, VERSION_PATCH};
   localparam logic [MAX_LINKS-1:0] LINK_MASK = MAX_LINKS'((1 << LINKS) - 1);
 
   // Direct register addresses
@@ -59,6 +63,7 @@ module tt_cfg
   localparam logic [15:0] ADDR_THRESH = 16'h0010;
   localparam logic [15:0] ADDR_FREE = 16'h0014;
   localparam logic [15:0] ADDR_CNT_CLEAR = 16'h0018;
+  localparam logic [15:0] ADDR_VERSION = 16'h001C;
 
   // Banked register addresses
   localparam logic [15:0] ADDR_CFG_ID = 16'h1000;
@@ -137,7 +142,7 @@ module tt_cfg
 
   always_comb begin
     if ({word_addr, 2'b00} inside {ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_COMMIT, ADDR_THRESH,
-                                   ADDR_FREE, ADDR_CNT_CLEAR}) begin
+                                   ADDR_FREE, ADDR_CNT_CLEAR, ADDR_VERSION}) begin
       access_kind = ACCESS_DIRECT;
     end else if (is_event_counter || link_counter_hit) begin
       access_kind = ACCESS_DIRECT;
@@ -207,6 +212,7 @@ module tt_cfg
           })
             ADDR_ID: read_data = ID_VALUE;
             ADDR_BUILD: read_data = BUILD_VALUE;
+            ADDR_VERSION: read_data = VERSION_VALUE;
             ADDR_STATUS: begin
               read_data[0] = active_q;
               read_data[1] = users_q[shadow] != '0 || copy_pending_q;
