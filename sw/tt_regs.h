@@ -13,6 +13,7 @@
 #define TT_THRESH                   0x0010u
 #define TT_FREE                     0x0014u
 #define TT_CNT_CLEAR                0x0018u
+#define TT_VERSION                  0x001Cu
 
 #define TT_ID_VALUE                 0x54545031u
 
@@ -22,6 +23,18 @@
 #define TT_BUILD_SEGS_M1_MASK       0x0000FF00u
 #define TT_BUILD_EVENTS_SHIFT       16u
 #define TT_BUILD_EVENTS_MASK        0x003F0000u
+
+/* A driver refuses a block whose major version differs from its own */
+#define TT_VERSION_MAJOR_SHIFT      16u
+#define TT_VERSION_MAJOR_MASK       0x00FF0000u
+#define TT_VERSION_MINOR_SHIFT      8u
+#define TT_VERSION_MINOR_MASK       0x0000FF00u
+#define TT_VERSION_PATCH_SHIFT      0u
+#define TT_VERSION_PATCH_MASK       0x000000FFu
+#define TT_VERSION_MAJOR            1u
+#define TT_VERSION_MINOR            0u
+#define TT_VERSION_PATCH            0u
+#define TT_VERSION_VALUE            0x00010000u
 
 #define TT_STATUS_ACTIVE_BANK       0x00000001u
 #define TT_STATUS_SHADOW_LOCKED     0x00000002u
