@@ -8,6 +8,7 @@ module tb_cfg;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned EVENT_COUNTERS = 12;
   localparam int unsigned LINK_COUNTERS = 6;
+  localparam logic [31:0] VERSION = {8'd0, 8'd1, 8'd0, 8'd0};  // 1.0.0
 
   logic clk;
   logic rst_n;
@@ -125,6 +126,10 @@ module tb_cfg;
     end
     if (addr == 16'h0004) begin
       reset_value = {10'd0, 6'(BUILD.events), 8'(BUILD.segs_per_link - 1), 4'd0, 4'(LAYERS)};
+      return KIND_RO;
+    end
+    if (addr == 16'h001C) begin
+      reset_value = VERSION;
       return KIND_RO;
     end
     if (addr == 16'h0008 || addr == 16'h0014) return KIND_RO;
@@ -385,6 +390,7 @@ module tb_cfg;
     end
     foreach (written[addr]) expect_read(addr, written[addr]);
     expect_read(16'h0000, 32'h5454_5031);
+    expect_read(16'h001C, VERSION);
     expect_read(16'h000C, 32'd0);
     expect_read(16'h0018, 32'd0);
     check(
