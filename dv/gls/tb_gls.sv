@@ -12,6 +12,8 @@ module tb_gls #(
   localparam logic [31:0] IdValue = 32'h5454_5031;
   localparam logic [15:0] IdAddress = 16'h0000;
   localparam logic [15:0] BuildAddress = 16'h0004;
+  localparam logic [15:0] VersionAddress = 16'h001C;
+  localparam logic [31:0] VersionValue = {8'd0, 8'd1, 8'd0, 8'd0};  // 1.0.0
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -174,6 +176,11 @@ module tb_gls #(
         data[21:16] !== 6'(EVENTS)) begin
       errors++;
       $error("BUILD reads %h", data);
+    end
+    apb_read(VersionAddress, data);
+    if (data !== VersionValue) begin
+      errors++;
+      $error("VERSION reads %h, expected %h", data, VersionValue);
     end
 
     repeat (IdleCycles) @(negedge clk);
