@@ -27,8 +27,13 @@ package tt_model_pkg;
   localparam int unsigned ADDR_THRESH = 32'h0010;
   localparam int unsigned ADDR_FREE = 32'h0014;
   localparam int unsigned ADDR_CNT_CLEAR = 32'h0018;
+  localparam int unsigned ADDR_VERSION = 32'h001C;
   localparam int unsigned ADDR_EVENT_COUNTERS = 32'h0040;
   localparam int unsigned ADDR_LINK_COUNTERS = 32'h0100;
+
+  // IDENTITY
+  localparam logic [31:0] ID_VALUE = 32'h5454_5031;
+  localparam logic [31:0] VERSION_VALUE = {8'd0, 8'd1, 8'd0, 8'd0};  // 1.0.0
 
   localparam int FIT_K = 16;
   localparam int FIT_C2 = 17;

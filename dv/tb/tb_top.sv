@@ -1048,10 +1048,12 @@ module tb_top #(
   task automatic check_identity();
     logic [31:0] value;
     apb_read(ADDR_ID, value);
-    if (value != 32'h5454_5031) fail($sformatf("ID reads %08h", value));
+    if (value != ID_VALUE) fail($sformatf("ID reads %08h", value));
     apb_read(ADDR_BUILD, value);
     if (value != {10'd0, 6'(EVENTS), 8'(SEGS_PER_LINK - 1), 4'd0, 4'(LAYERS)})
       fail($sformatf("BUILD reads %08h", value));
+    apb_read(ADDR_VERSION, value);
+    if (value != VERSION_VALUE) fail($sformatf("VERSION reads %08h", value));
   endtask
 
   task automatic finish();
