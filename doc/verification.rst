@@ -111,7 +111,7 @@ front end                          an event pretriggered before the previous pro
 stream rules                       ``TDATA`` and ``TLAST`` hold and ``TVALID`` stays high while stalled
 reset                              outputs at their reset values and ``PREADY`` low while in reset
 counters                           the twelve event counters equal the testbench's own counts
-identity                           ``ID`` and ``BUILD`` read as specified
+identity                           ``ID``, ``BUILD`` and ``VERSION`` read as specified
 =================================  ===============================================================
 
 The latency of an event is counted from the last word or marker on an enabled link, or from the
