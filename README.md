@@ -133,7 +133,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | synthesis per unit at the slow corner | `tt_fit` +50 ps, `tt_fit_tables` +324 ps, `tt_dedup` -251 ps (estimate +102 ps), others as in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` |
 | synthesis of the whole default build at the slow corner | 3,320,640 cells, -468.5 ps (estimate -197 ps), all 200 worst endpoints in the remover's slot allocator | 2,600 ps | `make synth SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt` and `tt_zsel` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | | `make pnr`, `make equiv` |
-| gate-level smoke test, small build, before the remover change | reset check and smoke test with the reference model pass from unknown state | | `make gls` |
+| gate-level run of the synthesized small build, RTL after the remover change | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified) | | `make gls NUM_CORES=2` (`syn/README.rst`) |
 
 ## Known issues
 
@@ -166,8 +166,7 @@ Each figure names the target that measured it. Targets of the requirements are g
   synthesized again at the new port count.
 - Layout was run for `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt` and `tt_zsel` (at the small
   build). `tt_link_input`, `tt_finder`, `tt_dedup`, `tt_fit`, `tt_fit_tables`, `tt_decision` and
-  the top have not been laid out. The gate-level smoke test ran on the RTL before the remover
-  change.
+  the top have not been laid out.
 - Formal proofs of the duplicate remover (no candidate live twice, no two live candidates sharing
   a segment, the final flag within a bound) are not written yet. The readout order proof of the
   buffer is bounded at depth 12, which is not shown to be enough.
