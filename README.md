@@ -20,6 +20,25 @@ ASAP7 at 384 MHz.
  APB ──> register file (active and shadow banks) ──> table bus ──> fit tables
 ```
 
+## Release 1.0
+
+This is release 1.0 of the block. The read-only `VERSION` register at `0x001C` reads 1.0.0, and
+software checks its major number before it configures the block (`doc/interface.rst`, register
+map). The release has:
+
+- two links per layer (twelve at the default six layers), tracks rebuilt in three z-channels per
+  layer, q/pt from a table-driven fit without a divider, and one contribution word per event from
+  eight trigger conditions;
+- a merger stream, and a multievent buffer with DAQ readout at one beat per cycle;
+- an APB4 register file with active and shadow banks and a commit point between events;
+- six shipped builds, from 4 layers, 16 segments per link and 4 events (`small`) to 8 layers, 128
+  segments and 32 events (`large`), with 6, 64 and 16 as the default;
+- the reference model, the unit and top-level tests, the formal proofs and the synthesis, layout,
+  equivalence and gate-level flow.
+
+The measured-results table below gives every figure beside the requirement's target, with the make
+target that measured it. The known issues list what is not met or not yet run.
+
 ## Features
 
 - Twelve link inputs with odd parity, marker count check, capacity limit, inactivity timer and event
@@ -115,7 +134,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | synthesis of the whole default build at the slow corner | 3,320,640 cells, -468.5 ps (estimate -197 ps), all 200 worst endpoints in the remover's slot allocator | 2,600 ps | `make synth SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt` and `tt_zsel` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | | `make pnr`, `make equiv` |
 | layout of `tt_fit`, `tt_link_input` (default build, nine read ports), `tt_fit_tables` and `tt_finder` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | 2,600 ps | `make pnr PNR_TOP=tt_fit`, `tt_link_input_default`, `tt_fit_tables_small` and `tt_finder_small`, then `make equiv` |
-| gate-level smoke test, small build, before the remover change | reset check and smoke test with the reference model pass from unknown state | | `make gls` |
+| gate-level run of the synthesized small build, RTL after the remover change | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified) | | `make gls NUM_CORES=2` (`syn/README.rst`) |
 
 ## Known issues
 
@@ -149,8 +168,7 @@ Each figure names the target that measured it. Targets of the requirements are g
   `tt_decision` has not been synthesized again at the new port count.
 - Layout was run for `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt`, `tt_fit` and `tt_link_input`
   at the default build, and for `tt_zsel`, `tt_fit_tables` and `tt_finder` at the small build.
-  `tt_dedup`, `tt_decision` and the top have not been laid out. The gate-level smoke test ran on
-  the RTL before the remover change.
+  `tt_dedup`, `tt_decision` and the top have not been laid out.
 - Formal proofs of the duplicate remover (no candidate live twice, no two live candidates sharing
   a segment, the final flag within a bound) are not written yet. The readout order proof of the
   buffer is bounded at depth 12, which is not shown to be enough.
