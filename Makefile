@@ -79,8 +79,9 @@ test:
 	$(MAKE) --no-print-directory physics-check
 
 # The figures count the RTL alone, against dv/coverage_exclusions.txt (doc/coverage.rst).
+# COVERAGE_ARGS=--no-rerun fails on missing or stale data instead of running the suite, as CI does.
 coverage:
-	$(PYTHON) dv/coverage_report.py
+	$(PYTHON) dv/coverage_report.py $(COVERAGE_ARGS)
 
 # FORMAL AND MUTANTS
 # FORMAL_ARGS and MUTANT_ARGS pass options to the scripts, for example MUTANT_ARGS='-j4 --units fifo,meb'.

@@ -211,6 +211,8 @@ def main():
         description="Line, branch and cover point coverage of the whole suite, from the data of "
                     "the last instrumented run, which is repeated first when it is missing or stale.")
     parser.add_argument("--rerun", action="store_true", help="run the suite even when the data is current")
+    parser.add_argument("--no-rerun", action="store_true",
+                        help="fail when the data is missing or stale instead of running the suite")
     parser.add_argument("--exclusions", type=Path, default=EXCLUSIONS_FILE)
     parser.add_argument("-j", "--jobs", type=int, help="passed to the test runner")
     args = parser.parse_args()
@@ -225,6 +227,9 @@ def main():
 
     # SUITE
     problems = ["a new run was asked for"] if args.rerun else check_run(manifest_path, tests)
+    if problems and args.no_rerun and not args.rerun:
+        print("coverage: FAILED, " + "; ".join(problems))
+        return 1
     if problems:
         print("coverage: running the suite, because " + "; ".join(problems), flush=True)
         command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--coverage"]
