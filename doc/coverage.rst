@@ -50,10 +50,11 @@ A cover point is any point of type ``user`` or ``covergroup`` in the data, which
 covergroup and every ``cover property``. They are read from the data without a list, so a new
 covergroup is counted as soon as a test samples it. A bin counts as hit when any test hit it.
 
-Instrumented builds pass ``-Wno-UNOPTFLAT``, because with coverage counters in place Verilator
-reported the round-robin arbiter of the finder as ``UNOPTFLAT``. The arbiter has since been
-removed (every lane has its own port to the remover), and whether the option is still needed has
-not been checked. ``make lint`` checks the design for it without counters.
+Instrumented builds used to pass ``-Wno-UNOPTFLAT``, because with coverage counters in place
+Verilator reported the round-robin arbiter of the finder as ``UNOPTFLAT``. The arbiter has since
+been removed (every lane has its own port to the remover). Every unit testbench and the six
+top-level builds now verilate with counters, ``-Wall`` and no such option without a warning, so it
+is no longer passed.
 
 One run for tests and coverage
 ------------------------------

@@ -36,10 +36,16 @@ VERILATOR_FLAGS = [
 # Large models and class files are cut into many small C++ files, so that every build compiles in
 # parallel and no single file holds up the end of the run.
 SPLIT_FLAGS = ["--output-split", "3000", "--output-split-cfuncs", "300"]
-# Coverage counters keep Verilator from splitting the finder arbiter, which it then reports as a loop.
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
-# C++ optimization of the models (OPT_FAST, OPT_SLOW and OPT_GLOBAL of Verilator's make file)
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# The model's evaluation code and the runtime library are compiled at CXX_OPT (OPT_FAST and
+# OPT_GLOBAL of Verilator's make file). Constructors and initial values run once and are compiled at
+# CXX_OPT_COLD (OPT_SLOW), which is also Verilator's default for them.
 CXX_OPT = "-O1"
+CXX_OPT_COLD = "-O0"
+# Verilator cannot split a coroutine, so the initial block of a testbench, with every task it calls
+# inlined, becomes one function of several MB. At -O1 that one file took most of a top-level build,
+# so a model file above this size that holds a coroutine is compiled like the slow files.
+COROUTINE_FILE_BYTES = 1_000_000
 FAILURE_PATTERN = r"%(Error|Fatal)"
 PASS_LINE = "TEST PASSED"
 
@@ -246,25 +252,49 @@ def make_escape(word):
 
 
 def bench_commands(bench, build_root, coverage, cxx_opt):
-    """Verilator and compile commands of one testbench, one pair per top module."""
+    """Verilator and compile commands of one testbench, as (top, verilate, compile) per top module."""
     output = relative(build_root / bench.build_name)
     sources = [relative(entry) for entry in bench_sources(bench)]
     commands = []
     for top in bench.tops:
         verilate = ["verilator", *VERILATOR_FLAGS, *SPLIT_FLAGS, *(COVERAGE_FLAGS if coverage else []),
                     "--top-module", top, "--Mdir", output, *sources]
-        compile_words = ["-C", output, "-f", f"V{top}.mk", f"OPT_FAST={cxx_opt}", f"OPT_SLOW={cxx_opt}",
-                         f"OPT_GLOBAL={cxx_opt}", f"V{top}"]
-        commands.append((verilate, compile_words))
+        compile_words = ["-C", output, "-f", f"V{top}.mk", "-f", coroutine_rules_name(top),
+                         f"OPT_FAST={cxx_opt}", f"OPT_SLOW={CXX_OPT_COLD}", f"OPT_GLOBAL={cxx_opt}",
+                         f"V{top}"]
+        commands.append((top, verilate, compile_words))
     return commands
+
+
+def coroutine_rules_name(top):
+    return f"V{top}__coroutines.mk"
+
+
+def write_coroutine_rules(output, top):
+    """Make rules that compile the oversized coroutine files of one model like its slow files."""
+    objects = []
+    for path in sorted(output.glob(f"V{top}_*.cpp")):
+        if path.name.endswith("__Slow.cpp") or path.stat().st_size <= COROUTINE_FILE_BYTES:
+            continue
+        if re.search(r"^VlCoroutine ", path.read_text(errors="replace"), re.MULTILINE):
+            objects.append(path.stem + ".o")
+    # These objects take the cold level and the precompiled header made at that level. private keeps
+    # the fast header, which every object depends on, at the fast level.
+    rules = [f"{name}: override private OPT_FAST = $(OPT_SLOW)\n"
+             f"{name}: override private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n"
+             f"{name}: $(VK_PCH_H).slow.gch\n" for name in objects]
+    (output / coroutine_rules_name(top)).write_text("".join(rules))
+    return objects
 
 
 def bench_recipe(bench, build_root, commands):
     output = build_root / bench.build_name
     log = relative(output / "build.log")
     lines = [f"@date +%s.%N > {relative(output / 'started')}"]
-    for verilate, compile_words in commands:
+    for top, verilate, compile_words in commands:
+        rules = [sys.executable, relative(Path(__file__).resolve()), "--coroutine-rules", relative(output), top]
         lines += [f"{make_escape(shlex.join(verilate))} >> {log} 2>&1",
+                  f"{make_escape(shlex.join(rules))} >> {log} 2>&1",
                   f"@date +%s.%N >> {relative(output / 'verilated')}",
                   f"+$(MAKE) --no-print-directory {make_escape(shlex.join(compile_words))} >> {log} 2>&1"]
     lines.append(f"@date +%s.%N > {relative(output / 'built')}")
@@ -289,7 +319,7 @@ def write_build_makefile(benches, build_root, coverage, cxx_opt):
             bench.build_done = True
             continue
         bench.build_log.write_text("".join(f"$ {shlex.join(verilate)}\n$ make {shlex.join(words)}\n"
-                                           for verilate, words in commands))
+                                           for _, verilate, words in commands))
         recipe = bench_recipe(bench, build_root, commands)
         target = f"bench-{bench.build_name}"
         targets.append(target)
@@ -316,6 +346,38 @@ def build_times(bench, build_root):
     except (OSError, ValueError, IndexError):
         return None
     return verilated - started, built - verilated
+
+
+def build_one(bench, build_root, coverage, jobs, cxx_opt=CXX_OPT):
+    """Build one testbench alone with the suite's flags, for runners that build their own copies."""
+    output = build_root / bench.build_name
+    output.mkdir(parents=True, exist_ok=True)
+    bench.build_log = output / "build.log"
+    bench.build_ok = False
+    try:
+        commands = bench_commands(bench, build_root, coverage, cxx_opt)
+    except ConfigError as error:
+        bench.build_log.write_text(f"{error}\n")
+        bench.build_done = True
+        return
+    environment = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+        environment.pop(name, None)
+    with bench.build_log.open("w") as log:
+        for top, verilate, compile_words in commands:
+            for command in (verilate, ["make", "--no-print-directory", f"-j{jobs}", *compile_words]):
+                if command is not verilate:
+                    log.write(f"coroutine files compiled at {CXX_OPT_COLD}: "
+                              f"{' '.join(write_coroutine_rules(output, top)) or 'none'}\n")
+                log.write("$ " + shlex.join(command) + "\n")
+                log.flush()
+                status = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                        env=environment)
+                if status.returncode != 0:
+                    bench.build_done = True
+                    return
+    bench.build_ok = all((output / f"V{top}").exists() for top in bench.tops)
+    bench.build_done = True
 
 
 class Builder:
@@ -461,7 +523,7 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage into build/cov and write one .dat per test")
     parser.add_argument("--cxx-opt", default=CXX_OPT, metavar="FLAG",
-                        help=f"C++ optimization of the models (default {CXX_OPT})")
+                        help=f"C++ optimization of the models' evaluation code (default {CXX_OPT})")
     parser.add_argument("--timeout", type=float, default=900, help="seconds before a test is stopped")
     parser.add_argument("--sim-command", metavar="TEMPLATE",
                         help="run each test with this command instead of a Verilator build; "
@@ -470,7 +532,15 @@ def main():
                         help="build folder (default build/, build/cov with --coverage)")
     parser.add_argument("--failure-pattern", default=FAILURE_PATTERN, metavar="REGEX",
                         help="an output line matching this fails the test")
+    parser.add_argument("--coroutine-rules", nargs=2, metavar=("DIR", "TOP"),
+                        help="write the make rules of the oversized coroutine files of a verilated model and stop")
     args = parser.parse_args()
+
+    if args.coroutine_rules:
+        output, top = args.coroutine_rules
+        objects = write_coroutine_rules(ROOT / output, top)
+        print(f"coroutine files compiled at {CXX_OPT_COLD}: {' '.join(objects) or 'none'}")
+        return 0
 
     try:
         tests = read_tests(TESTS_FILE)
