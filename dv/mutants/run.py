@@ -17,6 +17,7 @@ from mutant_table import (MAX_WAIVERS, ROOT, TABLE, TOTAL, is_proof, is_waiver, 
 
 COPIED = ("rtl", "dv")
 RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN FAILURE|UNEXPECTED PASS)\s+(\S+)\s+\((.*)\)$")
+BUILT_LINE = re.compile(r"^built (\S+) at \d+ s \(verilating (\d+) s, compiling (\d+) s\)$")
 PROOF_SCRIPT = ROOT / "dv" / "mutants" / "prove.py"
 
 # A test may take this many times its baseline time, and never less than the floor, before the
@@ -95,13 +96,31 @@ def run_baseline(copy, tests, jobs, environment):
                             text=True, errors="replace", env=environment)
     (copy / "run.log").write_text(status.stdout)
     results = {}
+    builds = {}
     for line in status.stdout.splitlines():
         match = RESULT_LINE.match(line.strip())
         if match:
             kind, name, detail = match.groups()
             seconds = re.search(r"([0-9.]+) s\b", detail)
             results[name] = (kind, detail, float(seconds.group(1)) if seconds else 0.0)
-    return results
+        match = BUILT_LINE.match(line.strip())
+        if match:
+            builds[match.group(1)] = float(match.group(2)) + float(match.group(3))
+    return results, builds
+
+
+def expected_seconds(row, benches, baseline, builds):
+    """Build and test time of a row on the unchanged RTL, which orders the mutants."""
+    names = test_names(row)
+    seconds = sum(builds.get(bench, 0.0) for bench in {benches.get(name) for name in names})
+    return seconds + sum(baseline.get(name, ("", "", 0.0))[2] for name in names)
+
+
+def relative_to(path, root):
+    try:
+        return str(path.relative_to(root))
+    except ValueError:
+        return str(path)
 
 
 # ONE MUTANT
@@ -245,7 +264,7 @@ def main():
     baseline_copy = work / "baseline"
     make_copy(baseline_copy, ROOT)
     print(f"baseline: {len(tests)} test(s) on the unchanged RTL", flush=True)
-    baseline = run_baseline(baseline_copy, tests, jobs, environment) if tests else {}
+    baseline, builds = run_baseline(baseline_copy, tests, jobs, environment) if tests else ({}, {})
     for name in tests:
         kind, detail, _ = baseline.get(name, ("FAIL", "no result", 0.0))
         if kind != "PASS":
@@ -255,9 +274,15 @@ def main():
     print(f"mutants: {len(rows)} on {jobs} job(s)", flush=True)
     outcomes = {}
     lock = threading.Lock()
+    # Proofs and the rows of the slowest testbenches start first, so that none of them is left to
+    # run alone at the end.
+    runner = load_runner(baseline_copy, "baseline")
+    benches = {test.name: relative_to(test.bench.directory, baseline_copy)
+               for test in runner.read_tests(runner.TESTS_FILE)}
+    order = sorted(rows, key=lambda row: (not is_proof(row), -expected_seconds(row, benches, baseline, builds)))
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {row["id"]: pool.submit(run_mutant, row, work, baseline, args.build_jobs, lock)
-                   for row in rows}
+                   for row in order}
         for row in rows:
             try:
                 outcome = futures[row["id"]].result()
