@@ -297,7 +297,9 @@ def bench_recipe(bench, build_root, commands):
                   f"{make_escape(shlex.join(rules))} >> {log} 2>&1",
                   f"@date +%s.%N >> {relative(output / 'verilated')}",
                   f"+$(MAKE) --no-print-directory {make_escape(shlex.join(compile_words))} >> {log} 2>&1"]
-    lines.append(f"@date +%s.%N > {relative(output / 'built')}")
+    # The runner polls for this stamp, so it appears only once its time is in it
+    built = relative(output / "built")
+    lines.append(f"@date +%s.%N > {built}.part && mv {built}.part {built}")
     return lines
 
 
