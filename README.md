@@ -47,9 +47,15 @@ plan `doc/verification.rst`. Software uses `sw/tt_regs.h`.
 ## Build and test
 
 The test command is `make test`. CI runs `.ci/run`, which installs what it needs and runs
-`make lint`, `make test`, `make elab` and `make formal`. Every step runs, and any failing step fails
-the run. `make coverage` and `make mutants` run outside CI for now (see the known issues). Known
-failures are listed with their reason in `dv/known_failures.txt` and do not fail the run.
+`make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. Every step
+runs, and any failing step fails the run. Known failures are listed with their reason in
+`dv/known_failures.txt` and do not fail the run.
+
+The coverage step reads the counters of the test step and fails when the RTL's lines or branches are
+below 90%, when a cover point is not hit, when an exclusion has no reason or matches no point, and
+when the data is missing or stale (CI passes `COVERAGE_ARGS=--no-rerun`, so the suite never runs
+twice). The mutant step fails on a mutant that is neither killed, proved equivalent nor one of at
+most two waivers, and on a table that does not hold 30 rows.
 
 | target | what it does |
 |---|---|
@@ -75,12 +81,39 @@ The synthesis and layout flow is described in `syn/README.rst`.
 
 The test runner builds every testbench in one make run whose job slots (one per core by default,
 `-j N` to change) are shared with the tests. Verilator's C++ output is split into small files
-(`--output-split 3000 --output-split-cfuncs 300`) and compiled at `-O1`, so the C++ of all
-testbenches compiles side by side, and the tests of a testbench start as soon as it is built. Each
-testbench is built once, with coverage counters, and shared by all its tests.
+(`--output-split 3000 --output-split-cfuncs 300`), so the C++ of all testbenches compiles side by
+side, and the tests of a testbench start as soon as it is built. Each testbench is built once, with
+coverage counters, and shared by all its tests.
+
+The evaluation code of the models and Verilator's runtime library are compiled at `-O1`.
+Constructors and initial values run once and are compiled at `-O0`, which is also Verilator's
+default for them. Verilator cannot split a coroutine, so the initial block of the top-level
+testbench, with every task it calls inlined, is one C++ function of 72,000 lines (5.2 MB in
+`l4s16e4`). At `-O1` that one file took longer than the rest of its build together, so a C++ file
+above 1 MB that holds a coroutine is compiled at `-O0` as well (`dv/run_tests.py`). The unit
+testbenches of the finder and the fit have such files too.
+
+We built `dv/tb/l4s16e4` with coverage counters before and after this change, at `-j2` on the
+shared machine (load 20 to 37 on 8 cores, so the wall times are long and only roughly comparable,
+and the CPU times count more):
+
+| build of `dv/tb/l4s16e4` | CPU time | wall time | coroutine file | measured by |
+|---|---|---|---|---|
+| everything at `-O1` | 1,205 s | 2,911 s | more than 540 s of CPU, compiling for about 45 minutes up to the end of the build | `dv/run_tests.py` build flags |
+| constructors and the coroutine file at `-O0` | 720 s | 1,796 s | 53 s of CPU, 152 s | `dv/run_tests.py` build flags |
+
+Both builds wrote identical coverage data for `top_l4_smoke` and `top_l4_random_bp`. The slower
+test ran about 8% longer on the second build (2.5 s against 2.4 s of CPU, three runs each). The
+same file is on the longest path of every top-level build. The whole suite has not been run with
+these flags yet.
+
+Other savings were looked at and not taken. The testbench's own line counters, which
+`make coverage` does not read, are 2% of the generated C++ of a top-level build. Compiling the
+runtime library at `-O0` saves about 4 s per testbench, and the scheduler of every test lives there.
+The six top-level builds differ in their parameters, so they cannot share one testbench.
 
 A clean-clone run of `.ci/run` on the 8-core machine, with no other job running, took these times
-(the coverage and mutant steps were still in the script then):
+before the build flags above and before the coverage and mutant steps returned to the script:
 
 | step | result | time | measured by |
 |---|---|---|---|
@@ -92,8 +125,18 @@ A clean-clone run of `.ci/run` on the 8-core machine, with no other job running,
 
 The slowest builds were the top-level testbenches: 1,738 s for `dv/tb` and 2,150 s for
 `dv/tb/l8s128e32`, nearly all of it C++ compilation. The previous runner took 45 to 55 minutes for
-lint, test, elab and formal. The mutant step was stopped unfinished, and its time has not been
-measured on a quiet machine.
+lint, test, elab and formal.
+
+The mutant step builds the unit testbenches of the table once more without counters and runs every
+named test on the unchanged RTL, then rebuilds one testbench per mutant through `ccache`, several
+mutants at once (one per core by default). Proofs and the mutants of the slowest testbenches start
+first. On the shared machine (load 20 to 37 on 8 cores) with `MUTANT_ARGS=-j3`, the whole table
+took 42 minutes and 1,858 s of CPU before the build flags above, and 44 minutes and 2,162 s of CPU
+after them, with a cold `ccache` both times. The six decision tests are the slowest of the baseline
+(about 1,100 s together on this machine), and the watchdog kill of m23 (400,000 cycles) is the
+longest single mutant. The CPU time spread over eight free cores is under five minutes, but the
+step has not been timed on a quiet machine, and its wall time in CI is still to be measured by a
+clean-clone run.
 
 ## Measured results
 
@@ -110,7 +153,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL | 100.0% of lines, 99.7% of branches (98.6% and 96.8% counted per instance), 30 of 31 cover points | 90%, every cover point | `make coverage` on the data of the `.ci/run` test step above |
 | formal proofs | 9 jobs pass: FIFO, stream slice, buffer slots, event order and retirement of the sequencer, link timers (unbounded), configuration lock (bounded, depth 10), buffer readout order (bounded, depth 12, not shown to be enough) | | `make formal` (`formal/README.rst`) |
-| mutants | 27 killed, m09 proved equivalent by eqy, 2 waived, on the table before the last draw; the three rows drawn after the remover change have not been run | 30 drawn, at most 2 waived | `make mutants` |
+| mutants | 30 rows, 15 of them in control logic: 27 killed, m09 proved equivalent by eqy, m03 and m29 waived | 30 drawn, at most 2 waived | `make mutants` |
 | synthesis per unit at the slow corner | `tt_fit` +50 ps, `tt_fit_tables` +324 ps, `tt_dedup` -251 ps (estimate +102 ps), others as in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` |
 | synthesis of the whole default build at the slow corner | 3,320,640 cells, -468.5 ps (estimate -197 ps), all 200 worst endpoints in the remover's slot allocator | 2,600 ps | `make synth SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt` and `tt_zsel` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | | `make pnr`, `make equiv` |
@@ -124,15 +167,12 @@ Each figure names the target that measured it. Targets of the requirements are g
   and the testbench's random streams moved when the cover points were added. It now sends 120
   events during the stall, which overflows the queue whatever the track counts are (55 packets
   dropped with seed `holly`, test passes). The whole suite has not been run again since.
-- `make coverage` is not part of CI yet. On the last clean-clone run it failed only on the failing
-  test above, on the merger-drop cover point that this test hits, and on two exclusions whose lines
-  had moved (since corrected). It has not yet passed a whole run.
-- `make mutants` is not part of CI yet. The runner now builds each mutant's testbench once and runs
-  mutants side by side, and m09 (`tt_outfmt`, which only changes `trk_done_o` while
-  `trk_done_valid_o` is low) is proved equivalent at the formatter ports by the eqy job
-  `dv/mutants/m09.eqy`, which every run repeats. The 27 kills were counted on the earlier table,
-  and the whole table with its three new rows (drawn after the remover change removed the lines of
-  two rows and the RAM wrapper change the line of a third) has not been run.
+- `make coverage` is back in CI but has not yet passed a clean-clone run. On the last one it failed
+  only on the failing test above, on the merger-drop cover point that this test hits, and on two
+  exclusions whose lines had moved (since corrected).
+- `make mutants` is back in CI. The whole table has passed on this machine, but not yet in a
+  clean-clone run of `.ci/run`. The runner needs the history of `dv/mutants/mutants.tsv` and of the
+  RTL to follow moved lines, so CI must not use a shallow clone.
 - The slot allocator of the duplicate remover misses 2,600 ps at the slow corner by 251 ps in the
   synthesis report (`make synth-unit-tt_dedup`), on the loop from the free vector through the
   prefix count and the pick of each port's slot back to the free vector. The layout estimate meets
