@@ -40,11 +40,11 @@ line points per instance      every line point once per instance, as ``verilator
 branch points per instance    every branch point once per instance
 ============================  ====================================================================
 
-Instrumented builds pass ``-Wno-UNOPTFLAT``. The option was added because Verilator reported the
-round-robin arbiter of the finder as ``UNOPTFLAT`` once coverage counters were in place. That
-arbiter has since been removed, since every lane now has its own remover port, and we have not
-checked whether the option is still needed. ``make lint`` checks the design for ``UNOPTFLAT``
-without counters.
+Instrumented builds used to pass ``-Wno-UNOPTFLAT``, because with coverage counters in place
+Verilator reported the round-robin arbiter of the finder as ``UNOPTFLAT``. The arbiter has since
+been removed (every lane has its own port to the remover). Every unit testbench and the six
+top-level builds now verilate with counters, ``-Wall`` and no such option without a warning, so it
+is no longer passed.
 
 One run for tests and coverage
 ------------------------------
