@@ -37,7 +37,6 @@ module tt_decision
 );
 
   localparam int unsigned CountWidth = $clog2(SLOTS + 1);
-  localparam int unsigned SlotWidth = $clog2(SLOTS);
   localparam int unsigned CountLatency = 3;  // tt_decision_popcount stages
   localparam int unsigned Counts = 2 * NUM_CONDITIONS + 2;
   localparam int unsigned SurvivorCount = 2 * NUM_CONDITIONS;
@@ -100,26 +99,24 @@ module tt_decision
 
   // RESULT TABLE
   typedef struct packed {
-    tt_record_t                record;
     logic [GEN_W-1:0]          gen;
     logic [NUM_CONDITIONS-1:0] pass;
     logic                      positive;
     logic                      negative;
   } table_entry_t;
 
-  table_entry_t                                 arrive_entry  [PORTS];
-  tt_record_t                                   record_q      [    2] [SLOTS];
-  logic         [         GEN_W-1:0]            res_gen_q     [    2] [SLOTS];
-  logic         [NUM_CONDITIONS-1:0]            pass_q        [    2] [SLOTS];
-  logic                                         positive_q    [    2] [SLOTS];
-  logic                                         negative_q    [    2] [SLOTS];
-  logic         [               1:0][SLOTS-1:0] res_present_q;
-  logic         [               1:0][SLOTS-1:0] write_en;
-  table_entry_t                                 write_entry   [    2] [SLOTS];
+  table_entry_t                                            arrive_entry  [PORTS];
+  logic         [         GEN_W-1:0]                       res_gen_q     [    2] [SLOTS];
+  logic         [NUM_CONDITIONS-1:0]                       pass_q        [    2] [SLOTS];
+  logic                                                    positive_q    [    2] [SLOTS];
+  logic                                                    negative_q    [    2] [SLOTS];
+  logic         [               1:0][SLOTS-1:0]            res_present_q;
+  logic         [               1:0][SLOTS-1:0][PORTS-1:0] write_match;
+  logic         [               1:0][SLOTS-1:0]            write_en;
+  table_entry_t                                            write_entry   [    2] [SLOTS];
 
   always_comb begin
     for (int unsigned p = 0; p < PORTS; p++) begin
-      arrive_entry[p].record   = arrive_q[p].record;
       arrive_entry[p].gen      = arrive_q[p].gen;
       arrive_entry[p].pass     = arrive_pass[p];
       arrive_entry[p].positive = arrive_positive[p];
@@ -136,11 +133,10 @@ module tt_decision
         write_en[b][s]    = 1'b0;
         write_entry[b][s] = '0;
         for (int unsigned p = 0; p < PORTS; p++) begin
-          logic match;
-          match = arrive_valid_q[p] && arrive_q[p].be_bank == 1'(b)
+          write_match[b][s][p] = arrive_valid_q[p] && arrive_q[p].be_bank == 1'(b)
               && arrive_q[p].cslot == CSLOT_W'(s) && arrive_q[p].gen == gen_i[b][s];
-          write_en[b][s] = write_en[b][s] | match;
-          write_entry[b][s] = write_entry[b][s] | (match ? arrive_entry[p] : '0);
+          write_en[b][s] = write_en[b][s] | write_match[b][s][p];
+          write_entry[b][s] = write_entry[b][s] | (write_match[b][s][p] ? arrive_entry[p] : '0);
         end
       end
     end
@@ -164,7 +160,6 @@ module tt_decision
     for (int unsigned b = 0; b < 2; b++) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
         if (write_en[b][s]) begin
-          record_q[b][s]   <= write_entry[b][s].record;
           res_gen_q[b][s]  <= write_entry[b][s].gen;
           pass_q[b][s]     <= write_entry[b][s].pass;
           positive_q[b][s] <= write_entry[b][s].positive;
@@ -174,14 +169,33 @@ module tt_decision
     end
   end
 
-  // RECORD READ PORT
-  always_ff @(posedge clk_i) begin
-    if (32'(rec_rd_slot_i) < SLOTS) begin
-      rec_rd_o <= record_q[rec_rd_bank_i][SlotWidth'(rec_rd_slot_i)];
-    end else begin
-      rec_rd_o <= '0;
+  // TRACK RECORDS
+  logic       [PORTS-1:0]              record_bank;
+  logic       [PORTS-1:0][CSLOT_W-1:0] record_slot;
+  tt_record_t [PORTS-1:0]              record_data;
+
+  always_comb begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      record_bank[p] = arrive_q[p].be_bank;
+      record_slot[p] = arrive_q[p].cslot;
+      record_data[p] = arrive_q[p].record;
     end
   end
+
+  tt_decision_records #(
+      .SLOTS(SLOTS),
+      .PORTS(PORTS)
+  ) u_records (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .keep_i        (write_match),
+      .write_bank_i  (record_bank),
+      .write_slot_i  (record_slot),
+      .write_record_i(record_data),
+      .read_bank_i   (rec_rd_bank_i),
+      .read_slot_i   (rec_rd_slot_i),
+      .read_record_o (rec_rd_o)
+  );
 
   // SURVIVOR COUNTS
   // The counts run every cycle on the bank of the waiting request. A snapshot whose

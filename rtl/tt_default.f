@@ -16,6 +16,7 @@ rtl/tt_dedup.sv
 rtl/tt_fit_tables.sv
 rtl/tt_fit.sv
 rtl/tt_decision_popcount.sv
+rtl/tt_decision_records.sv
 rtl/tt_decision.sv
 rtl/tt_outfmt.sv
 rtl/tt_meb_seg_ring.sv

@@ -39,6 +39,7 @@ module tb_decision;
   int unsigned seen_saturated = 0;
   int unsigned seen_raw_unscaled = 0;
   int unsigned checked_records;
+  int unsigned concurrent_writes = 0;
   int unsigned widest_cycle = 0;
   int unsigned seen_last_port = 0;
 
@@ -387,14 +388,40 @@ module tb_decision;
     end
   endtask
 
+  // Results for slots that are not live in either bank keep the register files written while
+  // the records are read.
+  task automatic drive_idle_slot_results();
+    logic [1:0][SLOTS-1:0] used;
+    used = '0;
+    res_valid = '0;
+    res = '0;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      int unsigned slot;
+      logic bank;
+      bank = 1'($urandom);
+      slot = $urandom_range(0, SLOTS - 1);
+      if ($urandom_range(0, 1) == 1 && !model_live[bank][slot] && !used[bank][slot]) begin
+        used[bank][slot] = 1'b1;
+        res_valid[port] = 1'b1;
+        res[port].cslot = CSLOT_W'(slot);
+        res[port].gen = gen[bank][slot];
+        res[port].be_bank = bank;
+        res[port].hits = 4'($urandom_range(1, 8));
+        res[port].record = random_record(16'd1000);
+        concurrent_writes++;
+      end
+    end
+  endtask
+
   task automatic check_records(logic bank);
     for (int s = 0; s < SLOTS; s++) begin
       if (model_live[bank][s]) begin
         @(negedge clk);
-        res_valid   = '0;
+        drive_idle_slot_results();
         rec_rd_bank = bank;
         rec_rd_slot = CSLOT_W'(s);
         @(negedge clk);
+        drive_idle_slot_results();
         if (rec_rd !== model_record[bank][s]) begin
           $error("bank %0d slot %0d record %h, expected %h", bank, s, rec_rd,
                  model_record[bank][s]);
@@ -403,6 +430,8 @@ module tb_decision;
         checked_records++;
       end
     end
+    @(negedge clk);
+    res_valid = '0;
   endtask
 
   // Noise on the other bank uses generations that never match
@@ -700,6 +729,7 @@ module tb_decision;
         checked_words, checked_records, seen_trigger, seen_late, seen_saturated, seen_raw_unscaled);
     $display("up to %0d results in one cycle over %0d ports, %0d on the last port", widest_cycle,
              PORTS, seen_last_port);
+    $display("%0d results written to idle slots while records were read", concurrent_writes);
     errors += check_errors;
     if (errors != 0 || checked_words != event_total) $fatal(1, "decision test failed");
     $display("TEST PASSED");

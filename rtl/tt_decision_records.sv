@@ -1,0 +1,160 @@
+// Track records of the candidate slots in register files, one file per result port.
+module tt_decision_records
+  import tt_pkg::*;
+#(
+    parameter  int unsigned SLOTS     = 237,
+    parameter  int unsigned PORTS     = 9,
+    localparam int unsigned PortWidth = PORTS > 1 ? $clog2(PORTS) : 1
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic       [        1:0][  SLOTS-1:0][PORTS-1:0] keep_i,
+    input  logic       [  PORTS-1:0]                         write_bank_i,
+    input  logic       [  PORTS-1:0][CSLOT_W-1:0]            write_slot_i,
+    input  tt_record_t [  PORTS-1:0]                         write_record_i,
+    input  logic                                             read_bank_i,
+    input  logic       [CSLOT_W-1:0]                         read_slot_i,
+    output tt_record_t                                       read_record_o
+);
+
+  localparam int unsigned SlotWidth = $clog2(SLOTS);
+  localparam int unsigned RecordWidth = $bits(tt_record_t);
+  localparam int unsigned Depth = 2 * SLOTS;  // both banks, addressed by {slot, bank}
+
+  typedef logic [SlotWidth:0] tt_address_t;
+
+  // OWNER OF EACH SLOT
+  // A register file has one write port, so every result port writes a file of its own and the
+  // record of a slot lives in the file of the port that wrote it last.
+  logic [    PORTS-1:0] write;
+  logic [PortWidth-1:0] owner_q    [2][SLOTS];
+  logic                 owner_write[2][SLOTS];
+  logic [PortWidth-1:0] owner_next [2][SLOTS];
+
+  always_comb begin
+    write = '0;
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        write = write | keep_i[b][s];
+        owner_write[b][s] = |keep_i[b][s];
+        owner_next[b][s] = '0;
+        for (int unsigned p = 0; p < PORTS; p++) begin
+          owner_next[b][s] = owner_next[b][s] | (keep_i[b][s][p] ? PortWidth'(p) : '0);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        for (int unsigned s = 0; s < SLOTS; s++) begin
+          owner_q[b][s] <= '0;
+        end
+      end
+    end else begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        for (int unsigned s = 0; s < SLOTS; s++) begin
+          if (owner_write[b][s]) begin
+            owner_q[b][s] <= owner_next[b][s];
+          end
+        end
+      end
+    end
+  end
+
+  // READ
+  // Every file is read at the address, and the owner of the slot picks the record in the next
+  // cycle. The look-up works on the registered address, because the address input already drives
+  // the address pins of every file. A file that its port writes at the same address gives no
+  // defined value, so it is not read, and a slot that takes a result in the cycle of its read
+  // reads as zero. The formatter reads only live slots after final, and those take no more
+  // results.
+  logic                        read_in_range;
+  tt_address_t                 read_address;
+  logic        [    PORTS-1:0] clash;
+  logic        [    PORTS-1:0] port_read;
+  logic                        read_in_range_q;
+  logic                        read_bank_q;
+  logic        [SlotWidth-1:0] read_slot_q;
+  logic        [    PORTS-1:0] read_clash_q;
+
+  assign read_in_range = 32'(read_slot_i) < SLOTS;
+  assign read_address  = {SlotWidth'(read_slot_i), read_bank_i};
+
+  always_comb begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      clash[p] = write[p] && write_bank_i[p] == read_bank_i && write_slot_i[p] == read_slot_i;
+      port_read[p] = read_in_range && !clash[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_in_range_q <= 1'b0;
+      read_bank_q     <= 1'b0;
+      read_slot_q     <= '0;
+      read_clash_q    <= '0;
+    end else begin
+      read_in_range_q <= read_in_range;
+      read_bank_q     <= read_bank_i;
+      read_slot_q     <= SlotWidth'(read_slot_i);
+      read_clash_q    <= clash;
+    end
+  end
+
+  // REGISTER FILES
+  logic [RecordWidth-1:0] port_record[PORTS];
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    tt_ram_1r1w #(
+        .WIDTH(RecordWidth),
+        .DEPTH(Depth)
+    ) u_records (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (write[p]),
+        .waddr_i({SlotWidth'(write_slot_i[p]), write_bank_i[p]}),
+        .wdata_i(write_record_i[p]),
+        .re_i   (port_read[p]),
+        .raddr_i(read_address),
+        .rdata_o(port_record[p])
+    );
+  end
+
+  // READ SELECT
+  // An AND-OR select keeps the look-up inside the array, and the bank is chosen last.
+  logic [  PortWidth-1:0] bank_owner [2];
+  logic [  PortWidth-1:0] read_owner;
+  logic [RecordWidth-1:0] read_word;
+
+  always_comb begin
+    for (int unsigned b = 0; b < 2; b++) begin
+      bank_owner[b] = '0;
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        bank_owner[b] |= owner_q[b][s] & {PortWidth{read_slot_q == SlotWidth'(s)}};
+      end
+    end
+  end
+
+  assign read_owner = bank_owner[read_bank_q];
+
+  always_comb begin
+    read_word = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      logic select;
+      select = read_in_range_q && read_owner == PortWidth'(p) && !read_clash_q[p];
+      read_word |= port_record[p] & {RecordWidth{select}};
+    end
+  end
+
+  assign read_record_o = tt_record_t'(read_word);
+
+  // ASSERTIONS
+  for (genvar p = 0; p < PORTS; p++) begin : g_write_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write[p] |-> keep_i[write_bank_i[p]][SlotWidth'(write_slot_i[p])] == PORTS'(1) << p)
+    else $error("record write of port %0d outside its slot, or shared with another port", p);
+  end
+
+endmodule
