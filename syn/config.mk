@@ -49,3 +49,8 @@ export HOLD_SLACK_MARGIN = 20
 ifeq ($(TT_TOP),tt_meb)
 export HOLD_SLACK_MARGIN = 30
 endif
+# The register files of the reduced decision are placed by a script of their own, which keeps
+# their pin edges off the positions where the router could not reach the pins cleanly.
+ifeq ($(TT_TOP),tt_decision_small)
+export MACRO_PLACEMENT_TCL = $(TT_ROOT)/syn/units/tt_decision_small_macros.tcl
+endif
