@@ -112,8 +112,10 @@ Each figure names the target that measured it. Targets of the requirements are g
 | formal proofs | 9 jobs pass: FIFO, stream slice, buffer slots, event order and retirement of the sequencer, link timers (unbounded), configuration lock (bounded, depth 10), buffer readout order (bounded, depth 12, not shown to be enough) | | `make formal` (`formal/README.rst`) |
 | mutants | 27 killed, m09 proved equivalent by eqy, 2 waived, on the table before the last draw; the three rows drawn after the remover change have not been run | 30 drawn, at most 2 waived | `make mutants` |
 | synthesis per unit at the slow corner | `tt_fit` +50 ps, `tt_fit_tables` +324 ps, `tt_dedup` -251 ps (estimate +102 ps), others as in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` |
+| synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +443 ps; `tt_finder` +70 ps | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
 | synthesis of the whole default build at the slow corner | 3,320,640 cells, -468.5 ps (estimate -197 ps), all 200 worst endpoints in the remover's slot allocator | 2,600 ps | `make synth SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt` and `tt_zsel` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | | `make pnr`, `make equiv` |
+| layout of `tt_decision` (small build, three register files) | every net routed, but 319 router DRC violations at best (first of two runs, M4 spacing at the pin edge of one register file); setup +740.5 / +899.9 ps and hold +20.4 / +18.2 ps at WC / BC; routed netlist of the second run proved equivalent | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_decision_small`, `make equiv PNR_TOP=tt_decision_small` |
 | gate-level smoke test, small build, before the remover change | reset check and smoke test with the reference model pass from unknown state | | `make gls` |
 
 ## Known issues
@@ -143,12 +145,16 @@ Each figure names the target that measured it. Targets of the requirements are g
   allocator above (`syn/README.rst`).
 - The remover took one port per finder lane, which gives one fit pipeline per port and as many read
   ports on the link segment stores, the fit tables and the decision's result table. `tt_dedup` grew
-  from 632,000 to 935,000 cells. `tt_link_input`, `tt_finder` and `tt_decision` have not been
-  synthesized again at the new port count.
+  from 632,000 to 935,000 cells. At nine ports `tt_link_input`, `tt_finder` and `tt_decision` meet
+  2,600 ps in synthesis (`syn/README.rst`). The whole build has not been synthesized again since.
 - Layout was run for `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt` and `tt_zsel` (at the small
-  build). `tt_link_input`, `tt_finder`, `tt_dedup`, `tt_fit`, `tt_fit_tables`, `tt_decision` and
-  the top have not been laid out. The gate-level smoke test ran on the RTL before the remover
-  change.
+  build). `tt_link_input`, `tt_finder`, `tt_dedup`, `tt_fit`, `tt_fit_tables` and the top have not
+  been laid out. The gate-level smoke test ran on the RTL before the remover change.
+- Both layouts of `tt_decision` at the small build (`make pnr PNR_TOP=tt_decision_small`) routed
+  every net but ended with router DRC violations (319 and 655) on M4 at the pin edges of its
+  register files. The files whose pins failed sat at one offset from the M5 tracks, and
+  `syn/config.mk` now places them by `syn/units/tt_decision_small_macros.tcl` at an offset that
+  routed cleanly in both runs. That placement has not been through layout yet.
 - Formal proofs of the duplicate remover (no candidate live twice, no two live candidates sharing
   a segment, the final flag within a bound) are not written yet. The readout order proof of the
   buffer is bounded at depth 12, which is not shown to be enough.
