@@ -413,7 +413,7 @@ module tt_meb
       end
     end
 
-    assign has_credit = int'(fetch_count[bank]) + int'(fetch_inflight_q[bank]) < FETCH_DEPTH;
+    assign has_credit = 32'(fetch_count[bank]) + 32'(fetch_inflight_q[bank]) < 32'(FETCH_DEPTH);
     assign fetch_issue[bank] = fetch_active_q && in_range && has_credit && !bank_written;
     assign seg_read_addr[bank] = seg_base_q + SEG_ADDR_W'(fetch_word_q[bank] >> 1);
 
