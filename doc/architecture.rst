@@ -101,7 +101,8 @@ storage (default build)          size                                       kept
 sorted streams                   18 x 128 entries x 37 bits                 flops
 segment store                    12 links x 2 banks x 64 x 25 bits          flops
 segment claims                   2 banks x 768 claims of 35 bits            flops
-candidate slots and fit results  2 banks x 237                              flops
+candidate slots                  2 banks x 237                              flops (live bit, generation, owner port)
+track records                    2 banks x 237 x 64 bits                    one two-port register file per result port (9)
 segment rings                    12 x (16 slots x 64 words x 32 bits)       single-port SRAM, even and odd banks
 track ring                       16 slots x 196 x 64 bits                   single-port SRAM, even and odd banks
 fit tables                       2 banks x 64 masks x 14 coefficients x 16  flops
