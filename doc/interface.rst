@@ -307,7 +307,13 @@ Each L2-accepted event is read out as one packet, in event order:
 * a track block header ``[63:62] = 2'b01``, ``[61:10]`` zero, ``[9:0]`` track count, then one track
   record per beat in the order they were written;
 * a trailer ``[63:62] = 2'b11`` with the per-link summary in the layout of the merger stream, with
-  TLAST. Unlike the merger summary it holds the close errors of every link, enabled or not.
+  TLAST.
+
+The errors in a link block and in the trailer are the link's close errors, whether or not the link is
+enabled in the event's configuration. A disabled link stores no word, so its word count is zero and it
+has no capacity error. It still shows the timeout flag when a timer closed the event, the framing flag
+when its marker count is wrong and the parity flag when one of its words has bad parity. The merger
+summary and the ``link_error`` and ``timeout`` flags of the contribution word count enabled links only.
 
 An event without a slot is read out as a header with the overflow bit set and TLAST. The stored words
 are the words accepted on enabled links, parity errors included, up to ``SEGS_PER_LINK``.
