@@ -288,8 +288,9 @@ and one ``ev`` line per event.
 Choices where the specification is open
 ---------------------------------------
 
-* A link disabled in the event's configuration reports no errors and a word count of zero in its
-  readout block and in the summary.
+* The specification does not say whether a readout may leave before a disabled link has closed its
+  event. The testbench checks each DAQ packet once every link has closed the event, against the close
+  errors of every link.
 * Error bits are listed from the most significant bit. In ``[57:54]`` they are timeout, framing,
   parity and capacity, and in ``[3j+2:3j]`` they are timeout, framing or capacity, and parity.
 * A parity error on a word past ``SEGS_PER_LINK`` still sets the parity flag.

@@ -266,11 +266,15 @@ package tt_model_pkg;
     longint qpt[$];
     int candidates;
     int survivors;
-    logic [47:0] summary;
+    logic [47:0] summary;  // enabled links only
     logic [3:0] link_errors[MAX_LINKS];  // timeout, framing, parity, capacity
     logic [31:0] stored[MAX_LINKS][$];
+    bit usable[MAX_LINKS][$];
+    int received[MAX_LINKS];
     int max_segments;
+    tt_config cfg;
     logic [63:0] merger_header;  // dropped-packet field left at zero
+    logic [63:0] merger_summary;
     logic [63:0] daq_prefix[$];  // header, link blocks, track block header
     logic [63:0] daq_trailer;
     logic [63:0] daq_overflow_header;
@@ -365,6 +369,74 @@ package tt_model_pkg;
       qpt = sat16((p * cfg.fit(c.mask, FIT_K)) >>> 14);
     endfunction
 
+    // A disabled link still closes the event, but none of its words is accepted, so it has no
+    // capacity error and stores nothing.
+    function void close_links(tt_event_input ev, tt_event_result r);
+      for (int j = 0; j < links; j++) begin
+        bit enabled = ev.cfg.link_enabled(j);
+        int received = 0;
+        bit framing = 0;
+        bit parity = 0;
+        bit capacity = 0;
+        r.stored[j].delete();
+        r.usable[j].delete();
+        foreach (ev.words[j][n]) begin
+          logic [31:0] w = ev.words[j][n];
+          if (is_marker(w)) begin
+            if (int'(w[31:16]) != received) framing = 1;
+            continue;
+          end
+          if (!odd_parity(w, ev.parity[j][n])) parity = 1;
+          if (enabled) begin
+            if (received >= segs_per_link) capacity = 1;
+            else begin
+              r.stored[j].push_back(w);
+              r.usable[j].push_back(odd_parity(w, ev.parity[j][n]));
+            end
+          end
+          received++;
+        end
+        r.received[j] = received;
+        r.link_errors[j] = {ev.timer_close[j], framing, parity, capacity};
+      end
+    endfunction
+
+    // DAQ packet. The link blocks and the trailer carry the close errors of every link, so the
+    // testbench calls this again once the disabled links have closed the event.
+    function void readout(tt_event_input ev, tt_event_result r);
+      tt_config cfg = ev.cfg;
+      logic [47:0] closes = '0;
+      logic [63:0] h = '0;
+      close_links(ev, r);
+      r.daq_prefix.delete();
+      h[63:62] = 2'b10;
+      h[61] = !ev.slotted;
+      h[60] = !ev.processed;
+      h[59:50] = 10'(r.survivors);
+      h[31:24] = 8'(cfg.cfg_id());
+      h[23:0] = ev.evnum[23:0];
+      r.daq_overflow_header = h;
+      r.daq_prefix.push_back(h);
+      for (int j = 0; j < links; j++) begin
+        logic [63:0] bh = '0;
+        bh[61:58] = 4'(j);
+        bh[57:54] = r.link_errors[j];
+        bh[7:0]   = 8'(r.stored[j].size());
+        r.daq_prefix.push_back(bh);
+        for (int n = 0; n < r.stored[j].size(); n += 2)
+        r.daq_prefix.push_back(
+            {n + 1 < r.stored[j].size() ? r.stored[j][n+1] : 32'd0, r.stored[j][n]});
+        closes[3*j+:3] = {
+          r.link_errors[j][3], r.link_errors[j][2] | r.link_errors[j][0], r.link_errors[j][1]
+        };
+      end
+      h = '0;
+      h[63:62] = 2'b01;
+      h[9:0] = 10'(r.survivors);
+      r.daq_prefix.push_back(h);
+      r.daq_trailer = {2'b11, 14'd0, closes};
+    endfunction
+
     function tt_event_result run(tt_event_input ev);
       tt_event_result r = new();
       tt_config cfg = ev.cfg;
@@ -379,40 +451,24 @@ package tt_model_pkg;
       bit timeout;
 
       r.evnum = ev.evnum;
+      r.cfg = cfg;
       r.max_segments = 0;
       link_error = 0;
       timeout = 0;
       r.summary = '0;
 
-      // Link framing and storage
+      // Close errors and stored words
+      close_links(ev, r);
+      seg = r.stored;
+      usable = r.usable;
       for (int j = 0; j < links; j++) begin
-        int received = 0;
-        bit framing = 0;
-        bit parity = 0;
-        bit capacity = 0;
-        r.stored[j].delete();
-        r.link_errors[j] = '0;
         if (!cfg.link_enabled(j)) continue;
-        foreach (ev.words[j][n]) begin
-          logic [31:0] w = ev.words[j][n];
-          if (is_marker(w)) begin
-            if (int'(w[31:16]) != received) framing = 1;
-            continue;
-          end
-          if (!odd_parity(w, ev.parity[j][n])) parity = 1;
-          if (received >= segs_per_link) capacity = 1;
-          else begin
-            seg[j].push_back(w);
-            usable[j].push_back(odd_parity(w, ev.parity[j][n]));
-            r.stored[j].push_back(w);
-          end
-          received++;
-        end
-        if (received > r.max_segments) r.max_segments = received;
-        r.link_errors[j]  = {ev.timer_close[j], framing, parity, capacity};
-        r.summary[3*j+:3] = {ev.timer_close[j], framing | capacity, parity};
-        if (framing || parity || capacity) link_error = 1;
-        if (ev.timer_close[j]) timeout = 1;
+        if (r.received[j] > r.max_segments) r.max_segments = r.received[j];
+        r.summary[3*j+:3] = {
+          r.link_errors[j][3], r.link_errors[j][2] | r.link_errors[j][0], r.link_errors[j][1]
+        };
+        if (|r.link_errors[j][2:0]) link_error = 1;
+        if (r.link_errors[j][3]) timeout = 1;
       end
 
       r.candidates = 0;
@@ -575,33 +631,9 @@ package tt_model_pkg;
       r.merger_header[31:24] = 8'(cfg.cfg_id());
       r.merger_header[23:0] = ev.evnum[23:0];
 
-      // DAQ packet
-      begin
-        logic [63:0] h = '0;
-        h[63:62] = 2'b10;
-        h[61] = !ev.slotted;
-        h[60] = !ev.processed;
-        h[59:50] = 10'(r.survivors);
-        h[31:24] = 8'(cfg.cfg_id());
-        h[23:0] = ev.evnum[23:0];
-        r.daq_overflow_header = h;
-        r.daq_prefix.push_back(h);
-        for (int j = 0; j < links; j++) begin
-          logic [63:0] bh = '0;
-          bh[61:58] = 4'(j);
-          bh[57:54] = r.link_errors[j];
-          bh[7:0]   = 8'(r.stored[j].size());
-          r.daq_prefix.push_back(bh);
-          for (int n = 0; n < r.stored[j].size(); n += 2)
-          r.daq_prefix.push_back(
-              {n + 1 < r.stored[j].size() ? r.stored[j][n+1] : 32'd0, r.stored[j][n]});
-        end
-        h = '0;
-        h[63:62] = 2'b01;
-        h[9:0] = 10'(r.survivors);
-        r.daq_prefix.push_back(h);
-        r.daq_trailer = {2'b11, 14'd0, r.summary};
-      end
+      r.merger_summary = {2'b11, 14'd0, r.summary};
+
+      readout(ev, r);
       return r;
     endfunction
   endclass

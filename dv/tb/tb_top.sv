@@ -321,6 +321,21 @@ module tb_top #(
     end
   endfunction
 
+  // MODEL INPUT
+  function automatic tt_event_input event_input(tt_tb_event ev, tt_config cfg, logic [63:0] word);
+    tt_event_input input_data = new();
+    input_data.evnum = ev.evnum;
+    input_data.cfg = cfg;
+    input_data.processed = !word[53];
+    input_data.slotted = !word[52];
+    for (int j = 0; j < LINKS; j++) begin
+      input_data.words[j] = ev.words[j];
+      input_data.parity[j] = ev.parity[j];
+      input_data.timer_close[j] = ev.timer_close[j];
+    end
+    return input_data;
+  endfunction
+
   // CONTRIBUTION CHECK
   function automatic void check_contribution(logic [63:0] word);
     tt_tb_event ev;
@@ -373,15 +388,8 @@ module tb_top #(
     if (cfg == null) cfg = commits[commits.size()-1].cfg;
     check_pinned(ev, int'(word[31:24]));
 
-    input_data = new();
-    input_data.evnum = ev.evnum;
-    input_data.cfg = cfg;
-    input_data.processed = !word[53];
-    input_data.slotted = !word[52];
+    input_data = event_input(ev, cfg, word);
     for (int j = 0; j < LINKS; j++) begin
-      input_data.words[j] = ev.words[j];
-      input_data.parity[j] = ev.parity[j];
-      input_data.timer_close[j] = ev.timer_close[j];
       if (!cfg.link_enabled(j)) continue;
       if (!ev.closed[j])
         fail($sformatf("%s: contribution before link %0d closed the event", event_name(ev), j));
@@ -493,7 +501,7 @@ module tb_top #(
       packet.beats[0] = header;
       prefix.push_back(ev.result.merger_header);
       suffix.push_back(ev.contrib);
-      suffix.push_back(ev.result.daq_trailer);
+      suffix.push_back(ev.result.merger_summary);
       problem = compare_packet(packet.beats, prefix, ev.result.records, suffix);
       if (problem != "") fail($sformatf("%s: merger packet: %s", event_name(ev), problem));
       else begin
@@ -523,6 +531,9 @@ module tb_top #(
       end
       ev = events[readouts_expected[0]];
       if (!ev.contrib_seen) return;
+      // A disabled link may close the event after its contribution word. The readout carries
+      // that link's close errors, so the packet is checked once every link has closed.
+      for (int j = 0; j < LINKS; j++) if (!ev.closed[j]) return;
       void'(daq_packets.pop_front());
       void'(readouts_expected.pop_front());
       readouts++;
@@ -546,6 +557,7 @@ module tb_top #(
                ));
         continue;
       end
+      model.readout(event_input(ev, ev.result.cfg, ev.contrib), ev.result);
       suffix.push_back(ev.result.daq_trailer);
       problem = compare_packet(packet.beats, ev.result.daq_prefix, ev.result.records, suffix);
       if (problem != "") begin
