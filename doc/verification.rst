@@ -162,6 +162,9 @@ top_dr6_turn                a non-reference layer with 61 entries between two   
 top_dr7_unprocessed_commit  a not-processed event keeps link 7 open across a commit       DR-7, R2-4
                             while the processed events drain, with a banked write
                             issued during the wait
+top_disabled_link_errors    disabled links that stay silent, babble past the event
+                            limit, send bad parity, miscount their marker or overrun
+                            ``SEGS_PER_LINK``, with L2 before and after they close
 top_dr8_daq_rate            readout of full links while the same links take the next      DR-8
                             event, rate measured
 top_dr9_oldest_held         the oldest slot waits for L2 while 28 later events are        DR-9

@@ -863,6 +863,99 @@ task automatic test_dr7_unprocessed_commit();
   end
 endtask
 
+task automatic plan_word(tt_tb_event ev, int link, logic [31:0] data, bit bad_parity, int gap);
+  tt_link_item_t it;
+  it.data = data;
+  it.parity = ~^data ^ bad_parity;
+  it.gap = gap;
+  it.event_index = ev.index;
+  ev.plan[link].push_back(it);
+endtask
+
+// Disabled links of one half stay silent, babble past the event limit, send bad parity, miscount
+// their marker or overrun SEGS_PER_LINK, while the other half carries clean tracks. Odd rounds
+// send L2 after every disabled link has closed, even rounds before the timers expire.
+task automatic test_disabled_link_errors();
+  int timeout = 100;
+  int limit = 400;
+  int rounds = plusarg_int("events", 8);
+  int reached[4] = '{0, 0, 0, 0};
+  int tracks_found = 0;
+  tt_tb_knobs clean = new();
+  stray_words_expected = 1;
+  generated_config();
+  set_timers(timeout, limit);
+  for (int round = 0; round < rounds; round++) begin
+    int half = round % 2;
+    int roles[4];  // timer, parity, framing, overrun
+    logic [31:0] enable = (32'd1 << LINKS) - 1;
+    logic [31:0] data[MAX_LINKS][$];
+    tt_tb_event ev = new_event();
+    int tracks = int'(urange(1, 3));
+
+    // Disabled links, one per layer
+    for (int r = 0; r < 4; r++) begin
+      roles[r] = 2 * ((r + round) % LAYERS) + half;
+      enable &= ~(32'd1 << roles[r]);
+    end
+    apb_write(ADDR_LINK_ENABLE, enable);
+    apb_write(ADDR_CFG_ID, take_cfg_id());
+    apb_write(ADDR_COMMIT, 1);
+
+    // Tracks and noise on the enabled half
+    for (int t = 0; t < tracks; t++) generator.add_track(shadow, data, int'(urange(4, LAYERS)), 0, 1 - half);
+    for (int j = 0; j < LINKS; j++)
+      if (enable[j])
+        repeat (urange(0, 3)) data[j].insert(urange(0, data[j].size()), generator.random_segment());
+    generator.plan_links(ev, data, clean);
+
+    // Silent link closed by the inactivity timer, or a babbling one closed by the event limit
+    ev.plan[roles[0]].delete();
+    if (round % 4 >= 2)
+      for (int k = 0; k < limit / 8 + 4; k++) plan_word(ev, roles[0], generator.random_segment(), 0, 8);
+
+    // Bad parity on two words, the marker count is right
+    ev.plan[roles[1]].delete();
+    for (int k = 0; k < 6; k++) plan_word(ev, roles[1], generator.random_segment(), k == 1 || k == 4, 1);
+    plan_word(ev, roles[1], make_marker(6), 0, 1);
+
+    // Marker count one above or below the words sent
+    ev.plan[roles[2]].delete();
+    for (int k = 0; k < 5; k++) plan_word(ev, roles[2], generator.random_segment(), 0, 2);
+    plan_word(ev, roles[2], make_marker(round % 4 < 2 ? 6 : 4), 0, 2);
+
+    // More words than SEGS_PER_LINK, none of them accepted
+    ev.plan[roles[3]].delete();
+    for (int k = 0; k < SEGS_PER_LINK + 3; k++) plan_word(ev, roles[3], generator.random_segment(), 0, 0);
+    plan_word(ev, roles[3], make_marker(SEGS_PER_LINK + 3), 0, 0);
+
+    ev.l1_plan = STROBE_ACCEPT;
+    ev.l2_plan = STROBE_ACCEPT;
+    ev.l1_delay = 20;
+    ev.l2_delay = half == 1 ? limit + 100 : 20;
+    send_event(ev, 1);
+    wait_cycles(limit + 1200);
+
+    // The stimulus must give the close errors it was written for
+    if (!ev.daq_done) begin
+      fail($sformatf("%s: no readout", event_name(ev)));
+      continue;
+    end
+    if (ev.result.link_errors[roles[0]] == 4'b1000) reached[0]++;
+    if (ev.result.link_errors[roles[1]] == 4'b0010) reached[1]++;
+    if (ev.result.link_errors[roles[2]] == 4'b0100) reached[2]++;
+    if (ev.result.link_errors[roles[3]] == 4'b0000 && ev.words[roles[3]].size() == SEGS_PER_LINK + 4)
+      reached[3]++;
+    tracks_found += ev.result.survivors;
+  end
+  $display("disabled links: %0d rounds, %0d tracks on the enabled links", rounds, tracks_found);
+  expect_some(tracks_found > 0, "tracks on the enabled links");
+  expect_some(reached[0] == rounds, "timer close on a disabled link in every round");
+  expect_some(reached[1] == rounds, "parity error on a disabled link in every round");
+  expect_some(reached[2] == rounds, "framing error on a disabled link in every round");
+  expect_some(reached[3] == rounds, "overrun of a disabled link in every round");
+endtask
+
 task automatic run_test();
   wait_cycles(5);
   check_identity();
@@ -893,6 +986,7 @@ task automatic run_test();
     "r2_dense_lanes": test_r2_dense_lanes();
     "dr6_turn": test_dr6_turn();
     "dr7_unprocessed_commit": test_dr7_unprocessed_commit();
+    "disabled_link_errors": test_disabled_link_errors();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   drain();
