@@ -321,6 +321,20 @@ Results
 Failing tests stay in ``dv/tests.txt``, and ``dv/known_failures.txt`` names those that wait for a
 design change.
 
+Close errors of disabled links
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the model gave disabled links their close errors in the readout blocks and the DAQ trailer,
+we ran ``top_disabled_link_errors``, ``top_smoke``, ``top_broken_links``, the ``top_dr1_*`` tests,
+``top_dr7_unprocessed_commit``, ``top_dr10_merger_stall``, both reconfiguration tests,
+``top_random_bp``, ``top_commit_at_marker``, ``top_reset_mid_traffic`` and
+``top_case_hand_small`` with ``python3 dv/run_tests.py``. All 13 passed.
+
+In ``top_disabled_link_errors`` every DAQ packet held the timeout, framing and parity flags of the
+disabled links, and no merger summary or contribution word held them. The timeout flag of a silent
+disabled link was in the packet also in the rounds whose L2 came at least 60 cycles before the
+link's timer expired. A disabled link that sent 67 words with a correct marker had no error.
+
 Suite with the remover at the lane rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
