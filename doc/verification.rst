@@ -162,6 +162,9 @@ top_dr6_turn                a non-reference layer with 61 entries between two   
 top_dr7_unprocessed_commit  a not-processed event keeps link 7 open across a commit       DR-7, R2-4
                             while the processed events drain, with a banked write
                             issued during the wait
+top_disabled_link_errors    disabled links that stay silent, babble past the event
+                            limit, send bad parity, miscount their marker or overrun
+                            ``SEGS_PER_LINK``, with L2 before and after they close
 top_dr8_daq_rate            readout of full links while the same links take the next      DR-8
                             event, rate measured
 top_dr9_oldest_held         the oldest slot waits for L2 while 28 later events are        DR-9
@@ -288,8 +291,9 @@ and one ``ev`` line per event.
 Choices where the specification is open
 ---------------------------------------
 
-* A link disabled in the event's configuration reports no errors and a word count of zero in its
-  readout block and in the summary.
+* The specification does not say whether a readout may leave before a disabled link has closed its
+  event. The testbench checks each DAQ packet once every link has closed the event, against the close
+  errors of every link.
 * Error bits are listed from the most significant bit. In ``[57:54]`` they are timeout, framing,
   parity and capacity, and in ``[3j+2:3j]`` they are timeout, framing or capacity, and parity.
 * A parity error on a word past ``SEGS_PER_LINK`` still sets the parity flag.
@@ -316,6 +320,20 @@ Results
 
 Failing tests stay in ``dv/tests.txt``, and ``dv/known_failures.txt`` names those that wait for a
 design change.
+
+Close errors of disabled links
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the model gave disabled links their close errors in the readout blocks and the DAQ trailer,
+we ran ``top_disabled_link_errors``, ``top_smoke``, ``top_broken_links``, the ``top_dr1_*`` tests,
+``top_dr7_unprocessed_commit``, ``top_dr10_merger_stall``, both reconfiguration tests,
+``top_random_bp``, ``top_commit_at_marker``, ``top_reset_mid_traffic`` and
+``top_case_hand_small`` with ``python3 dv/run_tests.py``. All 13 passed.
+
+In ``top_disabled_link_errors`` every DAQ packet held the timeout, framing and parity flags of the
+disabled links, and no merger summary or contribution word held them. The timeout flag of a silent
+disabled link was in the packet also in the rounds whose L2 came at least 60 cycles before the
+link's timer expired. A disabled link that sent 67 words with a correct marker had no error.
 
 Suite with the remover at the lane rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
