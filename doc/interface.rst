@@ -314,6 +314,9 @@ enabled in the event's configuration. A disabled link stores no word, so its wor
 has no capacity error. It still shows the timeout flag when a timer closed the event, the framing flag
 when its marker count is wrong and the parity flag when one of its words has bad parity. The merger
 summary and the ``link_error`` and ``timeout`` flags of the contribution word count enabled links only.
+A packet leaves only after every link, enabled or not, has closed the event, so its errors are final.
+A disabled link with both timers at zero that never sends the marker therefore holds the readout of
+the event and of every later event.
 
 An event without a slot is read out as a header with the overflow bit set and TLAST. The stored words
 are the words accepted on enabled links, parity errors included, up to ``SEGS_PER_LINK``.
