@@ -178,7 +178,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | synthesis of the whole default build at the slow corner | 3,320,640 cells, -468.5 ps (estimate -197 ps), all 200 worst endpoints in the remover's slot allocator | 2,600 ps | `make synth SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt` and `tt_zsel` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | | `make pnr`, `make equiv` |
 | layout of `tt_fit`, `tt_link_input` (default build, nine read ports), `tt_fit_tables` and `tt_finder` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | 2,600 ps | `make pnr PNR_TOP=tt_fit`, `tt_link_input_default`, `tt_fit_tables_small` and `tt_finder_small`, then `make equiv` |
-| layout of `tt_decision` (small build, three register files) | every net routed, but 319 router DRC violations at best (first of two runs, M4 spacing at the pin edge of one register file); setup +740.5 / +899.9 ps and hold +20.4 / +18.2 ps at WC / BC; routed netlist of the second run proved equivalent | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_decision_small`, `make equiv PNR_TOP=tt_decision_small` |
+| layout of `tt_decision` (small build, three register files) | routed, no DRC violation, setup and hold met at both corners (third run, register files placed by a script), equivalent to RTL; the first two runs left 319 and 655 router DRC violations | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_decision_small`, `make equiv PNR_TOP=tt_decision_small` |
 | gate-level run of the synthesized small build, RTL after the remover change | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified) | | `make gls NUM_CORES=2` (`syn/README.rst`) |
 
 ## Known issues
@@ -210,11 +210,6 @@ Each figure names the target that measured it. Targets of the requirements are g
 - Layout was run for `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt`, `tt_fit` and `tt_link_input`
   at the default build, and for `tt_zsel`, `tt_fit_tables` and `tt_finder` at the small build.
   `tt_dedup` and the top have not been laid out.
-- Both layouts of `tt_decision` at the small build (`make pnr PNR_TOP=tt_decision_small`) routed
-  every net but ended with router DRC violations (319 and 655) on M4 at the pin edges of its
-  register files. The files whose pins failed sat at one offset from the M5 tracks, and
-  `syn/config.mk` now places them by `syn/units/tt_decision_small_macros.tcl` at an offset that
-  routed cleanly in both runs. That placement has not been through layout yet.
 - Formal proofs of the duplicate remover (no candidate live twice, no two live candidates sharing
   a segment, the final flag within a bound) are not written yet. The readout order proof of the
   buffer is bounded at depth 12, which is not shown to be enough.
