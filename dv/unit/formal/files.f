@@ -9,9 +9,12 @@ rtl/tt_event_seq.sv
 rtl/tt_link_input.sv
 rtl/tt_meb_seg_ring.sv
 rtl/tt_meb.sv
+rtl/tt_dedup_alloc.sv
+rtl/tt_dedup.sv
 formal/tt_fifo_formal.sv
 formal/tt_axis_slice_formal.sv
 formal/tt_meb_formal.sv
 formal/tt_cfg_formal.sv
 formal/tt_event_seq_formal.sv
 formal/tt_link_input_formal.sv
+formal/tt_dedup_formal.sv

@@ -285,6 +285,105 @@ module tb_formal;
       .store_rd_i   ('0)
   );
 
+  // DUPLICATE REMOVER
+  // Two sizes: the proof's two segments per link and four, which gives eight candidates per port
+  // and event.
+  localparam int unsigned DEDUP_PORTS = 3;
+  localparam int unsigned DEDUP_LAYERS = 4;
+
+  logic                                                         dedup_open = 1'b0;
+  tt_tag_t                                                      dedup_tag = '0;
+  logic      [1:0][DEDUP_PORTS-1:0]                             dedup_valid = '0;
+  logic      [1:0][DEDUP_PORTS-1:0]                             dedup_bank = '0;
+  tt_segid_t [1:0][DEDUP_PORTS-1:0][DEDUP_LAYERS-1:0]           dedup_segid = '0;
+  logic      [1:0][MAX_CHANNELS-1:0]                            dedup_done = '0;
+  logic      [1:0][MAX_CHANNELS-1:0]                            dedup_done_bank = '0;
+
+  for (genvar size = 0; size < 2; size++) begin : g_dedup
+    localparam int unsigned SEGS = 2 << size;
+    localparam int unsigned DEPTH = 2 * SEGS;
+
+    tt_dedup_formal #(
+        .SEGS(SEGS)
+    ) u_dedup (
+        .clk_i            (clk),
+        .rst_ni           (rst_n),
+        .ev_open_i        (dedup_open),
+        .ev_tag_i         (dedup_tag),
+        .cand_valid_i     (dedup_valid[size]),
+        .cand_bank_i      (dedup_bank[size]),
+        .cand_segid_i     (dedup_segid[size]),
+        .event_done_i     (dedup_done[size]),
+        .event_done_bank_i(dedup_done_bank[size])
+    );
+
+    // Finals, survivors and drops, so a run that reaches none fails
+    int unsigned finals;
+    int unsigned survivors;
+    int unsigned drops;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        finals    <= 0;
+        survivors <= 0;
+        drops     <= 0;
+      end else begin
+        for (int bank = 0; bank < 2; bank++) begin
+          if (u_dedup.final_flag[bank] && !u_dedup.final_q[bank]) begin
+            finals <= finals + 1;
+            survivors <= survivors + $countones(u_dedup.survivors[bank]);
+          end
+          if (!u_dedup.clear_q[bank] && (u_dedup.live_q[bank] & ~u_dedup.live[bank]) != '0) begin
+            drops <= drops + 1;
+          end
+        end
+      end
+    end
+
+    // Model state that the drivers read
+    localparam int unsigned ARRIVAL_W = $clog2(DEPTH + 1);
+
+    logic [1:0] open;
+    logic [1:0] final_flag;
+    logic [DEDUP_PORTS-1:0] waiting;
+    logic [1:0][MAX_CHANNELS-1:0] ended;
+    logic [1:0][DEDUP_PORTS-1:0][ARRIVAL_W-1:0] arrivals;
+
+    assign open       = u_dedup.open_q;
+    assign final_flag = u_dedup.final_flag;
+    assign waiting    = u_dedup.waiting_q;
+    assign ended      = u_dedup.ended_q;
+    assign arrivals   = u_dedup.arrivals_q;
+
+    // Both sizes take the same event opens, each bank once its last event is final
+    function automatic logic may_open(logic bank);
+      return !open[bank] || final_flag[bank];
+    endfunction
+
+    task automatic drive(int unsigned percent);
+      logic bank;
+
+      for (int port = 0; port < int'(DEDUP_PORTS); port++) begin
+        if (!waiting[port]) begin
+          bank = 1'($urandom);
+          dedup_bank[size][port] = bank;
+          dedup_valid[size][port] = open[bank] && !dedup_open && !ended[bank][port]
+              && int'(arrivals[bank][port]) < DEPTH && chance(percent);
+          for (int layer = 0; layer < int'(DEDUP_LAYERS); layer++) begin
+            dedup_segid[size][port][layer] = '{half: 1'($urandom), index: INDEX_W'($urandom_range(SEGS - 1))};
+          end
+        end
+      end
+      for (int channel = 0; channel < MAX_CHANNELS; channel++) begin
+        bank = 1'($urandom);
+        dedup_done_bank[size][channel] = bank;
+        dedup_done[size][channel] = open[bank] && !dedup_open && !ended[bank][channel]
+            && !(dedup_valid[size][channel] && dedup_bank[size][channel] == bank)
+            && (int'(arrivals[bank][channel]) == DEPTH || chance(4));
+      end
+    endtask
+  end
+
   // DRIVERS
   // Inputs change on the falling edge, from the state the rising edge left.
   function automatic logic chance(int unsigned percent);
@@ -426,6 +525,18 @@ module tb_formal;
     link_now = link_now + 1'b1;
   endtask
 
+  task automatic drive_dedup();
+    logic bank;
+
+    bank = 1'($urandom);
+    dedup_open = chance(5) && g_dedup[0].may_open(bank) && g_dedup[1].may_open(bank);
+    dedup_tag = tt_tag_t'($urandom);
+    dedup_tag.processed = chance(80);
+    dedup_tag.be_bank = bank;
+    g_dedup[0].drive(40);
+    g_dedup[1].drive(40);
+  endtask
+
   always @(negedge clk) begin
     if (rst_n) begin
       unique case (test)
@@ -435,6 +546,7 @@ module tb_formal;
         "cfg":   drive_cfg();
         "seq":   drive_seq();
         "link":  drive_link();
+        "dedup": drive_dedup();
         default: ;
       endcase
     end
@@ -461,6 +573,18 @@ module tb_formal;
     if (test == "link") begin
       $display("link: %0d closes at an expiry", link_expiries);
       if (link_expiries == 0) $fatal(1, "link: no close at an expiry");
+    end
+    if (test == "dedup") begin
+      for (int size = 0; size < 2; size++) begin
+        $display("dedup size %0d: %0d finals, %0d survivors, %0d drops", size,
+                 size == 0 ? g_dedup[0].finals : g_dedup[1].finals,
+                 size == 0 ? g_dedup[0].survivors : g_dedup[1].survivors,
+                 size == 0 ? g_dedup[0].drops : g_dedup[1].drops);
+      end
+      if (g_dedup[0].finals == 0 || g_dedup[1].finals == 0 || g_dedup[0].drops == 0
+          || g_dedup[1].drops == 0) begin
+        $fatal(1, "dedup: no final or no dropped candidate");
+      end
     end
     $display("TEST PASSED");
     $finish;

@@ -1,0 +1,673 @@
+// Formal harness of the slot bookkeeping, claim rule and survivor set of tt_dedup at four layers.
+module tt_dedup_formal
+  import tt_pkg::*;
+#(
+    parameter int unsigned SEGS = 2,
+    parameter int unsigned CHECK = 0,  // 0 every property, 1 slots, 2 final flag, 3 survivor set
+    localparam tt_build_t BUILD = '{
+        layers: 4,
+        channels: 3,
+        segs_per_link: SEGS,
+        events: 4,
+        min_layers: 4
+    },
+    localparam int unsigned PORTS = tt_ports(BUILD),
+    localparam int unsigned LAYERS = BUILD.layers
+) (
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   ev_open_i,
+    input tt_tag_t                                ev_tag_i,
+    input logic      [       PORTS-1:0]           cand_valid_i,
+    input logic      [       PORTS-1:0]           cand_bank_i,
+    input tt_segid_t [       PORTS-1:0][LAYERS-1:0] cand_segid_i,
+    input logic      [MAX_CHANNELS-1:0]           event_done_i,
+    input logic      [MAX_CHANNELS-1:0]           event_done_bank_i
+);
+
+  localparam int unsigned SLOTS = tt_cand_slots(BUILD);
+  localparam int unsigned DEPTH = tt_stream_depth(BUILD);  // candidates of one port and event
+  localparam int unsigned LANES = tt_lanes(BUILD);
+  localparam int unsigned ENTRIES = PORTS * DEPTH;
+  localparam int unsigned SEG_W = $clog2(SEGS);
+  localparam int unsigned ARRIVAL_W = $clog2(DEPTH + 1);
+  localparam int unsigned INDEX_BITS = $clog2(DEPTH);
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+  localparam int unsigned AGE_W = 3;
+  // The last candidate leaves S2 three cycles after its intake, and final rises in the next cycle.
+  localparam int unsigned SETTLE = 3;
+  localparam int unsigned FINAL_BOUND = 4;
+  // The flag reads the channel ends from a register, one cycle after their pulses.
+  localparam int unsigned DONE_BOUND = 2;
+
+  typedef logic [LAYERS-1:0][SEG_W:0] segs_t;  // half and index per layer
+
+  function automatic logic shares(segs_t left, segs_t right);
+    logic found;
+    found = 1'b0;
+    for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+      if (left[layer] == right[layer]) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  function automatic segs_t segs_of(tt_segid_t [LAYERS-1:0] segid);
+    segs_t segs;
+    for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+      segs[layer] = {segid[layer].half, segid[layer].index[SEG_W-1:0]};
+    end
+    return segs;
+  endfunction
+
+  // REMOVER
+  logic        [PORTS-1:0]                       cand_valid;
+  tt_cand_t    [PORTS-1:0]                       cand;
+  logic        [PORTS-1:0]                       cand_ready;
+  logic        [PORTS-1:0]                       fit_valid;
+  tt_fit_req_t [PORTS-1:0]                       fit_req;
+  logic        [      1:0][SLOTS-1:0]            live;
+  logic        [      1:0][SLOTS-1:0][GEN_W-1:0] gen;
+  logic        [      1:0]                       final_flag;
+
+  tt_dedup #(
+      .BUILD(BUILD)
+  ) u_dedup (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ev_open_i        (ev_open_i),
+      .ev_tag_i         (ev_tag_i),
+      .cand_valid_i     (cand_valid),
+      .cand_i           (cand),
+      .cand_ready_o     (cand_ready),
+      .event_done_i     (event_done_i),
+      .event_done_bank_i(event_done_bank_i),
+      .fit_valid_o      (fit_valid),
+      .fit_req_o        (fit_req),
+      .live_o           (live),
+      .gen_o            (gen),
+      .final_o          (final_flag)
+  );
+
+  // EVENT GHOST STATE
+  // Per bank: an event is open, the channels that have ended it, the arrivals of every port and
+  // the cycles since the last intake and since the last channel end.
+  logic [1:0]                             open_q;
+  logic [1:0][MAX_CHANNELS-1:0]           ended_q;
+  logic [1:0][PORTS-1:0][ARRIVAL_W-1:0]   arrivals_q;
+  logic [1:0][AGE_W-1:0]                  intake_age_q;
+  logic [1:0][AGE_W-1:0]                  ended_age_q;
+  logic [1:0]                             clear;
+  logic [PORTS-1:0]                       accept;
+  logic [1:0]                             all_ended;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      clear[bank] = ev_open_i && ev_tag_i.processed && ev_tag_i.be_bank == 1'(bank);
+      all_ended[bank] = ended_q[bank] == '1;
+    end
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      accept[port] = cand_valid[port] && cand_ready[port];
+    end
+  end
+
+  // Candidates carry the arrival count as their reference y, so the keys of a port rise.
+  always_comb begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      cand_valid[port] = cand_valid_i[port];
+      cand[port] = '0;
+      cand[port].be_bank = cand_bank_i[port];
+      cand[port].channel = CHANNEL_W'(port / LANES);
+      cand[port].lane = LANE_W'(port % LANES);
+      cand[port].mask = MAX_LAYERS'((1 << LAYERS) - 1);
+      for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+        cand[port].segid[layer] = cand_segid_i[port][layer];
+      end
+      cand[port].ref_yproj = YPROJ_W'(arrivals_q[cand_bank_i[port]][port]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q       <= '0;
+      ended_q      <= '0;
+      arrivals_q   <= '0;
+      intake_age_q <= '0;
+      ended_age_q  <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        if (clear[bank]) begin
+          open_q[bank]       <= 1'b1;
+          ended_q[bank]      <= '0;
+          arrivals_q[bank]   <= '0;
+          intake_age_q[bank] <= AGE_W'(FINAL_BOUND);
+          ended_age_q[bank]  <= '0;
+        end else begin
+          for (int unsigned channel = 0; channel < MAX_CHANNELS; channel++) begin
+            if (event_done_i[channel] && event_done_bank_i[channel] == 1'(bank)) begin
+              ended_q[bank][channel] <= 1'b1;
+            end
+          end
+          if (all_ended[bank] && ended_age_q[bank] != '1) begin
+            ended_age_q[bank] <= ended_age_q[bank] + 1'b1;
+          end
+          if (intake_age_q[bank] != '1) intake_age_q[bank] <= intake_age_q[bank] + 1'b1;
+          for (int unsigned port = 0; port < PORTS; port++) begin
+            if (accept[port] && cand_bank_i[port] == 1'(bank)) begin
+              arrivals_q[bank][port] <= arrivals_q[bank][port] + 1'b1;
+              intake_age_q[bank] <= '0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // SURVIVOR MODEL
+  // Every accepted candidate is an entry of its port and arrival. Within an event a lower port
+  // (lower channel) ranks higher, and within a port an earlier arrival (lower key) does. An entry
+  // is beaten once any higher-ranked entry shares a segment with it, beaten or not.
+  logic  [1:0][ENTRIES-1:0] present_q;
+  logic  [1:0][ENTRIES-1:0] beaten_q;
+  logic  [1:0][ENTRIES-1:0] issued_q;
+  segs_t                    segs_q     [2][ENTRIES];
+  logic  [1:0][ENTRIES-1:0] beaten_next;
+  segs_t                    segs_in    [PORTS];
+  logic  [PORTS-1:0][ENTRY_W-1:0] entry_in;
+
+  always_comb begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      segs_in[port]  = segs_of(cand_segid_i[port]);
+      entry_in[port] = ENTRY_W'(port * DEPTH + int'(arrivals_q[cand_bank_i[port]][port]));
+    end
+    beaten_next = beaten_q;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (accept[port]) begin
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          if (present_q[cand_bank_i[port]][entry]
+              && shares(segs_in[port], segs_q[cand_bank_i[port]][entry])) begin
+            if (entry / DEPTH <= port) begin
+              beaten_next[cand_bank_i[port]][entry_in[port]] = 1'b1;
+            end else begin
+              beaten_next[cand_bank_i[port]][entry] = 1'b1;
+            end
+          end
+        end
+        for (int unsigned other = 0; other < port; other++) begin
+          if (accept[other] && cand_bank_i[other] == cand_bank_i[port]
+              && shares(segs_in[port], segs_in[other])) begin
+            beaten_next[cand_bank_i[port]][entry_in[port]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      present_q <= '0;
+      beaten_q  <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        if (clear[bank]) begin
+          present_q[bank] <= '0;
+          beaten_q[bank]  <= '0;
+        end else begin
+          beaten_q[bank] <= beaten_next[bank];
+          for (int unsigned port = 0; port < PORTS; port++) begin
+            if (accept[port] && cand_bank_i[port] == 1'(bank)) begin
+              present_q[bank][entry_in[port]] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (accept[port]) segs_q[cand_bank_i[port]][entry_in[port]] <= segs_in[port];
+    end
+  end
+
+  // SLOT GHOST STATE
+  // The entry that each slot was last issued for, and the outputs of the previous cycle.
+  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
+
+  logic [ENTRY_W-1:0] holder_q[2][SLOTS];
+  logic [ENTRY_W-1:0] holder[2][SLOTS];
+  logic [1:0][SLOTS-1:0] live_q;
+  logic [1:0][SLOTS-1:0][GEN_W-1:0] gen_q;
+  logic [1:0] final_q;
+  logic [1:0] clear_q;
+  logic [PORTS-1:0][ENTRY_W-1:0] fit_entry;
+  logic [PORTS-1:0] fit_bank;
+  logic [PORTS-1:0][SLOT_IDX_W-1:0] fit_slot;
+  logic [1:0][ENTRIES-1:0] live_entry;
+
+  always_comb begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      fit_bank[port]  = fit_req[port].cand.be_bank;
+      fit_slot[port]  = fit_req[port].cslot[SLOT_IDX_W-1:0];
+      fit_entry[port] = ENTRY_W'(int'(fit_req[port].cand.channel) * LANES * DEPTH
+          + int'(fit_req[port].cand.lane) * DEPTH + int'(fit_req[port].cand.ref_yproj[INDEX_BITS-1:0]));
+    end
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) holder[bank][slot] = holder_q[bank][slot];
+    end
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (fit_valid[port]) holder[fit_bank[port]][fit_slot[port]] = fit_entry[port];
+    end
+    live_entry = '0;
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (live[bank][slot]) live_entry[bank][holder[bank][slot]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+      live_q   <= '0;
+      gen_q    <= '0;
+      final_q  <= '0;
+      clear_q  <= '0;
+    end else begin
+      live_q  <= live;
+      gen_q   <= gen;
+      final_q <= final_flag;
+      clear_q <= clear;
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        if (clear[bank]) issued_q[bank] <= '0;
+      end
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (fit_valid[port]) issued_q[fit_bank[port]][fit_entry[port]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (fit_valid[port]) holder_q[fit_bank[port]][fit_slot[port]] <= fit_entry[port];
+    end
+  end
+
+  // ENVIRONMENT
+  /* verilator lint_off PROCASSINIT */  // the initial value marks the first cycle of the proof
+  logic past_valid_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic [PORTS-1:0] waiting_q;
+  logic [PORTS-1:0] waiting_bank_q;
+  segs_t waiting_segs_q[PORTS];
+
+  always_ff @(posedge clk_i) begin
+    past_valid_q <= 1'b1;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      waiting_q[port] <= rst_ni && cand_valid[port] && !cand_ready[port];
+      waiting_bank_q[port] <= cand_bank_i[port];
+      waiting_segs_q[port] <= segs_in[port];
+    end
+  end
+
+  always_comb begin
+    if (!past_valid_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // A bank takes a new event once the last one is final. A port sends candidates of an open event
+  // that its channel has not ended, at most one per reference entry, and holds a waiting one. A
+  // channel ends an event once, after the last intake of its lanes.
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        if (clear[bank]) assume (!open_q[bank] || final_flag[bank]);
+      end
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+          assume (int'(cand_segid_i[port][layer].index) < SEGS);
+        end
+        if (cand_valid_i[port]) begin
+          assume (open_q[cand_bank_i[port]] && !clear[cand_bank_i[port]]);
+          assume (!ended_q[cand_bank_i[port]][port/LANES]);
+          assume (int'(arrivals_q[cand_bank_i[port]][port]) < DEPTH);
+        end
+        if (waiting_q[port]) begin
+          assume (cand_valid_i[port]);
+          assume (cand_bank_i[port] == waiting_bank_q[port]);
+          assume (segs_in[port] == waiting_segs_q[port]);
+        end
+      end
+      for (int unsigned channel = 0; channel < MAX_CHANNELS; channel++) begin
+        if (event_done_i[channel]) begin
+          assume (open_q[event_done_bank_i[channel]] && !clear[event_done_bank_i[channel]]);
+          assume (!ended_q[event_done_bank_i[channel]][channel]);
+          for (int unsigned lane = 0; lane < LANES; lane++) begin
+            assume (!cand_valid_i[channel*LANES+lane]
+                || cand_bank_i[channel*LANES+lane] != event_done_bank_i[channel]);
+          end
+        end
+      end
+    end
+  end
+
+  // PROPERTIES
+  logic check_slots;
+  logic check_final;
+  logic check_survivors;
+
+  assign check_slots = CHECK == 0 || CHECK == 1;
+  assign check_final = CHECK == 0 || CHECK == 2;
+  assign check_survivors = CHECK == 0 || CHECK == 3;
+
+  logic [1:0][SLOTS-1:0] rise;
+  logic [1:0][SLOTS-1:0] issue;
+  logic [PORTS-1:0] issue_twice;
+  logic [1:0] final_due;
+  logic [1:0] final_allowed;
+  logic [1:0][ENTRIES-1:0] survivors;
+  logic [1:0] shared_live;
+
+  always_comb begin
+    issue = '0;
+    issue_twice = '0;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (fit_valid[port]) begin
+        if (issue[fit_bank[port]][fit_slot[port]]) issue_twice[port] = 1'b1;
+        issue[fit_bank[port]][fit_slot[port]] = 1'b1;
+      end
+    end
+    shared_live = '0;
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      rise[bank] = live[bank] & ~live_q[bank];
+      survivors[bank] = present_q[bank] & ~beaten_q[bank];
+      final_due[bank] = open_q[bank] && all_ended[bank] && int'(ended_age_q[bank]) >= DONE_BOUND - 1
+          && int'(intake_age_q[bank]) >= FINAL_BOUND - 1;
+      final_allowed[bank] = open_q[bank] && all_ended[bank] && int'(intake_age_q[bank]) >= SETTLE - 1;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        for (int unsigned other = entry + 1; other < ENTRIES; other++) begin
+          if (live_entry[bank][entry] && live_entry[bank][other]
+              && shares(segs_q[bank][entry], segs_q[bank][other])) begin
+            shared_live[bank] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The proofs check every cycle's own values, which the induction needs.
+`ifdef FORMAL
+  always_comb begin
+`else
+  always @(posedge clk_i) begin
+`endif
+    if (rst_ni) begin
+      if (check_slots) begin
+        // A slot is made live only while it is not live, and exactly when its candidate is issued
+        for (int unsigned port = 0; port < PORTS; port++) begin
+          if (fit_valid[port]) begin
+            assert (int'(fit_slot[port]) < SLOTS);
+            assert (!live_q[fit_bank[port]][fit_slot[port]]);
+            assert (live[fit_bank[port]][fit_slot[port]]);
+            assert (gen[fit_bank[port]][fit_slot[port]] == fit_req[port].gen);
+            assert (!issue_twice[port]);
+          end
+        end
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          assert ((rise[bank] & ~issue[bank]) == '0);
+          // A live slot is never handed out again, so its generation holds while it stays live
+          for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+            if (live_q[bank][slot] && live[bank][slot]) begin
+              assert (gen[bank][slot] == gen_q[bank][slot]);
+            end
+          end
+          // Two live candidates of one event share no segment
+          assert (!shared_live[bank]);
+        end
+      end
+
+      if (check_final) begin
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          if (final_flag[bank]) assert (final_allowed[bank]);
+          if (final_due[bank]) assert (final_flag[bank]);
+          if (final_q[bank] && !clear_q[bank]) begin
+            assert (final_flag[bank]);
+            assert (live[bank] == live_q[bank] && gen[bank] == gen_q[bank]);
+          end
+        end
+      end
+
+      if (check_survivors) begin
+        // Every issue is for an accepted candidate of its own port, with its own segments, once
+        for (int unsigned port = 0; port < PORTS; port++) begin
+          if (fit_valid[port]) begin
+            assert (int'(fit_req[port].cand.channel) * LANES + int'(fit_req[port].cand.lane) == port);
+            assert (int'($unsigned(fit_req[port].cand.ref_yproj)) < DEPTH);
+            assert (present_q[fit_bank[port]][fit_entry[port]]);
+            assert (!issued_q[fit_bank[port]][fit_entry[port]]);
+            assert (segs_of(fit_req[port].cand.segid[LAYERS-1:0]) == segs_q[fit_bank[port]][fit_entry[port]]);
+          end
+        end
+        // At final the live set is the survivor set
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          if (final_flag[bank]) assert (live_entry[bank] == survivors[bank]);
+        end
+      end
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // The slot job proves its properties by induction, which needs the remover's state tied to the
+  // ghost state. These lemmas name registers of tt_dedup and the reservations that its allocator
+  // hands it, so they follow any change of those names. The properties above use ports only.
+  logic check_lemmas;
+
+  assign check_lemmas = CHECK == 0 || CHECK == 1;
+
+  typedef logic [$clog2(4 * SEGS)-1:0] address_t;
+
+  function automatic address_t claim_address(logic bank, logic [SEG_W:0] seg);
+    return {bank, seg};
+  endfunction
+
+  // Slots that a candidate holds between its reservation and the end of S2, per bank
+  logic [1:0][SLOTS-1:0] busy;
+  logic [1:0] busy_twice;
+  logic [PORTS-1:0][ENTRY_W-1:0] s1_entry;
+  logic [PORTS-1:0][ENTRY_W-1:0] s2_entry;
+
+  always_comb begin
+    busy = '0;
+    busy_twice = '0;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        if (u_dedup.rsv_valid[bank][port]) begin
+          if (busy[bank][u_dedup.rsv_slot[bank][port]]) busy_twice[bank] = 1'b1;
+          busy[bank][u_dedup.rsv_slot[bank][port]] = 1'b1;
+        end
+      end
+      if (u_dedup.s1_valid_q[port]) begin
+        if (busy[u_dedup.s1_q[port].cand.be_bank][u_dedup.s1_q[port].slot]) begin
+          busy_twice[u_dedup.s1_q[port].cand.be_bank] = 1'b1;
+        end
+        busy[u_dedup.s1_q[port].cand.be_bank][u_dedup.s1_q[port].slot] = 1'b1;
+      end
+      if (u_dedup.s2_valid_q[port]) begin
+        if (busy[u_dedup.s2_q[port].cand.be_bank][u_dedup.s2_q[port].slot]) begin
+          busy_twice[u_dedup.s2_q[port].cand.be_bank] = 1'b1;
+        end
+        busy[u_dedup.s2_q[port].cand.be_bank][u_dedup.s2_q[port].slot] = 1'b1;
+      end
+      s1_entry[port] = ENTRY_W'(port * DEPTH + int'(u_dedup.s1_q[port].cand.ref_yproj[INDEX_BITS-1:0]));
+      s2_entry[port] = ENTRY_W'(port * DEPTH + int'(u_dedup.s2_q[port].cand.ref_yproj[INDEX_BITS-1:0]));
+    end
+  end
+
+  // The proofs check every cycle's own values, which the induction needs.
+`ifdef FORMAL
+  always_comb begin
+`else
+  always @(posedge clk_i) begin
+`endif
+    if (rst_ni && check_lemmas) begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        // Reserved and in-flight slots are distinct, neither live nor free
+        assert (!busy_twice[bank]);
+        assert ((busy[bank] & (u_dedup.live_q[bank] | u_dedup.avail[bank])) == '0);
+        assert ((u_dedup.live_q[bank] & u_dedup.avail[bank]) == '0);
+        // The remover's channel ends and final flag follow the events
+        assert (u_dedup.done_q[bank] == ended_q[bank]);
+        // The entries of a port are its first arrivals
+        assert ((issued_q[bank] & ~present_q[bank]) == '0);
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          assert (present_q[bank][entry] == (entry % DEPTH < int'(arrivals_q[bank][entry/DEPTH])));
+        end
+        if (final_flag[bank]) assert (open_q[bank] && all_ended[bank]);
+        if (!open_q[bank]) assert (u_dedup.live_q[bank] == '0 && ended_q[bank] == '0);
+        // Every live slot holds the claim of each of its segments with its own generation
+        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+          if (u_dedup.live_q[bank][slot]) begin
+            assert (int'(holder[bank][slot]) < ENTRIES);
+            assert (present_q[bank][holder[bank][slot]]);
+            for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+              automatic address_t address = claim_address(1'(bank),
+                  segs_q[bank][holder[bank][slot]][layer]);
+              assert (u_dedup.claim_valid[layer][address]);
+              assert (int'(u_dedup.claim[layer][address].slot) == slot);
+              assert (u_dedup.claim[layer][address].gen == u_dedup.gen_q[bank][slot]);
+            end
+          end
+        end
+      end
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          if (u_dedup.rsv_valid[bank][port]) assert (int'(u_dedup.rsv_slot[bank][port]) < SLOTS);
+        end
+        // Candidates in S1 and S2 are accepted entries of their own port, in arrival order
+        if (u_dedup.s1_valid_q[port]) begin
+          assert (int'(u_dedup.s1_q[port].slot) < SLOTS);
+          assert (u_dedup.s1_q[port].cand.channel == CHANNEL_W'(port / LANES));
+          assert (u_dedup.s1_q[port].cand.lane == LANE_W'(port % LANES));
+          assert (int'($unsigned(u_dedup.s1_q[port].cand.ref_yproj)) < DEPTH);
+          assert (present_q[u_dedup.s1_q[port].cand.be_bank][s1_entry[port]]);
+          assert (!issued_q[u_dedup.s1_q[port].cand.be_bank][s1_entry[port]]);
+          assert (u_dedup.s1_q[port].cand.mask == MAX_LAYERS'((1 << LAYERS) - 1));
+          for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+            assert (int'(u_dedup.s1_q[port].cand.segid[layer].index) < SEGS);
+          end
+          assert (segs_of(u_dedup.s1_q[port].cand.segid[LAYERS-1:0])
+              == segs_q[u_dedup.s1_q[port].cand.be_bank][s1_entry[port]]);
+          assert (open_q[u_dedup.s1_q[port].cand.be_bank]);
+          assert (!u_dedup.final_q[u_dedup.s1_q[port].cand.be_bank]);
+          assert (!ended_q[u_dedup.s1_q[port].cand.be_bank][port/LANES]);
+        end
+        if (u_dedup.s2_valid_q[port]) begin
+          assert (int'(u_dedup.s2_q[port].slot) < SLOTS);
+          assert (u_dedup.s2_q[port].cand.channel == CHANNEL_W'(port / LANES));
+          assert (u_dedup.s2_q[port].cand.lane == LANE_W'(port % LANES));
+          assert (int'($unsigned(u_dedup.s2_q[port].cand.ref_yproj)) < DEPTH);
+          assert (present_q[u_dedup.s2_q[port].cand.be_bank][s2_entry[port]]);
+          assert (!issued_q[u_dedup.s2_q[port].cand.be_bank][s2_entry[port]]);
+          assert (u_dedup.s2_q[port].cand.mask == MAX_LAYERS'((1 << LAYERS) - 1));
+          for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+            assert (int'(u_dedup.s2_q[port].cand.segid[layer].index) < SEGS);
+          end
+          assert (segs_of(u_dedup.s2_q[port].cand.segid[LAYERS-1:0])
+              == segs_q[u_dedup.s2_q[port].cand.be_bank][s2_entry[port]]);
+          assert (u_dedup.s2_gen_q[port] == u_dedup.gen_q[u_dedup.s2_q[port].cand.be_bank][u_dedup.s2_q[port].slot]);
+          assert (open_q[u_dedup.s2_q[port].cand.be_bank]);
+          assert (!u_dedup.final_q[u_dedup.s2_q[port].cand.be_bank]);
+          if (u_dedup.s1_valid_q[port]
+              && u_dedup.s1_q[port].cand.be_bank == u_dedup.s2_q[port].cand.be_bank) begin
+            assert (u_dedup.s1_q[port].cand.ref_yproj > u_dedup.s2_q[port].cand.ref_yproj);
+          end
+          // The claims read in S1 are still the claims of the store
+          for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+            automatic address_t address = claim_address(u_dedup.s2_q[port].cand.be_bank,
+                segs_q[u_dedup.s2_q[port].cand.be_bank][s2_entry[port]][layer]);
+            assert (u_dedup.s2_claim_valid_q[port][layer] == u_dedup.claim_valid[layer][address]);
+            if (u_dedup.s2_claim_valid_q[port][layer]) begin
+              assert (u_dedup.s2_claim_q[port][layer] == u_dedup.claim[layer][address]);
+            end
+          end
+          for (int unsigned other = 0; other < PORTS; other++) begin
+            assert (u_dedup.s2_above_q[port][other] == (u_dedup.s2_q[port].rank > u_dedup.s2_q[other].rank));
+            for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+              assert (u_dedup.s2_share_q[port][other][layer] == (port != other
+                  && u_dedup.s2_valid_q[other]
+                  && u_dedup.s2_q[port].cand.be_bank == u_dedup.s2_q[other].cand.be_bank
+                  && u_dedup.s2_q[port].cand.segid[layer] == u_dedup.s2_q[other].cand.segid[layer]));
+            end
+          end
+        end
+        if (fit_valid[port]) begin
+          if (u_dedup.s2_valid_q[port] && u_dedup.s2_q[port].cand.be_bank == fit_bank[port]) begin
+            assert (u_dedup.s2_q[port].cand.ref_yproj > fit_req[port].cand.ref_yproj);
+          end
+          if (u_dedup.s1_valid_q[port] && u_dedup.s1_q[port].cand.be_bank == fit_bank[port]) begin
+            assert (u_dedup.s1_q[port].cand.ref_yproj > fit_req[port].cand.ref_yproj);
+          end
+          assert (open_q[fit_bank[port]] && !u_dedup.final_q[fit_bank[port]]);
+          assert (fit_req[port].cand.channel == CHANNEL_W'(port / LANES));
+          assert (fit_req[port].cand.lane == LANE_W'(port % LANES));
+          assert (present_q[fit_bank[port]][fit_entry[port]]);
+          assert (!issued_q[fit_bank[port]][fit_entry[port]]);
+          assert (int'($unsigned(fit_req[port].cand.ref_yproj)) < DEPTH);
+          assert (segs_of(fit_req[port].cand.segid[LAYERS-1:0]) == segs_q[fit_bank[port]][fit_entry[port]]);
+        end
+      end
+    end
+  end
+
+`ifndef FORMAL
+  // SIMULATION ASSERTIONS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    assert property (fit_valid[port] |-> int'(fit_slot[port]) < SLOTS
+        && !live_q[fit_bank[port]][fit_slot[port]]
+        && live[fit_bank[port]][fit_slot[port]] && !issue_twice[port])
+    else $error("port %0d made a live slot live again", port);
+
+    assert property (fit_valid[port] |-> gen[fit_bank[port]][fit_slot[port]] == fit_req[port].gen)
+    else $error("port %0d issued a slot with another generation", port);
+
+    assert property (fit_valid[port] |->
+        int'(fit_req[port].cand.channel) * LANES + int'(fit_req[port].cand.lane) == port
+        && int'($unsigned(fit_req[port].cand.ref_yproj)) < DEPTH && present_q[fit_bank[port]][fit_entry[port]] && !issued_q[fit_bank[port]][fit_entry[port]]
+        && segs_of(fit_req[port].cand.segid[LAYERS-1:0]) == segs_q[fit_bank[port]][fit_entry[port]])
+    else $error("port %0d issued a candidate that was not accepted there, or twice", port);
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    assert property ((rise[bank] & ~issue[bank]) == '0)
+    else $error("bank %0d: slot made live without an issue", bank);
+
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      assert property (live_q[bank][slot] && live[bank][slot] |->
+          gen[bank][slot] == gen_q[bank][slot])
+      else $error("bank %0d: live slot %0d handed out again", bank, slot);
+    end
+
+    assert property (!shared_live[bank])
+    else $error("bank %0d: two live candidates share a segment", bank);
+
+    assert property (final_flag[bank] |-> final_allowed[bank])
+    else $error("bank %0d: final before every channel ended and every candidate settled", bank);
+
+    assert property (final_due[bank] |-> final_flag[bank])
+    else $error("bank %0d: final later than %0d cycles after the last intake", bank, FINAL_BOUND);
+
+    assert property (final_flag[bank] && !clear[bank] |=> final_flag[bank] && $stable(live[bank])
+        && $stable(gen[bank]))
+    else $error("bank %0d: live set or final flag changed while final", bank);
+
+    assert property (final_flag[bank] |-> live_entry[bank] == survivors[bank])
+    else $error("bank %0d: live set at final differs from the survivor set", bank);
+  end
+`endif
+
+endmodule
