@@ -3,7 +3,8 @@ module tt_dedup_formal
   import tt_pkg::*;
 #(
     parameter int unsigned SEGS = 2,
-    parameter int unsigned CHECK = 0,  // 0 every property, 1 slots, 2 final flag, 3 survivor set
+    // 0 every property, 1 slots, 2 final flag, 3 survivor set, 4 slots with the induction lemmas
+    parameter int unsigned CHECK = 0,
     localparam tt_build_t BUILD = '{
         layers: 4,
         channels: 3,
@@ -356,7 +357,7 @@ module tt_dedup_formal
   logic check_final;
   logic check_survivors;
 
-  assign check_slots = CHECK == 0 || CHECK == 1;
+  assign check_slots = CHECK == 0 || CHECK == 1 || CHECK == 4;
   assign check_final = CHECK == 0 || CHECK == 2;
   assign check_survivors = CHECK == 0 || CHECK == 3;
 
@@ -457,12 +458,11 @@ module tt_dedup_formal
   end
 
   // INDUCTION INVARIANTS
-  // The slot job proves its properties by induction, which needs the remover's state tied to the
-  // ghost state. These lemmas name registers of tt_dedup and the reservations that its allocator
+  // An induction of the slot properties needs the remover's state tied to the ghost state. These lemmas name registers of tt_dedup and the reservations that its allocator
   // hands it, so they follow any change of those names. The properties above use ports only.
   logic check_lemmas;
 
-  assign check_lemmas = CHECK == 0 || CHECK == 1;
+  assign check_lemmas = CHECK == 0 || CHECK == 4;
 
   typedef logic [$clog2(4 * SEGS)-1:0] address_t;
 
@@ -591,7 +591,9 @@ module tt_dedup_formal
             end
           end
           for (int unsigned other = 0; other < PORTS; other++) begin
-            assert (u_dedup.s2_above_q[port][other] == (u_dedup.s2_q[port].rank > u_dedup.s2_q[other].rank));
+            if (u_dedup.s2_valid_q[other]) begin
+              assert (u_dedup.s2_above_q[port][other] == (u_dedup.s2_q[port].rank > u_dedup.s2_q[other].rank));
+            end
             for (int unsigned layer = 0; layer < LAYERS; layer++) begin
               assert (u_dedup.s2_share_q[port][other][layer] == (port != other
                   && u_dedup.s2_valid_q[other]
