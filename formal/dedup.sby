@@ -5,10 +5,10 @@ survivors
 
 [options]
 slots: mode bmc
-slots: depth 8
+slots: depth 9
 final: mode prove
 survivors: mode bmc
-survivors: depth 8
+survivors: depth 9
 
 [engines]
 slots: abc bmc3

@@ -15,15 +15,15 @@ module tt_dedup_formal
     localparam int unsigned PORTS = tt_ports(BUILD),
     localparam int unsigned LAYERS = BUILD.layers
 ) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic                                   ev_open_i,
-    input tt_tag_t                                ev_tag_i,
-    input logic      [       PORTS-1:0]           cand_valid_i,
-    input logic      [       PORTS-1:0]           cand_bank_i,
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     ev_open_i,
+    input tt_tag_t                                  ev_tag_i,
+    input logic      [       PORTS-1:0]             cand_valid_i,
+    input logic      [       PORTS-1:0]             cand_bank_i,
     input tt_segid_t [       PORTS-1:0][LAYERS-1:0] cand_segid_i,
-    input logic      [MAX_CHANNELS-1:0]           event_done_i,
-    input logic      [MAX_CHANNELS-1:0]           event_done_bank_i
+    input logic      [MAX_CHANNELS-1:0]             event_done_i,
+    input logic      [MAX_CHANNELS-1:0]             event_done_bank_i
 );
 
   localparam int unsigned SLOTS = tt_cand_slots(BUILD);
@@ -92,14 +92,14 @@ module tt_dedup_formal
   // EVENT GHOST STATE
   // Per bank: an event is open, the channels that have ended it, the arrivals of every port and
   // the cycles since the last intake and since the last channel end.
-  logic [1:0]                             open_q;
-  logic [1:0][MAX_CHANNELS-1:0]           ended_q;
-  logic [1:0][PORTS-1:0][ARRIVAL_W-1:0]   arrivals_q;
-  logic [1:0][AGE_W-1:0]                  intake_age_q;
-  logic [1:0][AGE_W-1:0]                  ended_age_q;
-  logic [1:0]                             clear;
-  logic [PORTS-1:0]                       accept;
-  logic [1:0]                             all_ended;
+  logic [      1:0]                                  open_q;
+  logic [      1:0][MAX_CHANNELS-1:0]                ended_q;
+  logic [      1:0][       PORTS-1:0][ARRIVAL_W-1:0] arrivals_q;
+  logic [      1:0][       AGE_W-1:0]                intake_age_q;
+  logic [      1:0][       AGE_W-1:0]                ended_age_q;
+  logic [      1:0]                                  clear;
+  logic [PORTS-1:0]                                  accept;
+  logic [      1:0]                                  all_ended;
 
   always_comb begin
     for (int unsigned bank = 0; bank < 2; bank++) begin
@@ -167,12 +167,12 @@ module tt_dedup_formal
   // Every accepted candidate is an entry of its port and arrival. Within an event a lower port
   // (lower channel) ranks higher, and within a port an earlier arrival (lower key) does. An entry
   // is beaten once any higher-ranked entry shares a segment with it, beaten or not.
-  logic  [1:0][ENTRIES-1:0] present_q;
-  logic  [1:0][ENTRIES-1:0] beaten_q;
-  logic  [1:0][ENTRIES-1:0] issued_q;
-  segs_t                    segs_q     [2][ENTRIES];
-  logic  [1:0][ENTRIES-1:0] beaten_next;
-  segs_t                    segs_in    [PORTS];
+  logic  [      1:0][ENTRIES-1:0] present_q;
+  logic  [      1:0][ENTRIES-1:0] beaten_q;
+  logic  [      1:0][ENTRIES-1:0] issued_q;
+  segs_t                          segs_q      [    2] [ENTRIES];
+  logic  [      1:0][ENTRIES-1:0] beaten_next;
+  segs_t                          segs_in     [PORTS];
   logic  [PORTS-1:0][ENTRY_W-1:0] entry_in;
 
   always_comb begin
@@ -184,8 +184,9 @@ module tt_dedup_formal
     for (int unsigned port = 0; port < PORTS; port++) begin
       if (accept[port]) begin
         for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-          if (present_q[cand_bank_i[port]][entry]
-              && shares(segs_in[port], segs_q[cand_bank_i[port]][entry])) begin
+          if (present_q[cand_bank_i[port]][entry] && shares(
+                  segs_in[port], segs_q[cand_bank_i[port]][entry]
+              )) begin
             if (entry / DEPTH <= port) begin
               beaten_next[cand_bank_i[port]][entry_in[port]] = 1'b1;
             end else begin
@@ -194,8 +195,9 @@ module tt_dedup_formal
           end
         end
         for (int unsigned other = 0; other < port; other++) begin
-          if (accept[other] && cand_bank_i[other] == cand_bank_i[port]
-              && shares(segs_in[port], segs_in[other])) begin
+          if (accept[other] && cand_bank_i[other] == cand_bank_i[port] && shares(
+                  segs_in[port], segs_in[other]
+              )) begin
             beaten_next[cand_bank_i[port]][entry_in[port]] = 1'b1;
           end
         end
@@ -247,8 +249,8 @@ module tt_dedup_formal
 
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      fit_bank[port]  = fit_req[port].cand.be_bank;
-      fit_slot[port]  = fit_req[port].cslot[SLOT_IDX_W-1:0];
+      fit_bank[port] = fit_req[port].cand.be_bank;
+      fit_slot[port] = fit_req[port].cslot[SLOT_IDX_W-1:0];
       fit_entry[port] = ENTRY_W'(int'(fit_req[port].cand.channel) * LANES * DEPTH
           + int'(fit_req[port].cand.lane) * DEPTH + int'(fit_req[port].cand.ref_yproj[INDEX_BITS-1:0]));
     end
@@ -387,8 +389,9 @@ module tt_dedup_formal
       final_allowed[bank] = open_q[bank] && all_ended[bank] && int'(intake_age_q[bank]) >= SETTLE - 1;
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         for (int unsigned other = entry + 1; other < ENTRIES; other++) begin
-          if (live_entry[bank][entry] && live_entry[bank][other]
-              && shares(segs_q[bank][entry], segs_q[bank][other])) begin
+          if (live_entry[bank][entry] && live_entry[bank][other] && shares(
+                  segs_q[bank][entry], segs_q[bank][other]
+              )) begin
             shared_live[bank] = 1'b1;
           end
         end
@@ -446,7 +449,9 @@ module tt_dedup_formal
             assert (int'($unsigned(fit_req[port].cand.ref_yproj)) < DEPTH);
             assert (present_q[fit_bank[port]][fit_entry[port]]);
             assert (!issued_q[fit_bank[port]][fit_entry[port]]);
-            assert (segs_of(fit_req[port].cand.segid[LAYERS-1:0]) == segs_q[fit_bank[port]][fit_entry[port]]);
+            assert (segs_of(
+                fit_req[port].cand.segid[LAYERS-1:0]
+            ) == segs_q[fit_bank[port]][fit_entry[port]]);
           end
         end
         // At final the live set is the survivor set
@@ -530,8 +535,11 @@ module tt_dedup_formal
             assert (int'(holder[bank][slot]) < ENTRIES);
             assert (present_q[bank][holder[bank][slot]]);
             for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-              automatic address_t address = claim_address(1'(bank),
-                  segs_q[bank][holder[bank][slot]][layer]);
+              automatic
+              address_t
+              address = claim_address(
+                  1'(bank), segs_q[bank][holder[bank][slot]][layer]
+              );
               assert (u_dedup.claim_valid[layer][address]);
               assert (int'(u_dedup.claim[layer][address].slot) == slot);
               assert (u_dedup.claim[layer][address].gen == u_dedup.gen_q[bank][slot]);
@@ -555,8 +563,9 @@ module tt_dedup_formal
           for (int unsigned layer = 0; layer < LAYERS; layer++) begin
             assert (int'(u_dedup.s1_q[port].cand.segid[layer].index) < SEGS);
           end
-          assert (segs_of(u_dedup.s1_q[port].cand.segid[LAYERS-1:0])
-              == segs_q[u_dedup.s1_q[port].cand.be_bank][s1_entry[port]]);
+          assert (segs_of(
+              u_dedup.s1_q[port].cand.segid[LAYERS-1:0]
+          ) == segs_q[u_dedup.s1_q[port].cand.be_bank][s1_entry[port]]);
           assert (open_q[u_dedup.s1_q[port].cand.be_bank]);
           assert (!u_dedup.final_q[u_dedup.s1_q[port].cand.be_bank]);
           assert (!ended_q[u_dedup.s1_q[port].cand.be_bank][port/LANES]);
@@ -572,8 +581,9 @@ module tt_dedup_formal
           for (int unsigned layer = 0; layer < LAYERS; layer++) begin
             assert (int'(u_dedup.s2_q[port].cand.segid[layer].index) < SEGS);
           end
-          assert (segs_of(u_dedup.s2_q[port].cand.segid[LAYERS-1:0])
-              == segs_q[u_dedup.s2_q[port].cand.be_bank][s2_entry[port]]);
+          assert (segs_of(
+              u_dedup.s2_q[port].cand.segid[LAYERS-1:0]
+          ) == segs_q[u_dedup.s2_q[port].cand.be_bank][s2_entry[port]]);
           assert (u_dedup.s2_gen_q[port] == u_dedup.gen_q[u_dedup.s2_q[port].cand.be_bank][u_dedup.s2_q[port].slot]);
           assert (open_q[u_dedup.s2_q[port].cand.be_bank]);
           assert (!u_dedup.final_q[u_dedup.s2_q[port].cand.be_bank]);
@@ -583,8 +593,12 @@ module tt_dedup_formal
           end
           // The claims read in S1 are still the claims of the store
           for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-            automatic address_t address = claim_address(u_dedup.s2_q[port].cand.be_bank,
-                segs_q[u_dedup.s2_q[port].cand.be_bank][s2_entry[port]][layer]);
+            automatic
+            address_t
+            address = claim_address(
+                u_dedup.s2_q[port].cand.be_bank,
+                segs_q[u_dedup.s2_q[port].cand.be_bank][s2_entry[port]][layer]
+            );
             assert (u_dedup.s2_claim_valid_q[port][layer] == u_dedup.claim_valid[layer][address]);
             if (u_dedup.s2_claim_valid_q[port][layer]) begin
               assert (u_dedup.s2_claim_q[port][layer] == u_dedup.claim[layer][address]);
@@ -615,7 +629,9 @@ module tt_dedup_formal
           assert (present_q[fit_bank[port]][fit_entry[port]]);
           assert (!issued_q[fit_bank[port]][fit_entry[port]]);
           assert (int'($unsigned(fit_req[port].cand.ref_yproj)) < DEPTH);
-          assert (segs_of(fit_req[port].cand.segid[LAYERS-1:0]) == segs_q[fit_bank[port]][fit_entry[port]]);
+          assert (segs_of(
+              fit_req[port].cand.segid[LAYERS-1:0]
+          ) == segs_q[fit_bank[port]][fit_entry[port]]);
         end
       end
     end
@@ -639,8 +655,12 @@ module tt_dedup_formal
 
     assert property (fit_valid[port] |->
         int'(fit_req[port].cand.channel) * LANES + int'(fit_req[port].cand.lane) == port
-        && int'($unsigned(fit_req[port].cand.ref_yproj)) < DEPTH && present_q[fit_bank[port]][fit_entry[port]] && !issued_q[fit_bank[port]][fit_entry[port]]
-        && segs_of(fit_req[port].cand.segid[LAYERS-1:0]) == segs_q[fit_bank[port]][fit_entry[port]])
+        && int'($unsigned(
+        fit_req[port].cand.ref_yproj
+    )) < DEPTH && present_q[fit_bank[port]][fit_entry[port]] &&
+        !issued_q[fit_bank[port]][fit_entry[port]] && segs_of(
+        fit_req[port].cand.segid[LAYERS-1:0]
+    ) == segs_q[fit_bank[port]][fit_entry[port]])
     else $error("port %0d issued a candidate that was not accepted there, or twice", port);
   end
 
@@ -663,8 +683,11 @@ module tt_dedup_formal
     assert property (final_due[bank] |-> final_flag[bank])
     else $error("bank %0d: final later than %0d cycles after the last intake", bank, FINAL_BOUND);
 
-    assert property (final_flag[bank] && !clear[bank] |=> final_flag[bank] && $stable(live[bank])
-        && $stable(gen[bank]))
+    assert property (final_flag[bank] && !clear[bank] |=> final_flag[bank] && $stable(
+        live[bank]
+    ) && $stable(
+        gen[bank]
+    ))
     else $error("bank %0d: live set or final flag changed while final", bank);
 
     assert property (final_flag[bank] |-> live_entry[bank] == survivors[bank])

@@ -291,13 +291,13 @@ module tb_formal;
   localparam int unsigned DEDUP_PORTS = 3;
   localparam int unsigned DEDUP_LAYERS = 4;
 
-  logic                                                         dedup_open = 1'b0;
-  tt_tag_t                                                      dedup_tag = '0;
-  logic      [1:0][DEDUP_PORTS-1:0]                             dedup_valid = '0;
-  logic      [1:0][DEDUP_PORTS-1:0]                             dedup_bank = '0;
-  tt_segid_t [1:0][DEDUP_PORTS-1:0][DEDUP_LAYERS-1:0]           dedup_segid = '0;
-  logic      [1:0][MAX_CHANNELS-1:0]                            dedup_done = '0;
-  logic      [1:0][MAX_CHANNELS-1:0]                            dedup_done_bank = '0;
+  logic                                                dedup_open = 1'b0;
+  tt_tag_t                                             dedup_tag = '0;
+  logic      [1:0][ DEDUP_PORTS-1:0]                   dedup_valid = '0;
+  logic      [1:0][ DEDUP_PORTS-1:0]                   dedup_bank = '0;
+  tt_segid_t [1:0][ DEDUP_PORTS-1:0][DEDUP_LAYERS-1:0] dedup_segid = '0;
+  logic      [1:0][MAX_CHANNELS-1:0]                   dedup_done = '0;
+  logic      [1:0][MAX_CHANNELS-1:0]                   dedup_done_bank = '0;
 
   for (genvar size = 0; size < 2; size++) begin : g_dedup
     localparam int unsigned SEGS = 2 << size;
@@ -370,7 +370,10 @@ module tb_formal;
           dedup_valid[size][port] = open[bank] && !dedup_open && !ended[bank][port]
               && int'(arrivals[bank][port]) < DEPTH && chance(percent);
           for (int layer = 0; layer < int'(DEDUP_LAYERS); layer++) begin
-            dedup_segid[size][port][layer] = '{half: 1'($urandom), index: INDEX_W'($urandom_range(SEGS - 1))};
+            dedup_segid[size][port][layer] = '{
+                half: 1'($urandom),
+                index: INDEX_W'($urandom_range(SEGS - 1))
+            };
           end
         end
       end
