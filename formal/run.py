@@ -96,7 +96,7 @@ def run_job(source, build, job, task, timeout):
 
 def main():
     parser = argparse.ArgumentParser(description="Run every SymbiYosys job of formal/.")
-    parser.add_argument("--build-dir", type=Path, default=ROOT / "build" / "formal")
+    parser.add_argument("--build-dir", type=Path, default=ROOT / "build" / "proofs")
     parser.add_argument("--filter", help="run only jobs whose name matches")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=1800, help="seconds before a job is stopped")
