@@ -171,7 +171,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL | 100.0% of lines, 99.7% of branches (98.6% and 96.8% counted per instance), 30 of 31 cover points | 90%, every cover point | `make coverage` on the data of the `.ci/run` test step above |
-| formal proofs | 9 jobs pass: FIFO, stream slice, buffer slots, event order and retirement of the sequencer, link timers (unbounded), configuration lock (bounded, depth 10), buffer readout order (bounded, depth 12, not shown to be enough) | | `make formal` (`formal/README.rst`) |
+| formal proofs | 12 jobs pass: FIFO, stream slice, buffer slots, event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), buffer readout order (bounded, depth 12, not shown to be enough), remover slots and claims, remover survivor set (bounded, depth 9, not enough) | | `make formal` (`formal/README.rst`) |
 | mutants | 30 rows, 15 of them in control logic: 27 killed, m09 proved equivalent by eqy, m03 and m29 waived | 30 drawn, at most 2 waived | `make mutants` |
 | synthesis per unit at the slow corner | `tt_fit` +50 ps, `tt_fit_tables` +324 ps, `tt_dedup` -251 ps (estimate +102 ps), others as in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +443 ps; `tt_finder` +70 ps | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
@@ -210,9 +210,11 @@ Each figure names the target that measured it. Targets of the requirements are g
 - Layout was run for `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt`, `tt_fit` and `tt_link_input`
   at the default build, and for `tt_zsel`, `tt_fit_tables` and `tt_finder` at the small build.
   `tt_dedup` and the top have not been laid out.
-- Formal proofs of the duplicate remover (no candidate live twice, no two live candidates sharing
-  a segment, the final flag within a bound) are not written yet. The readout order proof of the
-  buffer is bounded at depth 12, which is not shown to be enough.
+- The formal proofs of the duplicate remover that no slot is live twice, that no two live
+  candidates share a segment and that the live set at final is the survivor set are bounded at
+  depth 9, which reaches one event per bank and no slot reused across events. The final flag bound
+  is proved. The readout order proof of the buffer is bounded at depth 12, which is not shown to be
+  enough.
 - Event queue entries are freed in event order. An event held at L2 keeps `busy_o` high once
   `2 * EVENTS` later events have arrived, even with free buffer slots, until its L2 strobe (or a
   later one that marks it lost) arrives.
