@@ -100,7 +100,7 @@ storage (default build)          size                                       kept
 ===============================  =========================================  ==============================================
 sorted streams                   18 x 128 entries x 37 bits                 flops
 segment store                    12 links x 2 banks x 64 x 25 bits          flops
-segment claims                   2 banks x 768 claims of 35 bits            flops
+segment claims                   2 banks x 768 claims of 35 bits and valid  flops
 candidate slots                  2 banks x 237                              flops (live bit, generation, owner port)
 track records                    2 banks x 237 x 64 bits                    one two-port register file per result port (9)
 segment rings                    12 x (16 slots x 64 words x 32 bits)       single-port SRAM, even and odd banks
@@ -143,7 +143,9 @@ one port strictly increase within an event.
 
 A claim holds the compact rank and the writer's slot and slot generation. That is 35 bits at the
 default build (rank 16, slot 8, generation 11), against 54 before (full rank 34, held flag 1, slot
-8, generation 11).
+8, generation 11). Each claim also has a valid bit, which the bank clear resets. A candidate that
+takes an invalid claim writes it and requests no drop, because an unwritten claim would otherwise
+name slot 0 at generation 0 and could drop a live candidate there.
 
 Pipeline
 ~~~~~~~~
@@ -204,11 +206,12 @@ slots per bank (237 at the default build). Live candidates hold disjoint claims 
 layers, so at most ``LINKS * SEGS_PER_LINK / 4`` are live. In the cycle of a refill at most ``P``
 slots are taken in S0 and ``2P`` are in S1 and S2, and ``P`` are reserved, because the slots given
 back or dropped in S2 join the free vector only in the next cycle. That leaves ``P`` slots of
-margin. A refill therefore always finds
-a free slot, and an intake port never waits.
-The pool can only run short if these counts are exceeded, which an assertion checks. A refill that
-finds no slot holds the port until a slot is given back or dropped, so an exhausted pool stalls
-but never loses a candidate.
+margin. A refill therefore always finds a free slot, and an intake port never waits.
+
+The pool cannot run short within these counts, which an assertion checks. A refill that finds no
+slot would leave its port without a reservation, so the port would hold its lane queue until a
+slot is given back or dropped. That branch is kept so that a fault in the counts stalls a lane
+instead of losing a candidate. No test can reach it, and its line is excluded from coverage.
 
 Latency bound
 ~~~~~~~~~~~~~

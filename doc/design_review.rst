@@ -3,8 +3,8 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had only the requirements and
 the plan. Each finding below was worked as a concrete case through the plan, and the plan was fixed
-before the RTL was written. A second reading of the plan added the R2 rows, and a reading of the
-remover at the lane rate added the R3 rows. The last column names the test or run that covers the
+before the RTL was written. A second reading of the plan added the R2 rows, a reading of the
+remover at the lane rate added the R3 rows, and a reading of its slot allocation added the R4 rows. The last column names the test or run that covers the
 case. The lifecycle models (``doc/lifecycle_model.rst``) found four more
 cases, which are listed there with their rule changes.
 
@@ -117,3 +117,18 @@ cases, which are listed there with their rule changes.
      - The full rank was given as 37 bits, which the fields of the specification do not give.
      - Corrected to 34 bits with its fields, and the old claim to 54 bits.
      - none needed
+   * - R4-1
+     - high
+     - The section did not say what an unwritten claim holds. Read as rank 0, slot 0 and generation 0, a candidate that takes such a claim on a segment nobody has used would drop the live candidate in slot 0 whenever that slot's generation is 0, for example an isolated first track after reset.
+     - Each claim has a valid bit, reset with its bank, and the take of an invalid claim requests no drop. The RTL already had the bit, and the section now describes it.
+     - dedup_random, dedup_chain and dedup_reuse at four, six and eight layers, which start from reset and from cleared banks, and every top-level test
+   * - R4-2
+     - low
+     - The offer-queue version of the slot allocation said the reservation pick was the only part of the allocator that depends on the intake, while the queue shift and the append position depend on the number of entries taken, and it called a select over at most P entries 2P-way.
+     - The offer queue was synthesized but missed the clock by more than the refill it replaced (``syn/README.rst``), so it was not kept and its text was withdrawn.
+     - none needed
+   * - R4-3
+     - low
+     - The exhausted-pool paragraph described a stall and resume that the slot count rules out, so no test can reach it, and the stall would hold a lane queue against the rule that lanes never wait on the remover.
+     - The section says the pool cannot run short within its counts, which an assertion checks, and that the refill-miss branch stays only so that a fault stalls a lane instead of losing a candidate. Its line is excluded from coverage with that reason.
+     - the pool assertion of the remover, ``dv/coverage_exclusions.txt``
