@@ -21,10 +21,18 @@ parameter          default  range      meaning
 ``EVENTS``         16       4 to 32    buffer slots of the multievent buffer
 =================  =======  =========  =====================================
 
-Derived sizes: ``LINKS = 2 * LAYERS`` (link ``2i`` is half-chamber 0 of layer ``i``, link ``2i+1``
-half-chamber 1), three z-channels, ``LAYERS - 3`` reference lanes per channel, event queue depth
-``2 * EVENTS``, candidate slots ``LINKS * SEGS_PER_LINK / 4 + 15 * (LAYERS - 3)``. A track needs at
-least four layers.
+The derived sizes are listed below. Link ``2i`` is half-chamber 0 of layer ``i`` and link ``2i+1`` is
+half-chamber 1. A track needs at least four layers.
+
+=============================  ==============================================
+size                           value
+=============================  ==============================================
+links                          ``LINKS = 2 * LAYERS``
+z-channels                     3
+reference lanes per channel    ``LAYERS - 3``
+event queue depth              ``2 * EVENTS``
+candidate slots                ``LINKS * SEGS_PER_LINK / 4 + 15 * (LAYERS - 3)``
+=============================  ==============================================
 
 Ports
 -----
@@ -55,7 +63,7 @@ port                    dir  width             description
 
 The links have no backpressure and the contribution port has no handshake. Both AXI4-Stream ports
 follow the AXI4-Stream rules (TVALID never waits for TREADY, TDATA and TLAST stay stable while TVALID is
-high and TREADY low). ``PSTRB`` is ignored (every write is a full word) and ``PPROT`` is ignored.
+high and TREADY low). ``PSTRB`` and ``PPROT`` are ignored, and every write is a full word.
 
 Reset
 -----
@@ -64,13 +72,13 @@ Reset
 release is synchronized, so the block leaves reset on the second rising edge of ``clk_i`` after
 ``rst_ni`` rises. While in reset:
 
-* ``busy_o`` is high, ``contrib_valid_o``, ``merger_tvalid_o`` and ``daq_tvalid_o`` are low;
-* link words, markers and strobes are ignored and not counted;
+* ``busy_o`` is high, and ``contrib_valid_o``, ``merger_tvalid_o`` and ``daq_tvalid_o`` are low.
+* Link words, markers and strobes are ignored and not counted.
 * ``pready_o`` is low, so an APB transfer started during reset waits and completes after reset.
 
 Every register, table and counter takes its reset value. The first cycle after reset is an ordinary
-cycle: a pretrigger, a link word or an APB access in that cycle is accepted. A reset in the middle of
-traffic discards every event in flight without a contribution word or readout.
+cycle, and a pretrigger, a link word or an APB access in that cycle is accepted. A reset in the
+middle of traffic discards every event in flight without a contribution word or readout.
 
 Segment word and marker
 -----------------------
@@ -100,15 +108,15 @@ flag and no tracks, and its words are buffered if it has a slot.
 
 Every word and marker on a link belongs to the oldest event that the link has not closed. A link
 closes an event at the marker, when its inactivity timer expires (``TIMEOUT`` cycles without a word of
-this event, counted from when the event became the link's oldest open event or from its last word),
-or when its event limit expires (``EVENT_LIMIT`` cycles from when the event became the link's oldest
-open event, whatever arrives). Both timers are disabled when set to zero. A marker in the expiry
-cycle closes the event without the timeout flag, and a word in the expiry cycle of the event limit
-still belongs to the event. Words arriving while a link
-has no open event are dropped and counted. The input of an event is closed when every link enabled in
-the event's configuration has closed it. A link disabled in the event's configuration still closes the
-event at its marker or timers, so that later words are attributed correctly, but its words are
-dropped (counted as words, neither buffered nor used) and its close is not awaited.
+this event, counted from when the event became the link's oldest open event or from its last word), or
+when its event limit expires (``EVENT_LIMIT`` cycles from when the event became the link's oldest open
+event, whatever arrives). Both timers are disabled when set to zero. A marker in the expiry cycle
+closes the event without the timeout flag, and a word in the expiry cycle of the event limit still
+belongs to the event. Words arriving while a link has no open event are dropped and counted. The input
+of an event is closed when every link enabled in the event's configuration has closed it. A link
+disabled in the event's configuration still closes the event at its marker or timers, so that later
+words are attributed correctly, but its words are dropped (counted as words, neither buffered nor
+used) and its close is not awaited.
 
 Per link and event, the accepted words are numbered from zero in arrival order (the segment index).
 A word with a parity error is buffered but not used for tracking. Words past ``SEGS_PER_LINK`` are
@@ -182,13 +190,12 @@ unlock, and the first banked write that completes after the commit is later than
 
 A bank is locked while any event tagged with it is in flight, from its pretrigger until every link,
 enabled or not, has closed the event and its contribution word has left. Banks are released in event
-order. After a swap the old active bank, now the shadow, stays
-locked until its events have drained. Then the new active bank is copied into it in one cycle, so the
-shadow again equals the committed configuration and software edits accumulate. An APB write to a
-banked register or table waits with ``PREADY`` low while the shadow is locked, while the copy is
-pending or while a commit is pending. The wait is bounded by the longest event in flight. Reads never
-wait. A commit in the same cycle as an end-of-event marker has no special effect, because the marker's
-event already holds its bank.
+order. After a swap the old active bank, now the shadow, stays locked until its events have drained.
+Then the new active bank is copied into it in one cycle, so the shadow again equals the committed
+configuration and software edits accumulate. An APB write to a banked register or table waits with
+``PREADY`` low while the shadow is locked, while the copy is pending or while a commit is pending. The
+wait is bounded by the longest event in flight. Reads never wait. A commit in the same cycle as an
+end-of-event marker has no special effect, because the marker's event already holds its bank.
 
 Arithmetic
 ----------
@@ -215,10 +222,10 @@ layer first on a tie (6 layers: 2, 3, 1; 4 layers: 1; 5 layers: 2, 1; 7 layers: 
 layers: 3, 4, 2, 5, 1). For channel ``c``, lane ``l`` with reference layer ``r`` and every entry
 ``R`` of the stream of layer ``r``:
 
-* for every other layer ``i``, the window holds the entries ``E`` of layer ``i`` with the same
-  subchannel and ``|E.yproj - R.yproj| <= DY[i]``, in stream order;
-* the hit on layer ``i`` is the first of the first two window entries with
-  ``|E.alpha - R.alpha| <= DA[i]``, if any;
+* For every other layer ``i``, the window holds the entries ``E`` of layer ``i`` with the same
+  subchannel and ``|E.yproj - R.yproj| <= DY[i]``, in stream order.
+* The hit on layer ``i`` is the first of the first two window entries with
+  ``|E.alpha - R.alpha| <= DA[i]``, if any.
 * ``R`` yields a candidate when ``R`` and its hits cover at least four layers.
 
 Every lane reports all of its candidates. A candidate holds its channel, lane, layer mask, one segment
@@ -250,8 +257,8 @@ layer mask ``m`` and hits ``(y_i, padrow_i, pid_i)``::
 1/4096 c/GeV. The tables are loaded so that ``a`` is the intercept in 160 um units, ``b`` the slope in
 units of 2^-15, ``K = -1/(0.3 B x_A x_B / 2)`` and ``C2 = (x_A + x_B)/(x_A x_B)`` scaled to these units,
 with ``x_A`` and ``x_B`` from equation 8.14 of section 8.2 "Computation of the Track Radius". A
-positive charge bends towards negative y as x grows, which gives a positive ``a``. ``K`` is loaded negative so that a positive charge gives a
-positive ``qpt``.
+positive charge bends towards negative y as x grows, which gives a positive ``a``. ``K`` is loaded
+negative so that a positive charge gives a positive ``qpt``.
 
 Trigger conditions. A survivor passes condition ``k`` when ``|qpt| <= QPT_LIMIT[k]``,
 ``pid >= PID_THR[k] * hits`` and its charge matches ``CHARGE[k]`` (0 or 3 any, 1 ``qpt > 0``, 2
@@ -271,8 +278,18 @@ take the whole packet, the packet is dropped, counted in ``CNT_MERGER_DROP``, an
 carries the number of packets dropped since the previous header was sent. Merger backpressure never
 stalls the trigger path.
 
-Header beat: ``[63:62] = 2'b10``, ``[61:54]`` dropped packets (saturating at 255), ``[53:44]`` track
-count, ``[43:32]`` zero, ``[31:24]`` configuration ID, ``[23:0]`` event number.
+Header beat:
+
+=====  =======  ==============================================
+bits   field    meaning
+=====  =======  ==============================================
+63:62  kind     ``2'b10``
+61:54  dropped  packets dropped, saturating at 255
+53:44  tracks   track count
+43:32  zero
+31:24  cfg_id   configuration ID
+23:0   evnum    event number
+=====  =======  ==============================================
 
 Track record beat:
 
@@ -290,24 +307,70 @@ bits   field      meaning
 13:0   ref_yproj  projected y of the reference segment
 =====  =========  =====================================
 
-Summary beat: ``[63:62] = 2'b11``, ``[61:48]`` zero, then three bits per link from bit 0 upwards
-(link ``j`` at ``[3j+2:3j]``: timeout, framing or capacity, parity).
+Summary beat:
+
+=========  ========  ==============================================
+bits       field     meaning
+=========  ========  ==============================================
+63:62      kind      ``2'b11``
+61:48      zero
+3j+2       timeout   link ``j``, timeout
+3j+1       framing   link ``j``, framing or capacity
+3j         parity    link ``j``, parity
+=========  ========  ==============================================
+
+The link fields start at bit 0 and go upwards, three bits per link.
 
 DAQ readout
 -----------
 
-Each L2-accepted event is read out as one packet, in event order:
+Each L2-accepted event is read out as one packet, in event order. The packet contains:
 
-* header: ``[63:62] = 2'b10``, ``[61]`` overflow (not stored), ``[60]`` not processed, ``[59:50]``
-  track count, ``[49:32]`` zero, ``[31:24]`` configuration ID, ``[23:0]`` event number;
-* per link, in link order: a block header ``[63:62] = 2'b00``, ``[61:58]`` link number, ``[57:54]``
-  errors (timeout, framing, parity, capacity), ``[53:8]`` zero, ``[7:0]`` word count, then the stored
-  words two per beat in index order (even index in ``[31:0]``, odd index in ``[63:32]``, a missing odd
-  word as zero);
-* a track block header ``[63:62] = 2'b01``, ``[61:10]`` zero, ``[9:0]`` track count, then one track
-  record per beat in the order they were written;
-* a trailer ``[63:62] = 2'b11`` with the per-link summary in the layout of the merger stream, with
+* A header.
+* Per link, in link order, a block header followed by the stored words, two per beat in index order
+  (even index in ``[31:0]``, odd index in ``[63:32]``, a missing odd word as zero).
+* A track block header followed by one track record per beat, in the order they were written.
+* A trailer ``[63:62] = 2'b11`` with the per-link summary in the layout of the merger stream, with
   TLAST.
+
+The stored words are the words accepted on enabled links, parity errors included, up to
+``SEGS_PER_LINK``.
+
+Header:
+
+=====  =============  =====================================
+bits   field          meaning
+=====  =============  =====================================
+63:62  kind           ``2'b10``
+61     overflow       overflow (not stored)
+60     not_processed  not processed
+59:50  tracks         track count
+49:32  zero
+31:24  cfg_id         configuration ID
+23:0   evnum          event number
+=====  =============  =====================================
+
+Link block header:
+
+=====  ======  =============================================
+bits   field   meaning
+=====  ======  =============================================
+63:62  kind    ``2'b00``
+61:58  link    link number
+57:54  errors  timeout, framing, parity, capacity
+53:8   zero
+7:0    words   word count
+=====  ======  =============================================
+
+Track block header:
+
+=====  ======  =============================================
+bits   field   meaning
+=====  ======  =============================================
+63:62  kind    ``2'b01``
+61:10  zero
+9:0    tracks  track count
+=====  ======  =============================================
 
 The errors in a link block and in the trailer are the link's close errors, whether or not the link is
 enabled in the event's configuration. A disabled link stores no word, so its word count is zero and it
@@ -318,8 +381,7 @@ A packet leaves only after every link, enabled or not, has closed the event, so 
 A disabled link with both timers at zero that never sends the marker therefore holds the readout of
 the event and of every later event.
 
-An event without a slot is read out as a header with the overflow bit set and TLAST. The stored words
-are the words accepted on enabled links, parity errors included, up to ``SEGS_PER_LINK``.
+An event without a slot is read out as a header with the overflow bit set and TLAST.
 
 Register map
 ------------
@@ -358,8 +420,8 @@ address         name                  kind  reset        fields
 
 Kind RO is read-only, WO write-only (reads zero), RW a direct register, B a banked register and T a
 banked table entry reached over the internal table bus. Layer ``i``, pad row ``p``, condition ``k``,
-link ``j`` and layer mask ``m`` count from zero; entries for layers, links or masks beyond the build read
-zero and ignore writes.
+link ``j`` and layer mask ``m`` count from zero. Entries for layers, links or masks beyond the build
+read zero and ignore writes.
 
 ``BUILD`` reads ``[3:0]`` layers, ``[15:8]`` ``SEGS_PER_LINK - 1``, ``[21:16]`` ``EVENTS``.
 
@@ -370,14 +432,40 @@ must read ``VERSION`` before any other access apart from ``ID``, and must not co
 when the major number differs from the one it was written for. A higher minor or patch number is
 compatible, so software can leave the registers and fields it does not know at their reset values.
 
-Event counters, at ``0x0040 + 4n``: n = 0 pretriggers, 1 not processed, 2 overflow (no slot), 3 lost
-L1, 4 lost L2, 5 stray L1, 6 stray L2, 7 late, 8 triggers, 9 merger drops, 10 readouts,
-11 ``CNT_QUEUE_FULL``. The pretrigger counter counts every pretrigger, dropped ones included.
+The event counters are placed at ``0x0040 + 4n``. The pretrigger counter counts every pretrigger,
+dropped ones included.
 
-Link counters, at ``0x0100 + 32j + 4n``: n = 0 words received, 1 parity errors, 2 framing errors,
-3 stray words and markers (no open event), 4 capacity drops, 5 timeouts. The word counter counts
-every word that is not a marker, stray and disabled-link words included. The parity counter counts
-every word or marker with bad parity. A marker is recognised by its y field even with a parity error.
+===  ==========================================
+n    event counter
+===  ==========================================
+0    pretriggers
+1    not processed
+2    overflow (no slot)
+3    lost L1
+4    lost L2
+5    stray L1
+6    stray L2
+7    late
+8    triggers
+9    merger drops
+10   readouts
+11   ``CNT_QUEUE_FULL``
+===  ==========================================
+
+The link counters are placed at ``0x0100 + 32j + 4n``. The word counter counts every word that is not
+a marker, stray and disabled-link words included. The parity counter counts every word or marker
+with bad parity. A marker is recognised by its y field even with a parity error.
+
+===  ==========================================
+n    link counter
+===  ==========================================
+0    words received
+1    parity errors
+2    framing errors
+3    stray words and markers (no open event)
+4    capacity drops
+5    timeouts
+===  ==========================================
 
 Where requests meet
 -------------------
