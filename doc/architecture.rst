@@ -60,10 +60,10 @@ signal                              from, to                   contract
 ==================================  =========================  ============================================================
 ``ev_open``, ``ev_tag``             seq to all                 one cycle after the pretrigger was sampled
 ``alloc``                           seq to meb                 same cycle as ``ev_open`` when the event gets a slot
-``close``                           link to seq, meb           once per event and link; not before the cycle in which the event's last ``proj`` and ``raw`` beat of this link were presented
+``close``                           link to seq, meb           once per event and link, and not before the cycle in which the event's last ``proj`` and ``raw`` beat of this link were presented
 ``raw``                             link to meb                one word per cycle, at least one cycle after ``alloc``
-``proj``                            link to zsel               processed events only; one word per cycle and link
-``stream``, ``count``               zsel to finder             a ``proj`` word presented in cycle t is in the stream from cycle t+2; stable from ``fe_start`` to ``fe_done``; empty after ``fe_done``
+``proj``                            link to zsel               processed events only, one word per cycle and link
+``stream``, ``count``               zsel to finder             a ``proj`` word presented in cycle t is in the stream from cycle t+2, stable from ``fe_start`` to ``fe_done`` and empty after ``fe_done``
 ``fe_start``                        seq to finders             at least one cycle after the last enabled link's ``close`` of the processed event
 ``walk_done``                       finder to top              one pulse per event, after the finder's last stream read
 ``cand``                            finder to dedup            valid/ready, one port per lane and channel, one candidate per port and cycle, each port in the order of its reference entries
@@ -71,14 +71,14 @@ signal                              from, to                   contract
 ``fit_req``                         dedup to fit               one per lane port and cycle, to the fit pipeline of that port, no backpressure
 ``seg_rd``, ``coef``, ``tilt``      fit to link, tables        data one cycle after the address
 ``res``                             fit to decision            fixed latency, no backpressure
-``live``, ``gen``, ``final``        dedup to decision, outfmt  ``final[b]`` rises when every channel's ``event_done`` of bank b is in and every accepted candidate is settled; ``live[b]`` and ``gen[b]`` are stable while ``final[b]`` is high; ``final[b]`` falls at the ``ev_open`` of the next processed event on bank b
+``live``, ``gen``, ``final``        dedup to decision, outfmt  ``final[b]`` rises when every channel's ``event_done`` of bank b is in and every accepted candidate is settled, and falls at the ``ev_open`` of the next processed event on bank b. ``live[b]`` and ``gen[b]`` are stable while ``final[b]`` is high
 ``dec_req``                         seq to decision            valid/ready in event order, once the event's input has closed
 ``dec_done``                        decision to seq            pulse in the cycle of the contribution word
 ``fmt``                             decision to outfmt         valid/ready in event order, every event
 ``rec_rd``                          outfmt to decision         record one cycle after the address
-``trk_wr``, ``trk_done``            outfmt to meb              one record per cycle; ``trk_done`` after the last record, for every slotted event
+``trk_wr``, ``trk_done``            outfmt to meb              one record per cycle, then ``trk_done`` after the last record, for every slotted event
 ``be_release``                      outfmt to seq              after the last record of a processed event was copied
-``meb_cmd``                         seq to meb                 valid/ready; ``MEB_FREE`` on a reject of a slotted event, ``MEB_READOUT`` on every L2 accept
+``meb_cmd``                         seq to meb                 valid/ready, ``MEB_FREE`` on a reject of a slotted event and ``MEB_READOUT`` on every L2 accept
 ``bank_acquire``, ``bank_release``  seq to cfg                 acquire with ``ev_open``, release with ``dec_done``
 ``bank_copy``                       cfg to tables              one-cycle pulse, the shadow takes the active bank's content
 ==================================  =========================  ============================================================
@@ -125,27 +125,35 @@ Intake width
 Each lane queue of each finder is an intake port of its own, so the remover has
 ``P = 3 * (LAYERS - 3)`` ports (3, 6, 9, 12 and 15 at four to eight layers). A port takes one
 candidate per cycle and is ready whenever it holds a reserved slot for the candidate's bank, which
-the slot allocation below guarantees. The lanes therefore never wait on the remover, and the walk
-bound W of the finder holds unchanged. The round-robin arbiter of the finder is gone.
+the slot allocation below guarantees. The lanes never wait on the remover, so the walk bound W of
+the finder holds and the finder needs no arbiter between its lanes.
 
 Compact rank
 ~~~~~~~~~~~~
 
 A lane reports its candidates in the order of its reference entries, and the stream is in strictly
 increasing key order, so within one lane the arrival order is the reference key order. The remover
-counts arrivals per bank, channel and lane (``seq``, cleared with the bank) and ranks by
-``{hits, ~channel, ~lane, ~seq}``. This orders every pair of candidates exactly as the rank of the
-specification, because the reference key is compared only between candidates of the same channel
-and lane. The rank is 16 bits at the default build (hits 4, channel 2, lane 3, seq 7) against 34
-with the full key (key 25: subchannel 3, yproj 14, half-chamber 1, index 7), and it is unique
-within an event. An assertion checks that the reference keys of
-one port strictly increase within an event.
+counts arrivals per bank, channel and lane (``seq``, cleared with the bank), and we rank by
+``{hits, ~channel, ~lane, ~seq}``. This orders every pair of candidates as the rank of the
+specification does, because the reference key is compared only between candidates of the same
+channel and lane. The rank is unique within an event. An assertion checks that the reference keys
+of one port strictly increase within an event.
 
-A claim holds the compact rank and the writer's slot and slot generation. That is 35 bits at the
-default build (rank 16, slot 8, generation 11), against 54 before (full rank 34, held flag 1, slot
-8, generation 11). Each claim also has a valid bit, which the bank clear resets. A candidate that
-takes an invalid claim writes it and requests no drop, because an unwritten claim would otherwise
-name slot 0 at generation 0 and could drop a live candidate there.
+A claim holds the compact rank and the writer's slot and slot generation. Each claim also has a
+valid bit, which the bank clear resets. A candidate that takes an invalid claim writes it and
+requests no drop, because an unwritten claim would otherwise name slot 0 at generation 0 and could
+drop a live candidate there. The widths at the default build are listed below, against the full key
+and the claim with a held flag that it replaced.
+
+====================  ====  ==========================================================
+field                 bits  contents
+====================  ====  ==========================================================
+compact rank          16    hits 4, channel 2, lane 3, seq 7
+full key              25    subchannel 3, yproj 14, half-chamber 1, index 7
+full rank             34    hits 4, channel 2, lane 3, full key 25
+claim                 35    compact rank 16, slot 8, generation 11
+claim with full rank  54    full rank 34, held flag 1, slot 8, generation 11
+====================  ====  ==========================================================
 
 Pipeline
 ~~~~~~~~
@@ -158,9 +166,9 @@ S1          read the claim of every hit segment for every port (``P x LAYERS`` r
             ``2 x 2 x SEGS_PER_LINK`` claims of the layer), forward the claims written by S2 in the
             same cycle, compare every pair of S1 candidates (shared segment per layer, rank order)
 S2          a port wins a segment when it outranks the claim and every S1 peer that shares the
-            segment; it is live when it wins all of its segments; write every won claim; drop the
-            writer of every claim taken when that writer is live and its generation still
-            matches; make the slot live or give it back; register the fit request of a live
+            segment, and it is live when it wins all of its segments. Write every won claim, drop
+            the writer of every claim taken when that writer is live and its generation still
+            matches, make the slot live or give it back, and register the fit request of a live
             candidate for the port's own fit pipeline
 ==========  =======================================================================================
 
@@ -177,31 +185,29 @@ raised whenever the slot returns to the pool, on a drop and on a give-back alike
 is applied only when the slot is live and its generation still matches. The generation counts past
 the largest number of candidates of one event and does not wrap within an event. A taker drops a
 writer in the same cycle as the taker is made live, so the live set is disjoint at every clock
-edge. The claim needs
-no held flag, so the live decision of a writer (an AND over its layers) stays out of the claim data
-and of the forward path.
+edge. The claim needs no held flag, which keeps the live decision of a writer (an AND over its
+layers) out of the claim data and of the forward path.
 
 Fit issue
 ~~~~~~~~~
 
 There is one fit pipeline per port, and the fit of every candidate that is live on arrival leaves
-S2 in a register. Candidates that are live on arrival and dropped later can outnumber
-the survivors many times over, for example when arrivals come in rising rank order. Because
-every port has its own pipeline, these fits cost no intake cycles. A fit result carries the slot
+S2 in a register. Candidates that are live on arrival and dropped later can outnumber the survivors
+many times over, for example when arrivals come in rising rank order. Because every port has its
+own pipeline, these fits cost no intake cycles. A fit result carries the slot
 and generation of its request, and the decision keeps it only while they still match the slot, so
 the result of a dropped candidate is ignored, and so is a late result whose slot was reused.
 
 Each fit pipeline reads one segment per layer from the segment stores, so each link store has
 ``P`` read ports, and the fit tables have ``P`` read ports. The decision takes ``P`` results per
-cycle into its slot table. Its survivor counts run on the live set after ``final``, as before, so
-neither the fit issue nor the counts limit the remover.
+cycle into its slot table. Its survivor counts run on the live set after ``final``, so neither the fit issue nor the counts limit the remover.
 
 Slot allocation
 ~~~~~~~~~~~~~~~
 
 Every port holds one reserved slot per bank. A consumed reservation is refilled in the same cycle
-from the free slots of the bank: the k-th port that needs a slot takes the k-th lowest free slot,
-found by a prefix count over the free vector. The pool has ``SLOTS = LINKS * SEGS_PER_LINK / 4 + 5P``
+from the free slots of the bank. The k-th port that needs a slot takes the k-th lowest free slot,
+which is found by a prefix count over the free vector. The pool has ``SLOTS = LINKS * SEGS_PER_LINK / 4 + 5P``
 slots per bank (237 at the default build). Live candidates hold disjoint claims on at least four
 layers, so at most ``LINKS * SEGS_PER_LINK / 4`` are live. In the cycle of a refill at most ``P``
 slots are taken in S0 and ``2P`` are in S1 and S2, and ``P`` are reserved, because the slots given
@@ -218,8 +224,9 @@ Latency bound
 
 With the intake at the lane rate, the last candidate of a channel enters S0 one cycle after the
 lane's queue received it, and its fit result leaves the fit pipeline 4 + F cycles later, where F is
-the fit latency. The bound at 32 segments per link (E = 64 stream entries) is then the sum of the
-measured stages and the walk bound W = E + (LAYERS - 1) * ceil(E/8):
+the fit latency. At 32 segments per link a stream holds at most E = 64 entries, and the finder walk
+takes at most W = E + (LAYERS - 1) * ceil(E/8) cycles, because entries below a window are skipped up
+to eight per cycle on each non-reference layer. The bound is the sum of the measured stages and W.
 
 =======  ====  ==================================================================
 layers   W     latency bound (link input 5, close and prefetch 4, queue 1, remover 4, fit F, decision 8)
@@ -244,13 +251,12 @@ slot.
 
 Around the remover, P sets the size of four more units:
 
-* ``P`` fit pipelines, each with ``2 x LAYERS + 7`` multiplies (19 at six layers, 23 at eight), so
-  171 multipliers at the default build and 345 at eight layers;
+* ``P`` fit pipelines, each with ``2 x LAYERS + 7`` multiplies (19 at six layers, 23 at eight).
+  That is 171 multipliers at the default build and 345 at eight layers.
 * ``P`` read ports on each of the link segment stores (12 stores of 2 x 64 x 25 bits at the default
-  build);
-* ``P`` read ports on the fit tables, which stay in flops because a macro has one read port
-  (``2^LAYERS x 18 x 16`` bits per bank, 36,864 bits in both banks at six layers, 147,456 at
-  eight);
+  build).
+* ``P`` read ports on the fit tables (``2^LAYERS x 18 x 16`` bits per bank, 36,864 bits in both
+  banks at six layers, 147,456 at eight). We keep them in flops because a macro has one read port.
 * ``P`` result writes per cycle into the decision's slot table.
 
 The cells and registers of ``tt_dedup``, ``tt_fit``, ``tt_fit_tables``, ``tt_link_input`` and
@@ -266,8 +272,8 @@ The write data of a claim is the writer's rank, slot and generation, which are a
 Latency budget
 --------------
 
-For events with up to 32 segments per link a stream holds at most E = 64 entries and the walk takes at
-most W = E + the sum over non-reference layers of ceil(E/8) cycles (104 at six layers, 120 at eight).
+The budget below is for the default build and events with up to 32 segments per link. The finder
+walk is the bound W of section "Latency bound" above.
 
 ===============================  ======
 stage                            cycles
@@ -281,9 +287,8 @@ decision and contribution port   8
 total                            140
 ===============================  ======
 
-The remover takes one candidate per lane port and cycle and never stalls a lane (see below), so
-the last candidate enters the claims a fixed number of cycles after the walk ends, at every layer
-count.
+Because the remover never stalls a lane, the last candidate enters the claims a fixed number of
+cycles after the walk ends, at every layer count.
 
 Clock budget
 ------------
@@ -291,6 +296,5 @@ Clock budget
 Each pipeline stage holds at most one 16x16 multiply or one 32-bit add at the slow corner. The fit
 pipeline reads its coefficients one cycle before it needs them and registers them itself, so no
 multiply starts from the table read mux, and it takes the q/pt product as two shorter products
-that the next stage adds. The loops
-that set the clock are the finder lane step, the sorter insert with its broadcast to every entry, and
+that the next stage adds. The loops that set the clock are the finder lane step, the sorter insert with its broadcast to every entry, and
 the claim look-up with its same-cycle conflicts between channels.
