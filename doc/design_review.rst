@@ -1,12 +1,12 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had only the requirements and
-the plan. Each finding below was worked as a concrete case through the plan, and the plan was fixed
-before the RTL was written. A second reading of the plan added the R2 rows, a reading of the
-remover at the lane rate added the R3 rows, and a reading of its slot allocation added the R4 rows. The last column names the test or run that covers the
-case. The lifecycle models (``doc/lifecycle_model.rst``) found four more
-cases, which are listed there with their rule changes.
+We reviewed the architecture plan before design work, with reviewers who had only the requirements
+and the plan. Each finding below was worked as a concrete case through the plan, and we fixed the
+plan before the RTL was written. A second reading of the plan added the R2 rows. Later readings of
+the remover at the lane rate and of its slot allocation added the R3 and R4 rows. The last column
+names the test or run that covers the case. The lifecycle models (``doc/lifecycle_model.rst``)
+found four more cases, which are listed there with their rule changes.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +25,7 @@ cases, which are listed there with their rule changes.
    * - DR-2
      - high
      - With every slot taken, strobes matched through slot descriptors apply event 100's strobes to event 101. An L1 arriving while the slot fills was dropped.
-     - One event queue with an entry for every event. Strobes match by event number. A later number rejects the skipped events as lost. A strobe may precede the decision.
+     - One event queue holds an entry for every event. Strobes match by event number, and a later number rejects the skipped events as lost. A strobe may precede the decision.
      - top_dr2_buffer_full, top_dr2_early_l1, top_dr2_lost_l2, event_seq
    * - DR-3
      - high
@@ -35,12 +35,12 @@ cases, which are listed there with their rule changes.
    * - DR-4
      - high
      - 44 six-layer tracks give 132 candidates, over the 128 slots, and which are lost depends on arrival order.
-     - Per-segment claims give the survivor rule in any order. Slots are segments / 4 plus margin, reused with a generation count.
+     - Per-segment claims give the survivor rule in any order. There are segments / 4 slots plus a margin, reused with a generation count.
      - top_dr4_dense_tracks, dedup_dense
    * - DR-5
      - high
-     - Back-to-back events at 32 segments per link: the second waits for the first walk, near 292 cycles.
-     - One event in the front end at a time. An event is processed only when the previous walk has ended, and busy covers this.
+     - With back-to-back events at 32 segments per link, the second waits for the first walk, near 292 cycles.
+     - The front end holds one event at a time. An event is processed only when the previous walk has ended, and busy covers this.
      - top_dr5_back_to_back
    * - DR-6
      - high
@@ -55,12 +55,12 @@ cases, which are listed there with their rule changes.
    * - DR-8
      - medium
      - The DAQ reads a link's ring while the same link receives 64 words, and the readout drops to half rate.
-     - Even and odd word banks per ring, so a clash costs one cycle.
+     - Each ring has even and odd word banks, so a clash costs one cycle.
      - top_dr8_daq_rate, meb_readout_rate
    * - DR-9
      - medium
      - With strict ring-order allocation one held slot blocks every new event.
-     - Allocate the next free slot in ring order.
+     - The buffer allocates the next free slot in ring order.
      - top_dr9_oldest_held, meb_alloc_order, formal job meb_slots
    * - DR-10
      - medium
@@ -110,12 +110,12 @@ cases, which are listed there with their rule changes.
    * - R3-4
      - low
      - The sentence on the one-hot forward contradicted itself.
-     - Reworded: at most one S2 write matches an S1 read.
+     - The sentence now says that at most one S2 write matches an S1 read.
      - none needed
    * - R3-5
      - low
      - The full rank was given as 37 bits, which the fields of the specification do not give.
-     - Corrected to 34 bits with its fields, and the old claim to 54 bits.
+     - The full rank is now given as 34 bits with its fields, and the old claim as 54 bits.
      - none needed
    * - R4-1
      - high
