@@ -104,7 +104,7 @@ segment claims                   2 banks x 768 claims of 35 bits and valid  flop
 candidate slots                  2 banks x 237                              flops (live bit, generation, owner port)
 track records                    2 banks x 237 x 64 bits                    one two-port register file per result port (9)
 segment rings                    12 x (16 slots x 64 words x 32 bits)       single-port SRAM, even and odd banks
-track ring                       16 slots x 196 x 64 bits                   single-port SRAM, even and odd banks
+track ring                       16 slots x 238 x 64 bits                   single-port SRAM, even and odd banks
 fit tables                       2 banks x 64 masks x 14 coefficients x 16  flops
 merger queue                     200 x 64 bits, with the last flag          two-port register file, flag and head in flops
 ===============================  =========================================  ==============================================
@@ -255,9 +255,10 @@ Around the remover, P sets the size of four more units:
   That is 171 multipliers at the default build and 345 at eight layers.
 * ``P`` read ports on each of the link segment stores (12 stores of 2 x 64 x 25 bits at the default
   build).
-* ``P`` read ports on the fit tables (``2^LAYERS x 18 x 16`` bits per bank, 36,864 bits in both
-  banks at six layers, 147,456 at eight). We keep them in flops because a macro has one read port.
-* ``P`` result writes per cycle into the decision's slot table.
+* ``P`` read ports on the fit tables (``2^LAYERS x (2 x LAYERS + 2) x 16`` bits per bank, 28,672
+  bits in both banks at six layers, 147,456 at eight). We keep them in flops because a macro has
+  one read port.
+* ``P`` result writes per cycle into the decision's track records, one register file per port.
 
 The cells and registers of ``tt_dedup``, ``tt_fit``, ``tt_fit_tables``, ``tt_link_input`` and
 ``tt_decision`` are measured by ``make synth-unit-MODULE`` and recorded in ``syn/README.rst``
