@@ -715,6 +715,22 @@ module tb_dedup_env
     end
   endtask
 
+  // Segment n of a layer among those that the dropped candidate, its taker and the stale-claim
+  // taker of the reuse test leave free
+  function automatic tt_segid_t filler_segid(int layer, int n);
+    int found;
+    found = 0;
+    for (int position = 0; position < 2 * int'(SEGS); position++) begin
+      tt_segid_t segid;
+      segid = '{half: 1'(position / int'(SEGS)), index: INDEX_W'(position % int'(SEGS))};
+      if (segid.index == INDEX_W'(layer)) continue;
+      if (segid.half && segid.index == INDEX_W'(int'(SEGS) - 1 - layer)) continue;
+      if (found == n) return segid;
+      found++;
+    end
+    return '0;
+  endfunction
+
   // A dropped candidate leaves claims that name its slot. Once the slot holds a new survivor, a
   // candidate that takes such a stale claim must not drop the new occupant.
   task automatic test_reuse();
@@ -728,14 +744,12 @@ module tb_dedup_env
       int low_port;
       int high_port;
       int slot;
-      int next_index;
       bit reused;
       bank = 1'(round % 2);
       low_port = int'(PORTS) - 1 - int'(rnd(LANES));
       high_port = int'(rnd(LANES));
       open_event(bank);
       @(posedge clk);
-      next_index = 0;
       low = new_cand(bank, low_port, draw_mask(low_port, int'(LAYERS)));
       for (int l = 0; l < int'(LAYERS); l++) low.segid[l] = '{half: 1'b0, index: INDEX_W'(l)};
       push_cand(low, 0);
@@ -747,22 +761,15 @@ module tb_dedup_env
       high.segid[ref_layer(low_port%int'(LANES))] = low.segid[ref_layer(low_port%int'(LANES))];
       push_cand(high, 0);
       wait_fits(bank, 2);
-      // Disjoint candidates until one takes the freed slot. Past the number of distinct fillers a
-      // filler repeats an earlier one and gets no fit, so the search stops there.
+      // Disjoint candidates on one port until one takes the freed slot. The port takes a new slot
+      // for each of them, so the freed slot reaches it after the slots ahead of it in the pool.
+      // The search stops when the segments that no other candidate of the round uses run out.
       reused = 0;
-      for (int n = 0; n < 2 * (int'(SEGS) - 2 * int'(LAYERS)) - 1 && !reused; n++) begin
+      for (int n = 0; n < 2 * int'(SEGS) - 3 && !reused; n++) begin
         tt_cand_t filler;
-        int port;
         int count;
-        port   = n % int'(PORTS);
-        filler = new_cand(bank, port, draw_mask(port, int'(LAYERS)));
-        next_index++;
-        for (int l = 0; l < int'(LAYERS); l++) begin
-          filler.segid[l] = '{
-              half: 1'(next_index % 2),
-              index: INDEX_W'(int'(LAYERS) + (next_index / 2) % (int'(SEGS) - 2 * int'(LAYERS)))
-          };
-        end
+        filler = new_cand(bank, int'(LANES), draw_mask(int'(LANES), int'(LAYERS)));
+        for (int l = 0; l < int'(LAYERS); l++) filler.segid[l] = filler_segid(l, n);
         count = fits[bank].size();
         push_cand(filler, 0);
         wait_fits(bank, count + 1);
