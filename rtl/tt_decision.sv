@@ -234,7 +234,8 @@ module tt_decision
         endcase
         if (sel_cond[k].pair) charge_ok = positive_q[sel_bank_q][s];
         count_bits[k][s] = live && pass_q[sel_bank_q][s][k] && charge_ok;
-        count_bits[NUM_CONDITIONS+k][s] = live && pass_q[sel_bank_q][s][k] && negative_q[sel_bank_q][s];
+        count_bits[NUM_CONDITIONS+k][s] =
+            live && pass_q[sel_bank_q][s][k] && negative_q[sel_bank_q][s];
       end
       count_bits[SurvivorCount][s] = live;
       count_bits[MissingCount][s]  = live && !current;
@@ -266,8 +267,8 @@ module tt_decision
     end
   end
 
-  assign counts_ready = tag_final_q[CountLatency-1] && tag_bank_q[CountLatency-1] == dec_req_i.be_bank
-      && count[MissingCount] == '0;
+  assign counts_ready = tag_final_q[CountLatency-1]
+      && tag_bank_q[CountLatency-1] == dec_req_i.be_bank && count[MissingCount] == '0;
 
   // REQUEST ACCEPT
   logic                             busy_q;

@@ -381,9 +381,10 @@ module tt_dedup
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
       for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-        holder_live[port][layer] = live_span[s2_q[port].cand.be_bank][s2_claim_q[port][layer].slot] &&
-            gen_span[s2_q[port].cand.be_bank][s2_claim_q[port][layer].slot] ==
-            s2_claim_q[port][layer].gen;
+        holder_live[port][layer] =
+            live_span[s2_q[port].cand.be_bank][s2_claim_q[port][layer].slot]
+            && gen_span[s2_q[port].cand.be_bank][s2_claim_q[port][layer].slot]
+            == s2_claim_q[port][layer].gen;
       end
     end
   end
@@ -524,7 +525,8 @@ module tt_dedup
     else $error("candidate of port %0d after its bank was final", port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fit_valid_o[port] |-> live_q[fit_req_o[port].cand.be_bank][fit_req_o[port].cslot[SLOT_IDX_W-1:0]])
+        fit_valid_o[port] |->
+        live_q[fit_req_o[port].cand.be_bank][fit_req_o[port].cslot[SLOT_IDX_W-1:0]])
     else $error("fit issued for a slot that is not live");
 
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank

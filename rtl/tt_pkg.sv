@@ -71,8 +71,8 @@ package tt_pkg;
     return build.channels * tt_lanes(build);
   endfunction
 
-  // Live candidates hold disjoint claims on at least four layers, and each port can hold four more
-  // slots (its reservation, the one it takes in S0 and the two stages behind it), plus one of margin.
+  // Live candidates hold disjoint claims on at least four layers. Each port can hold four more
+  // slots (its reservation, the one it takes in S0 and the two stages behind it) and one of margin.
   function automatic int unsigned tt_cand_slots(tt_build_t build);
     return tt_links(build) * build.segs_per_link / 4 + 5 * tt_ports(build);
   endfunction
