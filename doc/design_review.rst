@@ -121,7 +121,7 @@ found four more cases, which are listed there with their rule changes.
      - high
      - The section did not say what an unwritten claim holds. Read as rank 0, slot 0 and generation 0, a candidate that takes such a claim on a segment nobody has used would drop the live candidate in slot 0 whenever that slot's generation is 0, for example an isolated first track after reset.
      - Each claim has a valid bit, reset with its bank, and the take of an invalid claim requests no drop. The RTL already had the bit, and the section now describes it.
-     - dedup_random, dedup_chain and dedup_reuse at four, six and eight layers, which start from reset and from cleared banks, and every top-level test
+     - dedup_random, dedup_chain and dedup_reuse at four, six and eight layers, which start from reset and from cleared banks. A copy of the remover that ignores the valid bit fails all three at six layers.
    * - R4-2
      - low
      - The offer-queue version of the slot allocation said the reservation pick was the only part of the allocator that depends on the intake, while the queue shift and the append position depend on the number of entries taken, and it called a select over at most P entries 2P-way.
