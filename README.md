@@ -175,7 +175,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | mutants | 30 rows, 15 of them in control logic: 27 killed, m09 proved equivalent by eqy, m03 and m29 waived | 30 drawn, at most 2 waived | `make mutants` |
 | synthesis per unit at the slow corner | every unit meets the clock in the report but `tt_dedup`, which misses by 251 ps (layout estimate +102 ps) on its slot allocator; `tt_fit` +50 ps, `tt_fit_tables` +324 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +443 ps; `tt_finder` +70 ps | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
-| synthesis of the whole default build at the slow corner | 3,320,640 cells, -468.5 ps (estimate -197 ps), all 200 worst endpoints in the remover's slot allocator | 2,600 ps | `make synth SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
+| synthesis of the whole default build at the slow corner | 3,104,633 cells, 316,980 registers, 461,893 um2, no latch; -480.6 ps in the report (layout estimate -174 ps), all 200 worst endpoints in the remover's slot allocator | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build), `tt_zsel` and `tt_dedup` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_zsel_small`, `tt_dedup_small`), then `make equiv` |
 | layout of `tt_fit`, `tt_link_input` (default build, nine read ports), `tt_fit_tables` and `tt_finder` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_fit`, `tt_link_input_default`, `tt_fit_tables_small` and `tt_finder_small`, then `make equiv` |
 | layout of `tt_decision` (small build, three register files) | routed, no DRC violation, setup and hold met at both corners (third run, register files placed by a script), equivalent to RTL; the first two runs left 319 and 655 router DRC violations | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_decision_small`, `make equiv PNR_TOP=tt_decision_small` |
@@ -183,42 +183,23 @@ Each figure names the target that measured it. Targets of the requirements are g
 
 ## Known issues
 
-- `top_dr10_merger_stall` stopped reaching its target in the clean-clone run. Its 60 events sent
-  during the merger stall fitted in the merger queue, so no packet was dropped, although every
-  packet and word still matched the model. The test relied on enough tracks to overflow the queue,
-  and the testbench's random streams moved when the cover points were added. It now sends 120
-  events during the stall, which overflows the queue whatever the track counts are (55 packets
-  dropped with seed `holly`, test passes). The whole suite has not been run again since.
-- `make coverage` is back in CI but has not yet passed a clean-clone run. On the last one it failed
-  only on the failing test above, on the merger-drop cover point that this test hits, and on two
-  exclusions whose lines had moved (since corrected).
-- `make mutants` is back in CI. The whole table has passed on this machine, but not yet in a
-  clean-clone run of `.ci/run`. The runner needs the history of `dv/mutants/mutants.tsv` and of the
-  RTL to follow moved lines, so CI must not use a shallow clone.
 - The slot allocator of the duplicate remover misses 2,600 ps at the slow corner by 251 ps in the
   synthesis report (`make synth-unit-tt_dedup`), on the loop from the free vector through the
   prefix count and the pick of each port's slot back to the free vector. The layout estimate meets
-  the clock with 102 ps to spare. One attempt so far.
-- The whole default build (`make synth` with `SYNTH_KEEP`, repeated units built once) gives
-  3,320,640 cells, 344,965 registers and 484,299 um2 with no latch, and misses 2,600 ps by 468.5 ps
-  in the report and 197 ps in the layout estimate. The 200 worst endpoints are all in the slot
-  allocator above (`syn/README.rst`).
-- The remover took one port per finder lane, which gives one fit pipeline per port and as many read
-  ports on the link segment stores, the fit tables and the decision's result table. `tt_dedup` grew
-  from 632,000 to 935,000 cells. At nine ports `tt_link_input`, `tt_finder` and `tt_decision` meet
-  2,600 ps in synthesis (`syn/README.rst`). The whole build has not been synthesized again since.
-- Layout was run for `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt`, `tt_fit` and `tt_link_input`
-  at the default build, and for `tt_zsel`, `tt_fit_tables` and `tt_finder` at the small build.
-  `tt_dedup` and the top have not been laid out.
+  the clock with 102 ps to spare. A second version with an offer queue, which took the search out
+  of the intake path, gave -258 ps and -321 ps and was not kept (`syn/README.rst`). The next step
+  is a search over alternate halves of the free vector in two cycles, with P more slots in the pool.
+- The whole default build (`make synth`) misses 2,600 ps by 480.6 ps in the report and 174 ps in the
+  layout estimate. The 200 worst endpoints are all in the slot allocator above, and no path between
+  units is among them.
 - The formal proofs of the duplicate remover that no slot is live twice, that no two live
   candidates share a segment and that the live set at final is the survivor set are bounded at
-  depth 9, which reaches one event per bank and no slot reused across events. The final flag bound
-  is proved. The readout order proof of the buffer is bounded at depth 12, which is not shown to be
-  enough.
+  depth 9, which reaches one event per bank and no slot reused across events. Slot reuse is
+  checked in simulation only. The final flag bound is proved. The readout order proof of the
+  buffer is bounded at depth 12, which is not shown to be enough.
 - Event queue entries are freed in event order. An event held at L2 keeps `busy_o` high once
   `2 * EVENTS` later events have arrived, even with free buffer slots, until its L2 strobe (or a
   later one that marks it lost) arrives.
-- Only part of the suite has been run in the four-state simulator (`make sim-alt`).
 - q/pt itself cannot reach saturation with tables built from the detector geometry. Saturation is
   exercised on the intermediate values of the fit (`top_case_saturation`, `top_pt_saturation`).
 - The later-work items of the requirements (neighbour-sector exchange, charge-based PID, displaced
