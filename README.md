@@ -173,7 +173,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | line and branch coverage of the RTL | 100.0% of lines, 99.7% of branches (98.6% and 96.8% counted per instance), 30 of 31 cover points | 90%, every cover point | `make coverage` on the data of the `.ci/run` test step above |
 | formal proofs | 12 jobs pass: FIFO, stream slice, buffer slots, event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), buffer readout order (bounded, depth 12, not shown to be enough), remover slots and claims, remover survivor set (bounded, depth 9, not enough) | | `make formal` (`formal/README.rst`) |
 | mutants | 30 rows, 15 of them in control logic: 27 killed, m09 proved equivalent by eqy, m03 and m29 waived | 30 drawn, at most 2 waived | `make mutants` |
-| synthesis per unit at the slow corner | every unit meets the clock in the report but `tt_dedup`, which misses by 251 ps (layout estimate +102 ps) on its slot allocator; `tt_fit` +50 ps, `tt_fit_tables` +324 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` |
+| synthesis per unit at the slow corner | every unit meets the clock in the report but `tt_dedup`, which misses by 251 ps (layout estimate +102 ps) on its slot allocator; `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +443 ps; `tt_finder` +70 ps | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
 | synthesis of the whole default build at the slow corner | 3,104,633 cells, 316,980 registers, 461,893 um2, no latch; -480.6 ps in the report (layout estimate -174 ps), all 200 worst endpoints in the remover's slot allocator | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build), `tt_zsel` and `tt_dedup` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_zsel_small`, `tt_dedup_small`), then `make equiv` |
