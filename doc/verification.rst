@@ -142,6 +142,9 @@ top_reconfig_quick          300 events with 10 random rewrites and commits, some
                             pretrigger pinned to the commit
 top_reconfig_acceptance     2,000 events with 50 rewrites of windows, coefficients,       DR-7, R2-4
                             conditions and link masks
+top_reconfig_pinned         300 events with 30 rewrites, whose seed lands pinned          DR-7, R2-4
+                            pretriggers in the access cycle of a commit and the cycle
+                            after it
 top_broken_links            parity and framing errors, missing markers, silent and        DR-1, R2-3
                             babbling links with short timers
 top_dr1_silent_link         a link falls silent in A while B is pretriggered, with B's    DR-1
@@ -245,7 +248,7 @@ covergroup and coverpoint               where sampled and bins                  
                                         with hits on both half-chambers                   top_broken_links
 ``commit_cg.commit_on_marker``          APB and link ports, a marker in the access cycle  top_commit_at_marker
                                         of a ``COMMIT`` write
-``commit_cg.commit_meets_pretrigger``   APB and pretrigger ports, a pretrigger in the     top_reconfig_quick
+``commit_cg.commit_meets_pretrigger``   APB and pretrigger ports, a pretrigger in the     top_reconfig_pinned
                                         access cycle of a ``COMMIT`` write
                                         (``access_cycle``) or the cycle after it
                                         (``cycle_after``)

@@ -102,60 +102,46 @@ The test runner builds every testbench in one make run whose job slots (one per 
 `-j N` to change) are shared with the tests. Verilator's C++ output is split into small files
 (`--output-split 3000 --output-split-cfuncs 300`), so the C++ of all testbenches compiles side by
 side, and the tests of a testbench start as soon as it is built. Each testbench is built once, with
-coverage counters, and shared by all its tests.
+coverage counters, and shared by all its tests. The coverage step reads the counters of that run,
+so the suite runs once per CI run.
 
-The evaluation code of the models and Verilator's runtime library are compiled at `-O1`.
-Constructors and initial values run once and are compiled at `-O0`, which is also Verilator's
-default for them. Verilator cannot split a coroutine, so the initial block of the top-level
-testbench, with every task it calls inlined, is one C++ function of 72,000 lines (5.2 MB in
-`l4s16e4`). At `-O1` that one file took longer than the rest of its build together, so a C++ file
-above 1 MB that holds a coroutine is compiled at `-O0` as well (`dv/run_tests.py`). The unit
-testbenches of the finder and the fit have such files too.
+The evaluation code is compiled at `-O1`. Constructors and initial values run once and are
+compiled at `-O0`, as are C++ files above 1 MB that hold a coroutine. Verilator cannot split a
+coroutine, and the initial block of the top-level testbench, with every task it calls inlined, is
+one function of 72,000 lines. At `-O1` that one file took longer than the rest of its build. We
+built `dv/tb/l4s16e4` both ways at `-j2` on a loaded machine, so only the CPU times compare well:
 
-We built `dv/tb/l4s16e4` with coverage counters before and after this change, at `-j2` on the
-shared machine (load 20 to 37 on 8 cores, so the wall times are long and only roughly comparable,
-and the CPU times count more):
+| build of `dv/tb/l4s16e4` | CPU time | wall time | measured by |
+|---|---|---|---|
+| everything at `-O1` | 1,205 s | 2,911 s | `dv/run_tests.py` build flags |
+| constructors and the coroutine file at `-O0` | 720 s | 1,796 s | `dv/run_tests.py` build flags |
 
-| build of `dv/tb/l4s16e4` | CPU time | wall time | coroutine file | measured by |
-|---|---|---|---|---|
-| everything at `-O1` | 1,205 s | 2,911 s | more than 540 s of CPU, compiling for about 45 minutes up to the end of the build | `dv/run_tests.py` build flags |
-| constructors and the coroutine file at `-O0` | 720 s | 1,796 s | 53 s of CPU, 152 s | `dv/run_tests.py` build flags |
+Both builds wrote the same coverage data for `top_l4_smoke` and `top_l4_random_bp`, and the slower
+test ran about 8% longer on the second. The six top-level builds differ in their parameters, so
+they cannot share one testbench.
 
-Both builds wrote identical coverage data for `top_l4_smoke` and `top_l4_random_bp`. The slower
-test ran about 8% longer on the second build (2.5 s against 2.4 s of CPU, three runs each). The
-same file is on the longest path of every top-level build. The whole suite has not been run with
-these flags yet.
+The mutant step builds the unit testbenches of the table without counters, runs every named test
+on the unchanged RTL, then rebuilds one testbench per mutant through `ccache`, one mutant per core.
+The runner follows a row's line through the history of the RTL when it has moved, and falls back
+to the row's text when the history is shallow.
 
-Other savings were looked at and not taken. The testbench's own line counters, which
-`make coverage` does not read, are 2% of the generated C++ of a top-level build. Compiling the
-runtime library at `-O0` saves about 4 s per testbench, and the scheduler of every test lives there.
-The six top-level builds differ in their parameters, so they cannot share one testbench.
-
-A clean-clone run of `.ci/run` on the 8-core machine, with no other job running, took these times
-before the build flags above and before the coverage and mutant steps returned to the script:
+A clean-clone run of `.ci/run` with an empty HOME on the 8-core machine took these times. The
+simulator ran a second copy of the suite on two cores during most of the test step, so the test
+time is longer than on a quiet machine.
 
 | step | result | time | measured by |
 |---|---|---|---|
-| lint, six builds | passed | 210 s | `.ci/run` |
-| test, 128 tests in 18 testbenches with coverage counters | 127 passed, 1 failed (`top_dr10_merger_stall`, since changed, see the known issues) | 2,242 s | `.ci/run` |
-| coverage report from that run | failed, on the failing test, its cover point and two stale exclusions | 4 s | `.ci/run` |
-| elab | passed | 8 s | `.ci/run` |
-| formal, nine jobs side by side | passed | 199 s | `.ci/run` |
+| lint, six builds | passed | 235 s | `.ci/run` |
+| test, 130 tests in 18 testbenches with coverage counters | 130 passed | 2,544 s | `.ci/run` |
+| coverage | failed on two exclusions whose lines had moved and on one cover point, since fixed (see below) | 5 s | `.ci/run` |
+| elab | passed | 7 s | `.ci/run` |
+| formal, twelve jobs | passed | 269 s | `.ci/run` |
+| mutants, 30 rows | 27 killed, 1 proved, 2 waived | 527 s | `.ci/run` |
+| total | | 3,588 s | `.ci/run` |
 
-The slowest builds were the top-level testbenches: 1,738 s for `dv/tb` and 2,150 s for
-`dv/tb/l8s128e32`, nearly all of it C++ compilation. The previous runner took 45 to 55 minutes for
-lint, test, elab and formal.
-
-The mutant step builds the unit testbenches of the table once more without counters and runs every
-named test on the unchanged RTL, then rebuilds one testbench per mutant through `ccache`, several
-mutants at once (one per core by default). Proofs and the mutants of the slowest testbenches start
-first. On the shared machine (load 20 to 37 on 8 cores) with `MUTANT_ARGS=-j3`, the whole table
-took 42 minutes and 1,858 s of CPU before the build flags above, and 44 minutes and 2,162 s of CPU
-after them, with a cold `ccache` both times. The six decision tests are the slowest of the baseline
-(about 1,100 s together on this machine), and the watchdog kill of m23 (400,000 cycles) is the
-longest single mutant. The CPU time spread over eight free cores is under five minutes, but the
-step has not been timed on a quiet machine, and its wall time in CI is still to be measured by a
-clean-clone run.
+The coverage failure was fixed by moving two exclusions to the lines that the `VERSION` register
+had shifted and by adding `top_reconfig_pinned`, and a second clean-clone run of `make test` and
+`make coverage` then passed (COV2_LINE).
 
 ## Measured results
 
@@ -172,7 +158,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL | 100.0% of lines, 99.7% of branches (98.6% and 96.8% counted per instance), 30 of 31 cover points | 90%, every cover point | `make coverage` on the data of the `.ci/run` test step above |
 | formal proofs | 12 jobs pass: FIFO, stream slice, buffer slots, event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), buffer readout order (bounded, depth 12, not shown to be enough), remover slots and claims, remover survivor set (bounded, depth 9, not enough) | | `make formal` (`formal/README.rst`) |
-| mutants | 30 rows, 15 of them in control logic: 27 killed, m09 proved equivalent by eqy, m03 and m29 waived | 30 drawn, at most 2 waived | `make mutants` |
+| mutants | 30 rows, 15 of them in control logic: 27 killed, m09 proved equivalent by eqy, m03 and m29 waived | 30 drawn, at most 2 waived | `make mutants` (in `.ci/run`) |
 | synthesis per unit at the slow corner | every unit meets the clock in the report but `tt_dedup`, which misses by 251 ps (layout estimate +102 ps) on its slot allocator; `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +443 ps; `tt_finder` +70 ps | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
 | synthesis of the whole default build at the slow corner | 3,104,633 cells, 316,980 registers, 461,893 um2, no latch; -480.6 ps in the report (layout estimate -174 ps), all 200 worst endpoints in the remover's slot allocator | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
@@ -180,6 +166,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | layout of `tt_fit`, `tt_link_input` (default build, nine read ports), `tt_fit_tables` and `tt_finder` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_fit`, `tt_link_input_default`, `tt_fit_tables_small` and `tt_finder_small`, then `make equiv` |
 | layout of `tt_decision` (small build, three register files) | routed, no DRC violation, setup and hold met at both corners (third run, register files placed by a script), equivalent to RTL; the first two runs left 319 and 655 router DRC violations | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_decision_small`, `make equiv PNR_TOP=tt_decision_small` |
 | gate-level run of the synthesized small build, RTL after the remover change | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified) | | `make gls NUM_CORES=2` (`syn/README.rst`) |
+| whole suite in the four-state simulator | 130 of 130 tests passed (2,123 s at two jobs), every test but `top_reconfig_pinned`, which was added after the run | | `make sim-alt TEST_ARGS="-j 2"` |
 
 ## Known issues
 
@@ -197,6 +184,11 @@ Each figure names the target that measured it. Targets of the requirements are g
   depth 9, which reaches one event per bank and no slot reused across events. Slot reuse is
   checked in simulation only. The final flag bound is proved. The readout order proof of the
   buffer is bounded at depth 12, which is not shown to be enough.
+- The cover point of a pretrigger in the access cycle of a commit is hit only through the seed of
+  `top_reconfig_pinned`, which lands two pinned pretriggers in that cycle. The reconfiguration
+  test pins pretriggers at random and lands few of them, so a change of the testbench's random
+  streams can move the point again. A test that pins every commit in both cycles would not depend
+  on the seed.
 - Event queue entries are freed in event order. An event held at L2 keeps `busy_o` high once
   `2 * EVENTS` later events have arrived, even with free buffer slots, until its L2 strobe (or a
   later one that marks it lost) arrives.
