@@ -26,15 +26,16 @@ This is release 1.0 of the block. The read-only `VERSION` register at `0x001C` r
 software checks its major number before it configures the block (`doc/interface.rst`, register
 map). The release has:
 
-- two links per layer (twelve at the default six layers), tracks rebuilt in three z-channels per
+- Two links per layer (twelve at the default six layers), tracks rebuilt in three z-channels per
   layer, q/pt from a table-driven fit without a divider, and one contribution word per event from
-  eight trigger conditions;
-- a merger stream, and a multievent buffer with DAQ readout at one beat per cycle;
-- an APB4 register file with active and shadow banks and a commit point between events;
-- six shipped builds, from 4 layers, 16 segments per link and 4 events (`small`) to 8 layers, 128
-  segments and 32 events (`large`), with 6, 64 and 16 as the default;
-- the reference model, the unit and top-level tests, the formal proofs and the synthesis, layout,
-  equivalence and gate-level flow.
+  eight trigger conditions.
+- A merger stream, and a multievent buffer with DAQ readout at one beat per cycle.
+- An APB4 register file with active and shadow banks and a commit point between events.
+- Six shipped builds, from 4 layers, 16 segments per link and 4 events (`small`) to 8 layers, 128
+  segments and 32 events (`large`). The default is 6 layers, 64 segments and 16 events.
+- The reference model, the unit and top-level tests, the formal proofs, and the synthesis, layout,
+  equivalence and gate-level flow. The block is laid out unit by unit, some units at the `small`
+  build, because it is far above the 40,000 cells that the layout flow takes as one block here.
 
 The measured-results table below gives every figure beside the requirement's target, with the make
 target that measured it. The known issues list what is not met or not yet run.
