@@ -35,7 +35,7 @@ map). The release has:
   segments and 32 events (`large`). The default is 6 layers, 64 segments and 16 events.
 - The reference model, the unit and top-level tests, the formal proofs, and the synthesis, layout,
   equivalence and gate-level flow. The block is laid out unit by unit, some units at the `small`
-  build, because it is far above the 40,000 cells that the layout flow takes as one block here.
+  build, as the requirements allow for a block past 40,000 cells (`syn/README.rst`).
 
 The measured-results table below gives every figure beside the requirement's target, with the make
 target that measured it. The known issues list what is not met or not yet run.
