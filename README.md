@@ -142,7 +142,8 @@ time is longer than on a quiet machine.
 
 The coverage failure was fixed by moving two exclusions to the lines that the `VERSION` register
 had shifted and by adding `top_reconfig_pinned`, and a second clean-clone run of `make test` and
-`make coverage` then passed (COV2_LINE).
+`make coverage` then passed (131 tests passed in 1,853 s with no other job on the machine, and
+coverage passed as in the row below).
 
 ## Measured results
 
@@ -157,7 +158,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | efficiency, pt >= 3 GeV/c, five or more layers, 200 noise segments per event | 97.86% (504 of 515, misses printed) | 95% | `make test` (`physics_noise200`) |
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
-| line and branch coverage of the RTL | 100.0% of lines, 99.7% of branches (98.6% and 96.8% counted per instance), 30 of 31 cover points | 90%, every cover point | `make coverage` on the data of the `.ci/run` test step above |
+| line and branch coverage of the RTL | 100.0% of lines and 100.0% of branches (98.6% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
 | formal proofs | 12 jobs pass: FIFO, stream slice, buffer slots, event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), buffer readout order (bounded, depth 12, not shown to be enough), remover slots and claims, remover survivor set (bounded, depth 9, not enough) | | `make formal` (`formal/README.rst`) |
 | mutants | 30 rows, 15 of them in control logic: 27 killed, m09 proved equivalent by eqy, m03 and m29 waived | 30 drawn, at most 2 waived | `make mutants` (in `.ci/run`) |
 | synthesis per unit at the slow corner | every unit meets the clock in the report but `tt_dedup`, which misses by 251 ps (layout estimate +102 ps) on its slot allocator; `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` |
