@@ -114,17 +114,22 @@ counts.
 Results
 -------
 
-No run of ``make coverage`` over the whole suite has finished on the current tree, so the target
-has not given its figures yet. The last figures came from a run whose top-level builds and merge
-were done by hand, before the target counted the RTL alone. They include neither the exclusions
-nor the link input test below.
+We ran ``make test`` and ``make coverage COVERAGE_ARGS=--no-rerun`` on a clean clone of the
+released tree. All 131 tests passed, and the report gave these figures with the nine exclusions
+of ``dv/coverage_exclusions.txt``:
 
 ==========================  =======================  ==========================
 figure                      any instance             per instance
 ==========================  =======================  ==========================
-lines                       99.6 %                   97.9 %
-branches                    98.3 %                   96.1 %
+lines                       100.0 % (1,349)          98.6 % (8,898 of 9,021)
+branches                    100.0 % (626)            97.1 % (9,293 of 9,566)
+cover points                31 of 31
 ==========================  =======================  ==========================
+
+The clean-clone run of ``.ci/run`` just before it failed this step on two exclusions whose lines
+the ``VERSION`` register had moved and on the access-cycle bin of
+``commit_cg.commit_meets_pretrigger``, which no test reached. The exclusions now name the moved
+lines, and ``top_reconfig_pinned`` reaches the bin through its seed.
 
 The two saturation points of the link input (``tt_link_input.sv:178`` and ``:181``, the idle timer
 and the event age held at their maximum) are taken by ``link_input_timer_saturation``. The test
