@@ -324,6 +324,21 @@ Results
 Failing tests stay in ``dv/tests.txt``, and ``dv/known_failures.txt`` names those that wait for a
 design change.
 
+Release run
+~~~~~~~~~~~
+
+The released tree passed every test in both simulators, with ``dv/known_failures.txt`` empty:
+
+==============================================  ========================  ==========================
+run                                             result                    target
+==============================================  ========================  ==========================
+Verilator with coverage counters, clean clone   131 of 131 in 1,853 s     ``make test``
+four-state simulator, two jobs                  130 of 130 in 2,123 s     ``make sim-alt``
+==============================================  ========================  ==========================
+
+The four-state run came before ``top_reconfig_pinned`` was added. The coverage figures of the
+Verilator run are in ``doc/coverage.rst``.
+
 Close errors of disabled links
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
