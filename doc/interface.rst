@@ -486,3 +486,392 @@ candidates of several lanes claim one segment in a cycle  outcome is the rank ru
 track records within an event                             order is free, on both streams
 buffer write and readout on one SRAM bank                 the write goes first, the read waits one cycle
 ========================================================  =========================================================
+
+Segment exchange
+----------------
+
+This part is specified but not yet built. The block of this release has none of its ports,
+registers or fields, and every section above describes the block as released.
+
+The sectors of the tracker form a ring in azimuth. Each block sends the segments of its two edge
+bands to its neighbours and takes theirs in return, so that a track that crosses a sector boundary
+between layers is found with all of its segments. The lower neighbour is sector s-1, on the side of
+negative y, and the upper neighbour is sector s+1. Imported segments are moved into this sector's
+frame, projected like local segments and sorted into the same streams. After duplicate removal an
+ownership rule decides which of the two sectors reports a track that uses imports.
+
+We assume that every block of the ring samples each trigger strobe, with its event number, in the
+same cycle, and that neighbours are wired port to port in the core clock domain, so a beat present
+at ``xout_hi`` of sector s in cycle t is present at ``xin_lo`` of sector s+1 in cycle t.
+
+Edge capacity
+~~~~~~~~~~~~~
+
+At most ``EDGE_SEGS`` words per layer, side and event are forwarded. It is fixed by the layer count,
+``EDGE_SEGS = 20 - 2 * LAYERS``, and ``BUILD[27:24]`` reads it.
+
+With up to 32 segments per link and up to ``EDGE_SEGS`` edge words per layer and side, the
+contribution word of every block must leave within 192 cycles of the last word or marker of the
+event on any enabled link of the block or of its two neighbours. ``EDGE_SEGS`` is the largest value
+whose budget meets this. The budget adds the forwarding bound below, the receiver pipeline (7), an
+insertion tail of ``EDGE_SEGS`` cycles, the walk ``W = E + (LAYERS - 1) * ceil(E/8)`` over the longer
+streams (``E = 64 + 2 * EDGE_SEGS``) and the remaining stages of the released pipeline (31). Section
+"Segment exchange" of the microarchitecture lists the stages.
+
+======  =============  ==========  ===  ===  ======
+layers  ``EDGE_SEGS``  forwarding  E    W    budget
+======  =============  ==========  ===  ===  ======
+4       12             17          88   121  188
+5       10             15          84   128  191
+6       8              13          80   130  189
+7       6              11          76   136  191
+8       4              9           72   135  186
+======  =============  ==========  ===  ===  ======
+
+Ports
+~~~~~
+
+There are four port groups with one lane per layer. Lane ``i`` carries layer ``i``. The lanes have
+no backpressure. ``xout_hi`` of sector s is wired to ``xin_lo`` of sector s+1, and ``xout_lo`` of
+sector s to ``xin_hi`` of sector s-1.
+
+========================  ===  ===========  ==================================================
+port                      dir  width        description
+========================  ===  ===========  ==================================================
+``xout_lo_valid_o``       out  LAYERS       beat present, to the lower neighbour
+``xout_lo_data_o``        out  LAYERS x 32  beat word
+``xout_lo_half_o``        out  LAYERS       half-chamber of a data beat, zero on other beats
+``xout_lo_parity_o``      out  LAYERS       odd parity
+``xout_hi_*_o``           out  as above     the same four, to the upper neighbour
+``xin_lo_*_i``            in   as above     the same four, from the lower neighbour
+``xin_hi_*_i``            in   as above     the same four, from the upper neighbour
+========================  ===  ===========  ==================================================
+
+Beats
+~~~~~
+
+A lane carries exchange events. Each is a header, the data beats and a marker. The parity bit makes
+the number of ones in ``{parity, half, word}`` odd, over the word as sent. Valid is not covered.
+
+A data beat carries a segment word with bit 12, the sign of y, cleared. The sign is implied by the
+side, because a lower band never reaches y = 0 and an upper band never goes below it. The receiver
+restores it. ``xin_lo`` takes the upper band of sector s-1 and sets bit 12 to 0, and ``xin_hi``
+takes the lower band of sector s+1 and sets it to 1. Header and marker are control beats with bit 12 set, so a
+control beat is told from a data beat by bit 12 alone and a header from a marker by bit 31. Bits
+shown as zero are sent as zero and ignored on receipt.
+
+Header:
+
+=====  ========  ===========================
+bits   field     meaning
+=====  ========  ===========================
+31     kind      0
+30:25  zero
+24:13  evnum_hi  event number, bits 23:12
+12     control   1
+11:0   evnum_lo  event number, bits 11:0
+=====  ========  ===========================
+
+Marker:
+
+=====  =============  ======================================================
+bits   field          meaning
+=====  =============  ======================================================
+31     kind           1
+30     not_processed  the sender did not process the event
+29     disabled       the output is disabled in the event's configuration
+28     truncated      edge words past ``EDGE_SEGS`` were left out
+27     deadline       edge words at or after the deadline were left out
+26:13  zero
+12     control        1
+11:8   zero
+7:0    count          data beats of the exchange event
+=====  =============  ======================================================
+
+Sending
+~~~~~~~
+
+A word of layer ``i`` is a lower-edge word when its raw y is below zero and at most ``EDGE_LO[i]``,
+and an upper-edge word when its y is zero or more and at least ``EDGE_HI[i]``. Lower-edge words are
+offered to ``xout_lo`` and upper-edge words to ``xout_hi``. An edge word is forwarded on its side
+when all of these hold:
+
+* the event is processed and the output of the side is enabled in the event's configuration;
+* the word is used for tracking (enabled link, good parity, within ``SEGS_PER_LINK``);
+* it was at its link port before the deadline cycle;
+* fewer than ``EDGE_SEGS`` words of its layer have been forwarded on that side in the event.
+
+Words are taken in the order in which they were at the link ports, half-chamber 0 first when both
+links of the layer present one in the same cycle. An edge word that meets the first two conditions
+and is not forwarded is left out of this block's tracking as well, so that both sectors track the
+same segments of the band. It is still buffered and read out here. With the output disabled, edge
+words are tracked as usual. A block never reads out imported words, because their own block does.
+
+For every event that the block opens, each of the ``2 * LAYERS`` lanes sends one exchange event, in
+event order. The header leaves at most three cycles after the pretrigger when no earlier exchange
+event is queued on the lane. A processed event with the output enabled sends its forwarded words
+and then the marker, once every link enabled in the event's configuration has closed the event or
+at the deadline, whichever is first. A not-processed event, and an event whose configuration
+disables the output, sends the header and the marker at once, with ``not_processed`` or
+``disabled`` set and a count of zero.
+
+The deadline cycle of an event is the cycle of its pretrigger plus ``XCHG_DEADLINE``. A word
+present at its link port in that cycle or later is after the deadline. Zero does not disable the
+deadline. Every word is then after it, and the exchange event carries no data.
+
+Forwarding bound
+~~~~~~~~~~~~~~~~
+
+A data beat leaves at most ``D_FWD = 5 + EDGE_SEGS`` cycles after its word was at the link port.
+The marker leaves at most ``D_FWD`` cycles after the earlier of the deadline cycle and the cycle in
+which the last enabled link closed the event (its marker at the port or its timer expiry). This
+holds when no earlier exchange event is still queued on the lane at the event's pretrigger, which
+is the case when the central trigger processor holds pretriggers while ``busy_o`` is asserted.
+Otherwise every earlier exchange event ahead of it adds at most two cycles, and every beat leaves
+within ``D_MAX = D_FWD + 2 * QUEUE_DEPTH`` cycles, where ``QUEUE_DEPTH = 2 * EVENTS``.
+
+Receiving
+~~~~~~~~~
+
+Each lane of an input that is enabled in the event's configuration awaits the processed event
+that is in the front end, from its pretrigger until the lane closes it. Exchange event numbers are
+compared modulo 2^24. With ``d = (header number - awaited number) mod 2^24``, the header matches
+when ``d = 0``, is newer when ``0 < d < 2^23`` and is stale when ``d >= 2^23``. The beats of an
+exchange event are handled by its header:
+
+* A matching header opens the exchange event. Its data beats are numbered from zero in arrival
+  order, parity errors included. A data beat with good parity and a number below ``EDGE_SEGS`` is
+  imported with that number as its index. Later beats are dropped with the capacity error. Its
+  marker closes the awaited event on the lane.
+* A stale header opens an exchange event that is dropped, marker included, and the lane keeps
+  waiting.
+* A newer header closes the awaited event on the lane as missing, and its own exchange event is
+  dropped.
+* A header that arrives while the lane awaits no event is unawaited, and its exchange event is
+  dropped. This covers an input that is disabled, a block with no processed event in the front end
+  and a lane that has already closed the event.
+
+Beats of a dropped exchange event are counted as received, and as parity errors where they
+have one, and have no other effect. A header with
+bad parity opens a dropped exchange event, because its number cannot be trusted. A data beat or
+marker while no exchange event is open is stray, dropped and counted as a framing error. A header
+while an exchange event is open ends that event with a framing error, and closes the awaited event
+on the lane if it was the open one, before the header itself is handled. Bit 12 is trusted even
+with a parity error. A marker with bad parity closes its exchange event with the parity error and
+without the count check, and any other marker whose count differs from the data beats received has
+the count error.
+
+A lane that has not closed the awaited event by the cycle of its pretrigger plus
+``XCHG_DEADLINE + D_MAX`` closes it in that cycle with the timeout, with ``XCHG_DEADLINE`` from the
+event's bank. A marker of the matching exchange event present at the port in that cycle closes it
+without the timeout. Whatever arrives
+of the exchange event after a timeout is dropped.
+
+An input side has closed the event when all ``LAYERS`` of its lanes have. The input of a processed
+event is closed when every link and every exchange input enabled in its configuration has closed it.
+Imports that arrived before a close with an error stay in the streams, since the number match
+places them in the right event. For the late flag, the cycle in which a lane of an enabled input
+closed the event (its closing beat at the port, or the timeout cycle) counts as an input of the
+event.
+
+Transform and projection
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An import of layer ``i`` from side ``s`` is moved into this sector's frame with the banked
+coefficients of that layer and side, which the host derives from the geometry::
+
+    y'    = sat14(A[s][i] + ((B[s][i] * y) >>> K[s][i]))
+    defl' = sat8(defl + C[s][i])
+
+``sat14`` clamps to -8192..8191 and ``sat8`` to -128..127. Pad row and PID pass unchanged. A
+saturation of either result is counted and is not an error.
+
+=========  =====  ========  =========================================
+value      bits   signed    note
+=========  =====  ========  =========================================
+``y``      13     yes       sign restored from the side
+``defl``   7      yes
+``A``      14     yes
+``B``      16     yes
+``K``      4      no        0 to 15
+``C``      8      yes
+``y'``     14     yes
+``defl'``  8      yes
+=========  =====  ========  =========================================
+
+Local and imported segments share one projection, written with the wider inputs::
+
+    yproj = sat14(y + ((YPROJ_C[i] * defl + 32) >>> 6))
+    alpha = sat12(defl + ((ALPHA_C[i] * y + 2048) >>> 12))
+
+A local segment enters with its own y and deflection, and for it ``sat14`` never acts, so this is
+the projection of section "Arithmetic". An import enters with ``y'`` and ``defl'``.
+
+Tracking with imports
+~~~~~~~~~~~~~~~~~~~~~
+
+A segment id becomes ``(source, index)``. The 2-bit source is 0 and 1 for link half-chambers 0 and
+1, 2 for an import from the lower neighbour and 3 for one from the upper neighbour. For a local
+segment the source is the half-chamber, so every local rule stays as it was. The stream key is
+``{subchannel, yproj, source, index}``, and the reference key of the rank is the same. Imports join
+the z-channel streams of their layer by pad row. A stream of one layer and channel holds up to
+``2 * SEGS_PER_LINK + 2 * EDGE_SEGS`` entries. Two candidates share when some layer holds the same
+``(source, index)`` in both. In the fit, ``y_i`` of an imported hit is ``y'``, ``yp_i`` is kept to
+14 bits as for a local hit, and its PID enters the sum.
+
+Ownership is applied to the survivors of duplicate removal, so a survivor that is later ceded has
+still removed the candidates that share with it. A survivor with ``L`` local hits (source 0 or 1)
+and ``M`` imported hits (source 2 or 3) is kept when ``L > M``, or when ``L = M`` and every imported
+hit has source 3. Otherwise it is ceded. A ceded track is not counted by the trigger conditions or
+in the ``tracks`` fields, not sent to the merger and not written to the track ring, and the
+ceded-track counter counts it. A track without imports is always kept.
+
+Exactly once
+~~~~~~~~~~~~
+
+A track T that crosses the boundary between sectors s and s+1 is reported by exactly one of the two
+when all of these hold for the event:
+
+* both blocks processed it, and neither has ``xchg_error`` set;
+* both used the same banked settings, which scheduled commits give;
+* every hit of T, and every hit of every candidate in either block that shares a segment with T,
+  lies in the upper band of s and the lower band of s+1, and both blocks form the same candidates
+  from these segments in their own frames.
+
+The tie rule gives the track to the lower sector, whose imports come from its upper neighbour.
+Events that miss the first condition are flagged by ``xchg_error`` or ``not_processed`` in one of
+the blocks, and so are events that a late scheduled commit puts on different settings. The host
+sets the bands at least two candidate spans wide, to keep the last condition. With the exchange
+enabled the host commits with ``COMMIT_AT``, because an immediate commit lands at a different event
+in each block.
+
+Event outputs
+~~~~~~~~~~~~~
+
+Bit 54 of the contribution word becomes ``xchg_error``, and bit 55 stays reserved. For a processed
+event it is set when any of these holds:
+
+* an input enabled in the event's configuration closed the event on some lane as missing, by the
+  timeout, or with a parity, framing, count or capacity error;
+* a marker of the matching exchange event on such an input has ``not_processed``, ``disabled``,
+  ``truncated`` or ``deadline`` set;
+* an output enabled in the event's configuration left out an edge word of the event;
+* the event took the old bank because a scheduled commit was late.
+
+It is clear for a not-processed event. The DAQ trailer carries the status of each side, in bits
+``[54:48]`` for the lower side and ``[61:55]`` for the upper side. The merger summary beat is
+unchanged. The bits of a side whose input or output is disabled in the event's configuration are
+zero, and so are all of them for a not-processed event.
+
+===  ==================================================================
+bit  status of the side
+===  ==================================================================
++0   receive error, parity, framing, count or capacity on some lane
++1   missing on some lane
++2   timeout on some lane
++3   a marker with ``not_processed`` or ``disabled``
++4   a marker with ``truncated`` or ``deadline``
++5   this block's output left out edge words past ``EDGE_SEGS``
++6   this block's output left out edge words after the deadline
+===  ==================================================================
+
+The track record has no reserved bit, so the source of the reference segment is split between two
+existing fields. Bit 21 holds its low bit, which is the half-chamber for a local reference and 0 or
+1 for a lower or upper import. The kind is ``2'b01`` for a local reference and ``2'b00`` for an
+imported one. Both streams find their records by position, from the track counts of the headers,
+so the new kind needs no other framing. ``ref_index`` holds the index within the source. Every other
+field keeps its place. The merger stream and the DAQ track block carry the same record.
+
+Scheduled commit
+~~~~~~~~~~~~~~~~
+
+A write of an event number N to ``COMMIT_AT`` requests a scheduled commit. Every pretrigger sampled
+after the access cycle, dropped ones included, is compared with N, and it is at or after N when
+``(number - N) mod 2^24 < 2^23``. At the first such pretrigger the swap happens in the pretrigger's
+cycle when the shadow is unlocked there, so the event takes the new bank. When the shadow is
+locked, the swap follows in the first cycle in which it is unlocked. ``STATUS[5]`` is then set, the
+late-commit counter counts one, and every event pretriggered from that pretrigger until the swap
+takes the old bank, with ``xchg_error`` set when it is processed. ``STATUS[4]`` is high from the access cycle until the
+swap. A banked write while it is high completes at once with ``PSLVERR`` and changes nothing,
+because waiting for an event number could hold the bus without bound. After the swap the copy
+follows as after an immediate commit.
+
+Registers
+~~~~~~~~~
+
+The new registers follow the rules of section "Register map". Side ``s`` is 0 for the lower and 1
+for the upper neighbour. The exchange release reads ``VERSION`` 1.1.0.
+
+==============  ===================  ====  ===========  ================================================
+address         name                 kind  reset        fields
+==============  ===================  ====  ===========  ================================================
+0x0004          ``BUILD``            RO    build        adds ``[27:24]`` ``EDGE_SEGS``
+0x0008          ``STATUS``           RO    0            adds ``[4]`` scheduled commit pending, ``[5]`` late commit, cleared by the next write of ``COMMIT`` or ``COMMIT_AT``
+0x0020          ``COMMIT_AT``        RW    0            ``[23:0]`` event number, a write requests a scheduled commit
+0x0070          event counter 12     RO    0            ceded tracks
+0x0074          event counter 13     RO    0            late commits
+0x0078          event counter 14     RO    0            events with ``xchg_error``
+0x0300+64s+4n   exchange counters    RO    0            side ``s``, see below
+0x1014          ``XCHG_ENABLE``      B     0            ``[0]`` input lower, ``[1]`` input upper, ``[2]`` output lower, ``[3]`` output upper
+0x1018          ``XCHG_DEADLINE``    B     1024         ``[15:0]`` deadline in cycles after the pretrigger
+0x1060+4i       ``EDGE[i]``          B     0x10003000   ``[13:0]`` ``EDGE_LO[i]``, ``[29:16]`` ``EDGE_HI[i]``, both signed, empty bands at reset
+0x1200+64s+8i   ``XFORM_OFS[s][i]``  B     0            ``[13:0]`` ``A``, ``[23:16]`` ``C``, both signed
+0x1204+64s+8i   ``XFORM_MUL[s][i]``  B     0            ``[15:0]`` ``B`` signed, ``[19:16]`` ``K``
+==============  ===================  ====  ===========  ================================================
+
+The exchange counters are placed at ``0x0300 + 64s + 4n``, 32 bits each and wrapping, and
+``CNT_CLEAR`` clears them. Counters 0 to 10 count what the input of the side receives, whether or
+not it is enabled. Counters 11 to 13 count what its output sends or leaves out.
+
+===  =======================================================================
+n    exchange counter
+===  =======================================================================
+0    beats received
+1    parity errors
+2    framing errors (stray beats, a header inside an open exchange event)
+3    count errors
+4    capacity drops
+5    stale exchange events
+6    newer exchange events
+7    unawaited exchange events
+8    missing exchange events
+9    timeouts
+10   transform saturations
+11   data beats sent
+12   edge words left out past ``EDGE_SEGS``
+13   edge words left out after the deadline
+===  =======================================================================
+
+Reset
+~~~~~
+
+While the block is in reset, every ``xout`` valid is low and ``xin`` beats are ignored and not
+counted. After reset each lane is between exchange events. The first beat the block sends on a lane
+is the header of the first event it opens, and its receiver treats beats up to the next header as
+stray. The exchange registers take their reset values, so both inputs and both outputs are disabled
+and every exchange event carries the ``disabled`` flag until the host configures the block again
+and a scheduled commit lands.
+
+A neighbour sees the lane stop, usually without a marker. Its receiver ends the open exchange event
+at the next header with a framing error, or closes the awaited event at the timeout. An event that
+the reset block never opens is missing there. Either way the neighbour's affected events carry
+``xchg_error``, and no import moves into another event.
+
+Where exchange requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=======================================================  ============================================================
+case                                                     outcome
+=======================================================  ============================================================
+``COMMIT`` write while a scheduled commit is pending     the scheduled commit is cancelled, the swap follows the rule of an immediate commit
+``COMMIT`` write in the cycle a scheduled commit lands   the scheduled swap happens, and the commit request swaps again once the copy is done, which changes no setting
+``COMMIT_AT`` naming a past number                       the swap lands at the next pretrigger
+``COMMIT_AT`` write while a scheduled commit is pending  the new number replaces the old one
+pretrigger in the access cycle of a ``COMMIT_AT`` write  not compared, the next pretrigger is
+header for a newer event while an older one is open      the older ends with a framing error, then the header is handled by the rules of section "Receiving"
+matching marker and the receiver timeout in one cycle    the marker closes the event without the timeout
+header in the cycle of its own event's pretrigger        it matches
+two edge words of a layer with one forward place left    half-chamber 0 is forwarded, half-chamber 1 is left out as truncated
+edge word in the deadline cycle                          after the deadline, left out
+last link marker in the deadline cycle                   nothing is left out, so the marker has no ``deadline`` flag
+=======================================================  ============================================================
