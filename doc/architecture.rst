@@ -299,3 +299,184 @@ pipeline reads its coefficients one cycle before it needs them and registers the
 multiply starts from the table read mux, and it takes the q/pt product as two shorter products
 that the next stage adds. The loops that set the clock are the finder lane step, the sorter insert with its broadcast to every entry, and
 the claim look-up with its same-cycle conflicts between channels.
+
+Segment exchange
+----------------
+
+This section describes the exchange of the interface specification (section "Segment exchange").
+It is not yet built, and no unit below exists in this release.
+
+.. code-block:: text
+
+   tt_link_input xL --edge--> tt_xchg_out (lo, hi) --> xout lanes
+        ^ proj                     |  withhold back to the link
+        |                          +--> xout_done --> tt_event_seq
+   xin lanes --> tt_xchg_in (lo, hi): checks, transform, tt_projection --> import queue of tt_zsel
+                      | import store <-- fit hit reads
+                      +--> xin_close --> tt_event_seq
+
+Units
+~~~~~
+
+=================  ==========================  ==========================================================
+unit               instances                   job
+=================  ==========================  ==========================================================
+``tt_xchg_out``    2 (lower, upper)            edge words of every layer into its lane, header, marker, cut
+``tt_xchg_in``     2 (lower, upper)            lane checks, event matching, timeout, transform, import store
+``tt_projection``  LINKS + 2 x LAYERS          projection of one segment, shared by link and receiver lanes
+=================  ==========================  ==========================================================
+
+``tt_link_input`` takes its projection from ``tt_projection`` instead of its own lines, and the
+receiver lanes instantiate the same module. Local words enter with y and deflection sign-extended
+to 14 and 8 bits, so there is one description of the arithmetic and no copy to keep in step.
+
+Internal interfaces
+~~~~~~~~~~~~~~~~~~~
+
+=========================  =========================  ==============================================================
+signal                     from, to                   contract
+=========================  =========================  ==============================================================
+``edge``                   link to xchg_out           a word used for tracking in a processed event, with its two edge marks and deadline flag, three cycles after the port
+``withhold``               xchg_out to link           one cycle after ``edge``, the word is left out of tracking, and the link drops it from ``proj``
+``close``                  link to xchg_out           as today, the collector sends the marker once the enabled links have closed
+``xout_done``              xchg_out to seq            one pulse per event and side when the marker has left, with the output status
+``import``                 xchg_in to zsel            per layer and side, one projected import per cycle with source and index
+``xin_close``              xchg_in to seq             once per awaited event and side, with the status, not before its last ``import`` was presented
+``import_idle``            zsel to seq                the layer's import queue is empty
+``imp_rd``                 fit to xchg_in             ``P`` read ports per side, data one cycle after the address
+``commit_at``              cfg to seq                 the scheduled event number and its pending bit
+``commit_due``             seq to cfg                 a pretrigger sampled in this cycle is at or after the scheduled number
+=========================  =========================  ==============================================================
+
+Collector
+~~~~~~~~~
+
+Each collector keeps a list of the events it still has to announce, filled by ``ev_open`` with the
+event number, processed flag and the bank's enable bit. The list has ``QUEUE_DEPTH`` entries and
+cannot overflow, because the sequencer frees neither the bank nor the queue entry of an event
+before both collectors have reported its marker. Only the oldest entry can have data beats.
+
+Per layer the collector takes up to two edge words per cycle from the two links, half-chamber 0
+first. A counter per layer compares the words forwarded so far with ``EDGE_SEGS``, and the
+deadline flag comes from the link input, which compares the port cycle of the word with the
+event's deadline. Words that pass go into the lane FIFO of ``EDGE_SEGS + 2`` beats. Words that do
+not pass raise ``withhold`` in the next cycle, in time for the link input to clear the word before
+its projection output register. The lane FIFO sends one beat per cycle, and the marker joins it
+behind the last data beat.
+
+Receiver
+~~~~~~~~
+
+Each lane has an input register, a check stage and a four-stage datapath to the zsel. The check
+stage tests parity and bit 12, compares the header number with the awaited number and numbers the
+data beats. The transform takes two stages (the 16 x 13 product, then shift, add and saturate),
+and ``tt_projection`` takes two more. The import queue of the zsel adds one cycle, so an import is
+presented to the sorter seven cycles after its beat was at the port.
+
+The awaited event is held once per side, because every lane of a side awaits the same event. It
+holds the number, the pretrigger time, the bank and the timeout cycle, ``XCHG_DEADLINE + D_MAX``
+after the pretrigger. Each lane keeps its own close status and reports to a side-level AND, and the
+side sends ``xin_close`` when every lane has closed.
+
+The import store of a side has ``2 banks x LAYERS x EDGE_SEGS`` entries of 26 bits (``y'`` 14, pad
+row 4, PID 8), written at the transform output with the event's back-end bank. It has ``P`` read
+ports like a link's segment store.
+
+Insertion of imports
+~~~~~~~~~~~~~~~~~~~~
+
+Imports of a layer, from both sides, wait in an import queue inside ``tt_zsel`` of
+``2 * EDGE_SEGS`` entries, which holds every import of one event and therefore never fills. The
+two insertion ports of each channel sorter are fed by the two links. In a cycle in which a link has
+no word, the port takes the head of the import queue instead. After both links have closed the
+event, both ports take imports, so the queue drains at two per cycle. The channel lookup is the same
+for both kinds of word, and the stream entry carries the 2-bit source in place of the half-chamber
+bit.
+
+Close rule
+~~~~~~~~~~
+
+The sequencer closes the input of a processed event when every enabled link has sent ``close`` and
+every enabled side has sent ``xin_close``. It raises ``fe_start`` one cycle after that, once every
+layer reports ``import_idle``. It issues ``dec_req`` after the input close and both ``xout_done``,
+because the status of the outputs is part of the decision, and it releases the configuration bank
+only after both ``xout_done``, because the collectors read the event's settings up to the marker.
+
+Source through the back end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A segment id in the candidate becomes ``{source, index}``. The claim of a segment is addressed by
+layer, source and index, with ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS`` claims per layer and bank. The
+fit's hit read takes the source of each layer, reads the link store for sources 0 and 1 and the
+import store of the side for 2 and 3, and selects one of four words per layer.
+
+The fit pipeline counts the local and imported hits of the request in stage 0 and carries the
+kept bit of the ownership rule in its result. The decision counts the live and kept slots for the
+conditions and the track count, and the live and ceded slots for the ceded-track counter after
+``final``. The formatter copies the kept records only. The survivor rule of the remover is
+unchanged, so a ceded survivor removes what it shares with as before.
+
+Derived sizes
+~~~~~~~~~~~~~
+
+Every size that follows from the number of segments of an event counts the imports. Live candidates
+hold disjoint claims on at least four layers, and an event has at most
+``LINKS * SEGS_PER_LINK + 2 * LAYERS * EDGE_SEGS`` segments, so at most
+``(LINKS * SEGS_PER_LINK + 2 * LAYERS * EDGE_SEGS) / 4`` candidates are live. The slot pool is that
+live bound plus the in-flight margin of section "Slot allocation", which is ``5P`` today.
+
+=====================  ========================================================  =========================
+size                   value                                                     default build
+=====================  ========================================================  =========================
+stream depth           ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS``                     144 (128)
+stream entry           subchannel, yproj, alpha, source 2, index                 38 bits (37)
+live bound             ``(LINKS * SEGS_PER_LINK + 2 * LAYERS * EDGE_SEGS) / 4``  216 (192)
+candidate slot pool    live bound plus the in-flight margin                      261 (237)
+claim store            ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS`` per layer and bank  2 banks x 864 (768)
+arrival count ``seq``  ``ceil(log2(stream depth))``                              8 bits (7)
+compact rank           hits 4, channel 2, lane 3, ``seq``                        17 bits (16)
+claim                  compact rank, slot, generation                            37 bits (35)
+record files           2 banks x slot pool, one register file per port           2 x 261 x 64 bits
+track ring slot        slot pool rounded up to even                              262 records (238)
+merger queue           slot pool plus 3, at least 200                            264 beats
+import stores          2 sides x 2 banks x ``LAYERS * EDGE_SEGS`` x 26 bits      2 x 2 x 48 entries
+=====================  ========================================================  =========================
+
+Figures in parentheses are those of the released build. The generation counts past ``P`` times the
+stream depth and stays at 11 bits at the default build.
+
+Latency budget
+~~~~~~~~~~~~~~
+
+The budget is counted from the last front-end word of the event in the block or either neighbour,
+with 32 segments per link and ``EDGE_SEGS`` edge words per layer and side. The worst case is a
+neighbour's last edge word. We add the stages, which overstates the bound, because the insertion
+tail overlaps the forwarding in practice.
+
+===============================================  ===  ===  ===  ===  ===
+stage, at layers                                 4    5    6    7    8
+===============================================  ===  ===  ===  ===  ===
+``EDGE_SEGS``                                    12   10   8    6    4
+forwarding, ``5 + EDGE_SEGS``                    17   15   13   11   9
+receiver (checks, transform, projection, queue)  7    7    7    7    7
+insertion tail, ``EDGE_SEGS``                    12   10   8    6    4
+last insert, close, prefetch                     4    4    4    4    4
+finder walk W, ``E = 64 + 2 * EDGE_SEGS``        121  128  130  136  135
+lane queue and remover                           5    5    5    5    5
+fit pipeline                                     14   14   14   14   14
+decision and contribution port                   8    8    8    8    8
+total                                            188  191  189  191  186
+===============================================  ===  ===  ===  ===  ===
+
+One more edge word per layer and side adds a cycle each of forwarding and tail and at least two
+cycles of walk, which takes every column to 195 cycles or more.
+
+Cost and clock
+~~~~~~~~~~~~~~
+
+Each receiver lane has one 16 x 13 multiply for the transform and the two multiplies of
+``tt_projection``, which is 36 multipliers at the default build. The sorter depth grows from 128 to
+144 entries at the default build, which lengthens the insert broadcast, one of the loops that set
+the clock. The claim read of S1 grows from 256 to 288 claims per layer. Both must be timed again
+before the exchange is built. The import stores add ``P`` read ports per side, and the fit's hit
+select grows from two to four words per layer.
