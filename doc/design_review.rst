@@ -132,3 +132,47 @@ found four more cases, which are listed there with their rule changes.
      - The exhausted-pool paragraph described a stall and resume that the slot count rules out, so no test can reach it, and the stall would hold a lane queue against the rule that lanes never wait on the remover.
      - The section says the pool cannot run short within its counts, which an assertion checks, and that the refill-miss branch stays only so that a fault stalls a lane instead of losing a candidate. Its line is excluded from coverage with that reason.
      - the pool assertion of the remover, ``dv/coverage_exclusions.txt``
+
+Segment exchange
+----------------
+
+We reviewed the segment exchange plan before its design, with a reviewer who had only the
+requirements, the released specification and microarchitecture, and the plan. The rows below are
+its findings, and the plan was fixed before the exchange part of the specification was written.
+The exchange is not built, so none of the tests in the last column exists yet. Each of them is
+owed and not yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 30 30 28
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - XR-1
+     - high
+     - Track T has layers 0 to 2 in sector s and 3 to 5 in s+1. Sector s truncates its upper band at eight words, and the word of T on layer 2 is the ninth. Sector s sees three local hits and three upper imports and keeps T on the tie, while s+1 sees three local hits and two imports and keeps T as well. Receive errors, commits that land at different events and a competitor outside the band of s that beats T in s+1 only split T the same way.
+     - An edge word that is not forwarded on an enabled output is left out of the sender's own tracking. A commit can name an event number, so every block swaps at the same event. Exactly-once is stated under conditions, and events that miss them carry ``xchg_error`` (sections "Sending", "Exactly once" and "Scheduled commit" of the interface specification).
+     - Owed, not yet built: ring_xr1_exactly_once (three blocks with scheduled commits, exactly-once on every event that meets the conditions), top_xr1_truncation (flag set and no second report).
+   * - XR-2
+     - high
+     - With one beat per cycle and side, the twelve links of a neighbour put 48 upper-edge words into their last four cycles. The marker arrives about 54 cycles later, and with the imports in the streams (E = 80) the decision leaves about 222 cycles after the last front-end word. At eight layers the budget fails even before forwarding.
+     - One lane per layer and side, a forwarding bound of ``5 + EDGE_SEGS`` cycles, and ``EDGE_SEGS = 20 - 2 * LAYERS``, the largest value whose budget meets 192 cycles from the last front-end word of the block or of either neighbour (section "Segment exchange" of the microarchitecture).
+     - Owed, not yet built: top_l4_xr2_edge_latency, top_xr2_edge_latency and top_l8_xr2_edge_latency (full edge bands, latency from the last front-end word of three sectors), top_xr2_forward_delay (the bound measured at the ports).
+   * - XR-3
+     - high
+     - Sector s drops pretrigger 41 on a full event queue while s+1 opens it and forwards its edge words. Matched by position, the imports of 41 land in event 42 of s without a flag. A neighbour reset in mid-event shifts the imports of every later event by one.
+     - Every exchange event starts with a header that holds the 24-bit event number. The receiver matches by number, drops and counts stale, newer and unawaited exchange events before the sorters, and closes a missing one at a newer header or at the timeout with ``xchg_error``.
+     - Owed, not yet built: top_xr3_stale_event, top_xr3_newer_event, top_xr3_missing_event and top_xr3_neighbour_reset, each against the model.
+   * - XR-4
+     - medium
+     - With full edge bands the live candidates reach (768 + 96) / 4 = 216, above the 192 that the 237-slot pool holds besides its margin of 5P. The reference stream holds 144 entries, past the 7-bit arrival count, so candidate 129 of a lane outranks the first one of that lane.
+     - Every size that follows from the segment count includes the imports, which are the slot pool, the claim store, the arrival count, the record files, the track ring slot and the merger queue (section "Segment exchange" of the microarchitecture).
+     - Owed, not yet built: dedup_xr4_full_bands at four, six and eight layers, top_xr4_full_bands (a dense top-level event with full bands).
+   * - XR-5
+     - medium
+     - The links of a neighbour start late but legally. Its marker leaves after the receiver's timer, which used the link settings, so a healthy event loses its imports. A timer set past the event limit instead lets one babbling link of a neighbour hold the front ends of three sectors for thousands of cycles.
+     - The sender closes its exchange event when its links close or at ``XCHG_DEADLINE`` after the pretrigger, and leaves later edge words out of its own tracking. The receiver times out at the deadline plus the forwarding bound ``D_MAX``.
+     - Owed, not yet built: top_xr5_late_neighbour, top_xr5_babbling_neighbour and top_xr5_dead_neighbour, each against the model.
