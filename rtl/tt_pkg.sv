@@ -412,6 +412,48 @@ package tt_pkg;
     logic [TRACKS_W-1:0] count;
   } tt_trk_done_t;
 
+  // SEGMENT EXCHANGE
+  // Edge words forwarded per layer, side and event, the most that keeps the 192-cycle budget
+  function automatic int unsigned tt_edge_segs(tt_build_t build);
+    return 20 - 2 * build.layers;
+  endfunction
+
+  typedef enum logic [1:0] {
+    SOURCE_HALF0 = 2'd0,
+    SOURCE_HALF1 = 2'd1,
+    SOURCE_LOWER = 2'd2,  // import from the lower neighbour
+    SOURCE_UPPER = 2'd3   // import from the upper neighbour
+  } tt_source_e;
+
+  // One lane beat without its valid. Data beats carry the segment word with the sign of y cleared.
+  typedef struct packed {
+    logic        parity;  // odd over half and word
+    logic        half;
+    logic [31:0] word;
+  } tt_xchg_beat_t;
+
+  localparam int unsigned XCHG_CONTROL_BIT = 12;  // set on headers and markers
+
+  typedef struct packed {
+    logic        kind;      // 0
+    logic [5:0]  zero;
+    logic [11:0] evnum_hi;
+    logic        control;
+    logic [11:0] evnum_lo;
+  } tt_xchg_header_t;
+
+  typedef struct packed {
+    logic        kind;           // 1
+    logic        not_processed;
+    logic        disabled;       // output disabled in the event's configuration
+    logic        truncated;      // edge words past the capacity left out
+    logic        deadline;       // edge words after the deadline left out
+    logic [13:0] zero_hi;
+    logic        control;
+    logic [3:0]  zero_lo;
+    logic [7:0]  count;          // data beats of the exchange event
+  } tt_xchg_marker_t;
+
   // ARITHMETIC HELPERS
   function automatic logic signed [15:0] tt_sat16(logic signed [63:0] value);
     if (value > 64'sd32767) return 16'sh7fff;
