@@ -197,4 +197,6 @@ Each figure names the target that measured it. Targets of the requirements are g
 - q/pt itself cannot reach saturation with tables built from the detector geometry. Saturation is
   exercised on the intermediate values of the fit (`top_case_saturation`, `top_pt_saturation`).
 - The later-work items of the requirements (neighbour-sector exchange, charge-based PID, displaced
-  tracks, SECDED and triplicated configuration, deflection-offset histograms) are not built.
+  tracks, SECDED and triplicated configuration, deflection-offset histograms) are not built. The
+  exchange is specified in section "Segment exchange" of the interface specification and of the
+  microarchitecture, and the tests that its design review asks for are not written.
