@@ -596,10 +596,10 @@ and an upper-edge word when its y is zero or more and at least ``EDGE_HI[i]``. L
 offered to ``xout_lo`` and upper-edge words to ``xout_hi``. An edge word is forwarded on its side
 when all of these hold:
 
-* the event is processed and the output of the side is enabled in the event's configuration;
-* the word is used for tracking (enabled link, good parity, within ``SEGS_PER_LINK``);
-* it was at its link port before the deadline cycle;
-* fewer than ``EDGE_SEGS`` words of its layer have been forwarded on that side in the event.
+* The event is processed and the output of the side is enabled in the event's configuration.
+* The word is used for tracking (enabled link, good parity, within ``SEGS_PER_LINK``).
+* It was at its link port before the deadline cycle.
+* Fewer than ``EDGE_SEGS`` words of its layer have been forwarded on that side in the event.
 
 Words are taken in the order in which they were at the link ports, half-chamber 0 first when both
 links of the layer present one in the same cycle. An edge word that meets the first two conditions
@@ -732,9 +732,9 @@ Exactly once
 A track T that crosses the boundary between sectors s and s+1 is reported by exactly one of the two
 when all of these hold for the event:
 
-* both blocks processed it, and neither has ``xchg_error`` set;
-* both used the same banked settings, which scheduled commits give;
-* every hit of T, and every hit of every candidate in either block that shares a segment with T,
+* Both blocks processed it, and neither has ``xchg_error`` set.
+* Both used the same banked settings, which scheduled commits give.
+* Every hit of T, and every hit of every candidate in either block that shares a segment with T,
   lies in the upper band of s and the lower band of s+1, and both blocks form the same candidates
   from these segments in their own frames.
 
@@ -751,12 +751,12 @@ Event outputs
 Bit 54 of the contribution word becomes ``xchg_error``, and bit 55 stays reserved. For a processed
 event it is set when any of these holds:
 
-* an input enabled in the event's configuration closed the event on some lane as missing, by the
-  timeout, or with a parity, framing, count or capacity error;
-* a marker of the matching exchange event on such an input has ``not_processed``, ``disabled``,
-  ``truncated`` or ``deadline`` set;
-* an output enabled in the event's configuration left out an edge word of the event;
-* the event took the old bank because a scheduled commit was late.
+* An input enabled in the event's configuration closed the event on some lane as missing, by the
+  timeout, or with a parity, framing, count or capacity error.
+* A marker of the matching exchange event on such an input has ``not_processed``, ``disabled``,
+  ``truncated`` or ``deadline`` set.
+* An output enabled in the event's configuration left out an edge word of the event.
+* The event took the old bank because a scheduled commit was late.
 
 It is clear for a not-processed event. The DAQ trailer carries the status of each side, in bits
 ``[54:48]`` for the lower side and ``[61:55]`` for the upper side. The merger summary beat is
