@@ -337,7 +337,7 @@ Internal interfaces
 signal                     from, to                   contract
 =========================  =========================  ==============================================================
 ``edge``                   link to xchg_out           a word used for tracking in a processed event, with its two edge marks and deadline flag, three cycles after the port
-``withhold``               xchg_out to link           one cycle after ``edge``, the word is left out of tracking, and the link drops it from ``proj``
+``withhold``               xchg_out to link           one cycle after ``edge``, either the word is left out of tracking and the link drops it from ``proj``, or the side and forwarding number of the word, which the link carries in ``proj``
 ``close``                  link to xchg_out           as today, the collector sends the marker once the enabled links have closed
 ``xout_done``              xchg_out to seq            one pulse per event and side when the marker has left, with the output status
 ``import``                 xchg_in to zsel            per layer and side, one projected import per cycle with source and index
@@ -391,7 +391,7 @@ two insertion ports of each channel sorter are fed by the two links. In a cycle 
 no word, the port takes the head of the import queue instead. After both links have closed the
 event, both ports take imports, so the queue drains at two per cycle. The channel lookup is the same
 for both kinds of word, and the stream entry carries the 2-bit source in place of the half-chamber
-bit.
+bit. A local word also carries its forwarding side and number into the entry, for the rank.
 
 Close rule
 ~~~~~~~~~~
@@ -416,6 +416,37 @@ conditions and the track count, and the live and ceded slots for the ceded-track
 ``final``. The formatter copies the kept records only. The survivor rule of the remover is
 unchanged, so a ceded survivor removes what it shares with as before.
 
+Rank position
+~~~~~~~~~~~~~
+
+With imports in the streams the arrival order of a lane follows yproj in this sector's frame,
+which the neighbour does not share. The compact rank therefore carries the position of the
+specification in place of ``seq``, as ``{hits, ~channel, ~lane, ~position}``. S0 forms the position
+from the reference entry of the candidate:
+
+==============================  ==============================================
+reference                       position
+==============================  ==============================================
+lower import                    index
+local, forwarded lower          ``EDGE_SEGS`` + number
+local, not forwarded            ``2 * EDGE_SEGS`` + ``seq``
+local, forwarded upper          ``2 * EDGE_SEGS + 2 * SEGS_PER_LINK`` + number
+upper import                    ``3 * EDGE_SEGS + 2 * SEGS_PER_LINK`` + index
+==============================  ==============================================
+
+``seq`` now counts only the candidates whose reference is a local word that was not forwarded.
+These still arrive in stream key order, so ``seq`` orders them as before. The other references are
+ordered by numbers that the sender gave them and the receiver keeps as the index, which depend
+neither on the frame nor on the arrival order. Both blocks therefore rank every pair of candidates
+with references in the bands alike, and a block with nothing forwarded or imported ranks exactly as
+the released one.
+
+The position is unique within a lane and event, and its width is given in the table below. At the
+default build it has 8 bits, so the compact rank stays at 17 bits and the claim at 37. The add sits
+in S0 beside ``seq``, so the remover keeps its stages and the latency budget below stands. The
+assertion on the reference keys of a port stays, and a second assertion checks that the positions
+of a port are distinct within an event.
+
 Derived sizes
 ~~~~~~~~~~~~~
 
@@ -429,12 +460,13 @@ live bound plus the in-flight margin of section "Slot allocation", which is ``5P
 size                   value                                                     default build
 =====================  ========================================================  =========================
 stream depth           ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS``                     144 (128)
-stream entry           subchannel, yproj, alpha, source 2, index                 38 bits (37)
+stream entry           subchannel, yproj, alpha, source 2, index, forwarding 5   43 bits (37)
 live bound             ``(LINKS * SEGS_PER_LINK + 2 * LAYERS * EDGE_SEGS) / 4``  216 (192)
 candidate slot pool    live bound plus the in-flight margin                      261 (237)
 claim store            ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS`` per layer and bank  2 banks x 864 (768)
-arrival count ``seq``  ``ceil(log2(stream depth))``                              8 bits (7)
-compact rank           hits 4, channel 2, lane 3, ``seq``                        17 bits (16)
+arrival count ``seq``  ``ceil(log2(2 * SEGS_PER_LINK))``                         7 bits (7)
+rank position          ``ceil(log2(2 * SEGS_PER_LINK + 4 * EDGE_SEGS))``         8 bits (7)
+compact rank           hits 4, channel 2, lane 3, position                       17 bits (16)
 claim                  compact rank, slot, generation                            37 bits (35)
 record files           2 banks x slot pool, one register file per port           2 x 261 x 64 bits
 track ring slot        slot pool rounded up to even                              262 records (238)

@@ -139,8 +139,10 @@ Segment exchange
 We reviewed the segment exchange plan before its design, with a reviewer who had only the
 requirements, the released specification and microarchitecture, and the plan. The rows below are
 its findings, and the plan was fixed before the exchange part of the specification was written.
-The exchange is not built, so none of the tests in the last column exists yet. Each of them is
-owed and not yet built.
+A second reading, with only the requirements, the exchange part of the specification and the
+exchange section of the microarchitecture, added rows XR-6 to XR-12, and both documents were fixed
+again. The exchange is not built, so none of the tests in the last column exists yet. Each of them
+is owed and not yet built.
 
 .. list-table::
    :header-rows: 1
@@ -176,3 +178,8 @@ owed and not yet built.
      - The links of a neighbour start late but legally. Its marker leaves after the receiver's timer, which used the link settings, so a healthy event loses its imports. A timer set past the event limit instead lets one babbling link of a neighbour hold the front ends of three sectors for thousands of cycles.
      - The sender closes its exchange event when its links close or at ``XCHG_DEADLINE`` after the pretrigger, and leaves later edge words out of its own tracking. The receiver times out at the deadline plus the forwarding bound ``D_MAX``.
      - Owed, not yet built: top_xr5_late_neighbour, top_xr5_babbling_neighbour and top_xr5_dead_neighbour, each against the model.
+   * - XR-6
+     - high
+     - Six layers, upper transform of s with A = 8000, B = 1, K = 0 and C = 1, its exact inverse on the lower side of s+1, and YPROJ_C[2] = 32. Candidates X and Y share layers 0, 1, 3 and 4 and differ in the layer-2 reference, R_X of s and R_Y of s+1, whose yproj tie at 4000 in s and at -4000 in s+1. The stream key puts the local reference first in each block, so s keeps X (three local hits) and s+1 keeps Y, and the track is reported twice with no flag. A one-unit rounding difference in yproj reverses the order the same way, and the compact rank inherits it through ``seq``.
+     - Within a channel and lane the rank compares the position of the reference instead of its stream key. The position takes the references in ring order, lower sector first, and orders forwarded and imported ones by forwarding number, which both blocks hold (section "Tracking with imports" of the interface specification). The compact rank carries the position in place of ``seq``, at the same width, and the position is formed in S0, so no stage is added (section "Rank position" of the microarchitecture).
+     - Owed, not yet built: ring_xr6_rank_order (this case at an exact tie and one unit apart, the track reported once), dedup_xr6_position (positions against the model, with imports, forwarded and local references in one lane).

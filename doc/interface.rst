@@ -602,7 +602,9 @@ when all of these hold:
 * Fewer than ``EDGE_SEGS`` words of its layer have been forwarded on that side in the event.
 
 Words are taken in the order in which they were at the link ports, half-chamber 0 first when both
-links of the layer present one in the same cycle. An edge word that meets the first two conditions
+links of the layer present one in the same cycle. The words forwarded on a lane in an event are
+numbered from zero in this order, and the number is the word's forwarding number. A receiver that
+gets every beat imports the word with it as its index. An edge word that meets the first two conditions
 and is not forwarded is left out of this block's tracking as well, so that both sectors track the
 same segments of the band. It is still buffered and read out here. With the output disabled, edge
 words are tracked as usual. A block never reads out imported words, because their own block does.
@@ -712,12 +714,27 @@ Tracking with imports
 
 A segment id becomes ``(source, index)``. The 2-bit source is 0 and 1 for link half-chambers 0 and
 1, 2 for an import from the lower neighbour and 3 for one from the upper neighbour. For a local
-segment the source is the half-chamber, so every local rule stays as it was. The stream key is
-``{subchannel, yproj, source, index}``, and the reference key of the rank is the same. Imports join
+segment the source is the half-chamber, so every local rule stays as it was, apart from the rank
+below. The stream key is ``{subchannel, yproj, source, index}``. Imports join
 the z-channel streams of their layer by pad row. A stream of one layer and channel holds up to
 ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS`` entries. Two candidates share when some layer holds the same
 ``(source, index)`` in both. In the fit, ``y_i`` of an imported hit is ``y'``, ``yp_i`` is kept to
 14 bits as for a local hit, and its PID enters the sum.
+
+The rank no longer compares the reference key, because yproj is computed in each sector's own
+frame, and two sectors can order the same two references differently. Between candidates of the
+same channel and lane, the candidate whose reference ``R`` has the lower position ranks higher. The
+position takes the references in ring order, lower sector first, in five groups:
+
+* imports from the lower neighbour, by index;
+* local words forwarded to the lower neighbour, by forwarding number;
+* local words that are not forwarded, by stream key;
+* local words forwarded to the upper neighbour, by forwarding number;
+* imports from the upper neighbour, by index.
+
+A reference in the bands has the same sending sector and forwarding number in both blocks, so both
+rank every pair of candidates with such references alike. A block with no imports and no forwarded
+words ranks as the released block does. More layers, lower channel and lower lane still come first.
 
 Ownership is applied to the survivors of duplicate removal, so a survivor that is later ceded has
 still removed the candidates that share with it. A survivor with ``L`` local hits (source 0 or 1)
