@@ -183,3 +183,8 @@ is owed and not yet built.
      - Six layers, upper transform of s with A = 8000, B = 1, K = 0 and C = 1, its exact inverse on the lower side of s+1, and YPROJ_C[2] = 32. Candidates X and Y share layers 0, 1, 3 and 4 and differ in the layer-2 reference, R_X of s and R_Y of s+1, whose yproj tie at 4000 in s and at -4000 in s+1. The stream key puts the local reference first in each block, so s keeps X (three local hits) and s+1 keeps Y, and the track is reported twice with no flag. A one-unit rounding difference in yproj reverses the order the same way, and the compact rank inherits it through ``seq``.
      - Within a channel and lane the rank compares the position of the reference instead of its stream key. The position takes the references in ring order, lower sector first, and orders forwarded and imported ones by forwarding number, which both blocks hold (section "Tracking with imports" of the interface specification). The compact rank carries the position in place of ``seq``, at the same width, and the position is formed in S0, so no stage is added (section "Rank position" of the microarchitecture).
      - Owed, not yet built: ring_xr6_rank_order (this case at an exact tie and one unit apart, the track reported once), dedup_xr6_position (positions against the model, with imports, forwarded and local references in one lane).
+   * - XR-7
+     - medium
+     - With the transforms of XR-6 and DY[2] = DY[3] = 10, R on layer 2 of s+1 (y = -3990) and E on layer 3 of s (y = 4000) are 10 apart in s+1 and 11 apart in s, because the transform rounds. Sector s+1 finds the four-layer candidate with two local and two lower imports and cedes it, and s finds none, so the track is lost and nothing is flagged.
+     - Not fixed, stated as a limit. The window tests of a candidate with hits of both sectors run in each block's own frame. The exactly-once conditions now require every such test to have the same outcome in both frames and no transform to saturate, which holds only away from the window and alpha limits (section "Exactly once" of the interface specification).
+     - Owed, not yet built: ring_xr7_window_limit, which counts the lost and doubled boundary tracks of events without ``xchg_error``, fails on any that no test decided differently in the two frames explains, and records the rest as the measured rate.

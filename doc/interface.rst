@@ -754,11 +754,25 @@ when all of these hold for the event:
 * Every hit of T, and every hit of every candidate in either block that shares a segment with T,
   lies in the upper band of s and the lower band of s+1, and both blocks form the same candidates
   from these segments in their own frames.
+* Every y and alpha window test between a hit of s and a hit of s+1 in these candidates has the
+  same outcome in both frames, and no transform of their segments saturates.
+
+The last condition is a limit of the specification. Each block tests the windows of a candidate
+with hits of both sectors in its own frame, and the transforms round, so a difference that lies
+within a unit or two of ``DY[i]`` or ``DA[i]`` can pass in one block and fail in the other (with
+``DY[i] = 10``, a difference of 10 in one frame can be 11 in the other). The candidate is then
+formed in one block only, and its track can be lost or reported twice with no flag in either block.
+Exactly-once therefore holds only away from the window and alpha limits. The ring test
+``ring_xr7_window_limit`` measures what is lost there. For every event without ``xchg_error`` it
+counts the boundary tracks of the generator that neither block reports (lost) and those that both
+report (doubled). Each counted track must have a window or alpha test that the models of the two
+blocks decide differently, or the run fails, and the counts are recorded as the rate of lost and
+doubled boundary tracks.
 
 The tie rule gives the track to the lower sector, whose imports come from its upper neighbour.
 Events that miss the first condition are flagged by ``xchg_error`` or ``not_processed`` in one of
 the blocks, and so are events that a late scheduled commit puts on different settings. The host
-sets the bands at least two candidate spans wide, to keep the last condition. With the exchange
+sets the bands at least two candidate spans wide, to keep the third condition. With the exchange
 enabled the host commits with ``COMMIT_AT``, because an immediate commit lands at a different event
 in each block.
 
