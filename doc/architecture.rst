@@ -346,6 +346,8 @@ signal                     from, to                   contract
 ``imp_rd``                 fit to xchg_in             ``P`` read ports per side, data one cycle after the address
 ``commit_at``              cfg to seq                 the scheduled event number and its pending bit
 ``commit_due``             seq to cfg                 a pretrigger sampled in this cycle is at or after the scheduled number
+``last_evnum``             seq to cfg                 the number of the last sampled pretrigger and its valid bit, with the pretrigger of the current cycle
+``commit_late``            cfg to seq                 one cycle after the access cycle of a late ``COMMIT_AT`` write, a pulse with its number
 =========================  =========================  ==============================================================
 
 Collector
@@ -401,6 +403,18 @@ every enabled side has sent ``xin_close``. It raises ``fe_start`` one cycle afte
 layer reports ``import_idle``. It issues ``dec_req`` after the input close and both ``xout_done``,
 because the status of the outputs is part of the decision, and it releases the configuration bank
 only after both ``xout_done``, because the collectors read the event's settings up to the marker.
+
+Late scheduled commit
+~~~~~~~~~~~~~~~~~~~~~
+
+The register file compares the number of a ``COMMIT_AT`` write with ``last_evnum`` in the access
+cycle, where a pretrigger sampled in that cycle already counts, and raises ``commit_late`` in the
+next cycle. The sequencer then compares the number with the event number of every queue entry
+(``QUEUE_DEPTH`` compares of 24 bits, modulo 2^24) and sets a late bit on each processed entry at or
+after it, in a register. The decision reads the late bit of its event in the cycle before the
+contribution word leaves, so the earliest word that carries the flag leaves three cycles after the
+access cycle, as the specification allows. The entry of a pretrigger sampled in the access cycle is
+included. Later entries are not, because the swap rule of the specification covers them.
 
 Source through the back end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -771,7 +771,8 @@ doubled boundary tracks.
 
 The tie rule gives the track to the lower sector, whose imports come from its upper neighbour.
 Events that miss the first condition are flagged by ``xchg_error`` or ``not_processed`` in one of
-the blocks, and so are events that a late scheduled commit puts on different settings. The host
+the blocks, and so are events that a late scheduled commit puts on different settings, unless
+the late write comes after the event's contribution word. The host
 sets the bands at least two candidate spans wide, to keep the third condition. With the exchange
 enabled the host commits with ``COMMIT_AT``, because an immediate commit lands at a different event
 in each block.
@@ -787,7 +788,8 @@ event it is set when any of these holds:
 * A marker of the matching exchange event on such an input has ``not_processed``, ``disabled``,
   ``truncated`` or ``deadline`` set.
 * An output enabled in the event's configuration left out an edge word of the event.
-* The event took the old bank because a scheduled commit was late.
+* The event took the old bank because a scheduled commit was late, or a late ``COMMIT_AT`` write
+  flagged it (section "Scheduled commit").
 
 It is clear for a not-processed event. The DAQ trailer carries the status of each side, in bits
 ``[54:48]`` for the lower side and ``[61:55]`` for the upper side. The merger summary beat is
@@ -827,6 +829,17 @@ swap. A banked write while it is high completes at once with ``PSLVERR`` and cha
 because waiting for an event number could hold the bus without bound. After the swap the copy
 follows as after an immediate commit.
 
+The block keeps the number of the last pretrigger it sampled, dropped ones included, and
+``LAST_EVNUM`` reads it. A write is late when a pretrigger has been sampled since reset in or before
+its access cycle and the last such number is at or after N. Event N has then taken the old bank
+here, while a block that got the write in time gives it the new one. A late write sets
+``STATUS[5]`` and counts one late commit, once even if the shadow is also locked at the swap, and
+the swap follows at the next pretrigger by the rule above. Every processed event that was
+pretriggered in or before the access cycle with a number at or after N has ``xchg_error`` set on
+its contribution word. A word that leaves in the access cycle or in the two cycles after it may lack
+the flag, and one that left earlier cannot carry it, so the host finds such events from
+``LAST_EVNUM`` and the late-commit counter.
+
 Registers
 ~~~~~~~~~
 
@@ -839,6 +852,7 @@ address         name                 kind  reset        fields
 0x0004          ``BUILD``            RO    build        adds ``[27:24]`` ``EDGE_SEGS``
 0x0008          ``STATUS``           RO    0            adds ``[4]`` scheduled commit pending, ``[5]`` late commit, cleared by the next write of ``COMMIT`` or ``COMMIT_AT``
 0x0020          ``COMMIT_AT``        RW    0            ``[23:0]`` event number, a write requests a scheduled commit
+0x0024          ``LAST_EVNUM``       RO    0            ``[23:0]`` number of the last sampled pretrigger, ``[31]`` a pretrigger was sampled since reset
 0x0070          event counter 12     RO    0            ceded tracks
 0x0074          event counter 13     RO    0            late commits
 0x0078          event counter 14     RO    0            events with ``xchg_error``
@@ -896,9 +910,9 @@ case                                                     outcome
 =======================================================  ============================================================
 ``COMMIT`` write while a scheduled commit is pending     the scheduled commit is cancelled, the swap follows the rule of an immediate commit
 ``COMMIT`` write in the cycle a scheduled commit lands   the scheduled swap happens, and the commit request swaps again once the copy is done, which changes no setting
-``COMMIT_AT`` naming a past number                       the swap lands at the next pretrigger
+``COMMIT_AT`` naming a past number                       the write is late, and the swap lands at the next pretrigger
 ``COMMIT_AT`` write while a scheduled commit is pending  the new number replaces the old one
-pretrigger in the access cycle of a ``COMMIT_AT`` write  not compared, the next pretrigger is
+pretrigger in the access cycle of a ``COMMIT_AT`` write  not compared, the next pretrigger is, and the write is late when this one is at or after N
 header for a newer event while an older one is open      the older ends with a framing error, then the header is handled by the rules of section "Receiving"
 matching marker and the receiver timeout in one cycle    the marker closes the event without the timeout
 header in the cycle of its own event's pretrigger        it matches
