@@ -338,8 +338,8 @@ signal                     from, to                   contract
 =========================  =========================  ==============================================================
 ``edge``                   link to xchg_out           a word used for tracking in a processed event, with its two edge marks and deadline flag, three cycles after the port
 ``withhold``               xchg_out to link           one cycle after ``edge``, either the word is left out of tracking and the link drops it from ``proj``, or the side and forwarding number of the word, which the link carries in ``proj``
-``close``                  link to xchg_out           as today, the collector sends the marker once the enabled links have closed
-``xout_done``              xchg_out to seq            one pulse per event and side when the marker has left, with the output status
+``close``                  link to xchg_out           as today, with an on-time bit when the link closed the event before the deadline cycle or by its marker in it
+``xout_done``              xchg_out to seq            one pulse per event and side once the marker has left and every enabled link has closed the event, with the final output status
 ``import``                 xchg_in to zsel            per layer and side, one projected import per cycle with source and index
 ``xin_close``              xchg_in to seq             once per awaited event and side, with the status, not before its last ``import`` was presented
 ``import_idle``            zsel to seq                the layer's import queue is empty
@@ -365,6 +365,13 @@ event's deadline. Words that pass go into the lane FIFO of ``EDGE_SEGS + 2`` bea
 not pass raise ``withhold`` in the next cycle, in time for the link input to clear the word before
 its projection output register. The lane FIFO sends one beat per cycle, and the marker joins it
 behind the last data beat.
+
+The marker is sent once every enabled link has closed the event, or at the deadline if an enabled
+link has not sent an on-time ``close`` by then. The collector sets the ``deadline`` flag in the
+second case, which it knows when it sends the marker. It keeps counting the edge words left out
+after the marker until the last enabled link closes, and only then reports ``xout_done``, so the
+output status in the decision is final. This costs no latency, because the input close waits for
+the same links.
 
 Receiver
 ~~~~~~~~
@@ -402,7 +409,8 @@ The sequencer closes the input of a processed event when every enabled link has 
 every enabled side has sent ``xin_close``. It raises ``fe_start`` one cycle after that, once every
 layer reports ``import_idle``. It issues ``dec_req`` after the input close and both ``xout_done``,
 because the status of the outputs is part of the decision, and it releases the configuration bank
-only after both ``xout_done``, because the collectors read the event's settings up to the marker.
+only after both ``xout_done``, because the collectors read the event's settings until the links
+have closed.
 
 Late scheduled commit
 ~~~~~~~~~~~~~~~~~~~~~

@@ -193,3 +193,8 @@ is owed and not yet built.
      - The host writes ``COMMIT_AT`` = 1000 to block A at cycle 10,000 and to block B at 10,040, and pretrigger 1000 arrives at 10,020. A swaps for event 1000, B has nothing pending then and swaps at 1001 as for a past number. Event 1000 runs on different settings in the two blocks with ``STATUS[5]`` clear, no late commit counted and no ``xchg_error``, and the host cannot read which event B last sampled.
      - The block keeps the number of the last sampled pretrigger, which ``LAST_EVNUM`` reads. A ``COMMIT_AT`` write naming that number or an earlier one is late. It sets ``STATUS[5]``, counts a late commit and sets ``xchg_error`` on every processed event from N that was pretriggered by the write and whose contribution word has not left (section "Scheduled commit" of the interface specification).
      - Owed, not yet built: top_xr8_late_write (writes before, in and after the cycle of pretrigger N, with contribution words near the access cycle, and ``LAST_EVNUM`` after reset), ring_xr8_skewed_commit (this case on two blocks).
+   * - XR-9
+     - medium
+     - ``XCHG_DEADLINE`` = 300, and a layer-4 link sends an upper-edge word at 350 and its marker at 401, while the other links closed by 200. The marker leaves at the deadline with nothing left out yet, so it has no ``deadline`` flag and ``xout_done`` reports a clean output. The word at 350 is withheld and counted, but the receiver has seen a clean marker and the sender's status has already gone to the decision, so neither block flags the event.
+     - The ``deadline`` flag now means that the marker left at the deadline while an enabled link was open, which is known when the marker is sent. ``xout_done`` follows the later of the marker and the close of every enabled link, so the output status counts every word left out (sections "Sending" and "Event outputs" of the interface specification, section "Collector" of the microarchitecture).
+     - Owed, not yet built: top_xr9_open_at_deadline (this case, a link open at the deadline that sends no further edge word, and a last marker in the deadline cycle, which sets no flag).

@@ -581,7 +581,7 @@ bits   field          meaning
 30     not_processed  the sender did not process the event
 29     disabled       the output is disabled in the event's configuration
 28     truncated      edge words past ``EDGE_SEGS`` were left out
-27     deadline       edge words at or after the deadline were left out
+27     deadline       the marker left at the deadline while an enabled link was open
 26:13  zero
 12     control        1
 11:8   zero
@@ -620,6 +620,13 @@ disables the output, sends the header and the marker at once, with ``not_process
 The deadline cycle of an event is the cycle of its pretrigger plus ``XCHG_DEADLINE``. A word
 present at its link port in that cycle or later is after the deadline. Zero does not disable the
 deadline. Every word is then after it, and the exchange event carries no data.
+
+The marker leaves at the deadline when some enabled link has not closed the event by the deadline
+cycle, and it then has the ``deadline`` flag. A link whose marker is at its port in the deadline
+cycle counts as closed by then. A link whose timer expires in that cycle does not, because a word
+in the expiry cycle can still belong to the event. The flag is decided when the marker is sent, so
+it is set even if the open link sends no further edge word. Edge words that arrive after the marker
+are left out and counted by the sender.
 
 Forwarding bound
 ~~~~~~~~~~~~~~~~
@@ -807,6 +814,10 @@ bit  status of the side
 +5   this block's output left out edge words past ``EDGE_SEGS``
 +6   this block's output left out edge words after the deadline
 ===  ==================================================================
+
+The output bits +5 and +6, and the ``xchg_error`` that they give, cover every edge word of the
+event up to the close of its last enabled link, including words that arrive after the marker has
+left.
 
 The track record has no reserved bit, so the source of the reference segment is split between two
 existing fields. Bit 21 holds its low bit, which is the half-chamber for a local reference and 0 or

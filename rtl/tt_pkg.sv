@@ -447,7 +447,7 @@ package tt_pkg;
     logic        not_processed;
     logic        disabled;       // output disabled in the event's configuration
     logic        truncated;      // edge words past the capacity left out
-    logic        deadline;       // edge words after the deadline left out
+    logic        deadline;       // sent at the deadline with a link open
     logic [13:0] zero_hi;
     logic        control;
     logic [3:0]  zero_lo;
