@@ -378,7 +378,8 @@ Receiver
 
 Each lane has an input register, a check stage and a four-stage datapath to the zsel. The check
 stage tests parity and bit 12, compares the header number with the awaited number and numbers the
-data beats. The transform takes two stages (the 16 x 13 product, then shift, add and saturate),
+data beats. It also closes the awaited event of its lane at the first parity error or stray beat
+outside a dropped exchange event, and drops the rest of that exchange event. The transform takes two stages (the 16 x 13 product, then shift, add and saturate),
 and ``tt_projection`` takes two more. The import queue of the zsel adds one cycle, so an import is
 presented to the sorter seven cycles after its beat was at the port.
 

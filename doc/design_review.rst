@@ -198,3 +198,8 @@ is owed and not yet built.
      - ``XCHG_DEADLINE`` = 300, and a layer-4 link sends an upper-edge word at 350 and its marker at 401, while the other links closed by 200. The marker leaves at the deadline with nothing left out yet, so it has no ``deadline`` flag and ``xout_done`` reports a clean output. The word at 350 is withheld and counted, but the receiver has seen a clean marker and the sender's status has already gone to the decision, so neither block flags the event.
      - The ``deadline`` flag now means that the marker left at the deadline while an enabled link was open, which is known when the marker is sent. ``xout_done`` follows the later of the marker and the close of every enabled link, so the output status counts every word left out (sections "Sending" and "Event outputs" of the interface specification, section "Collector" of the microarchitecture).
      - Owed, not yet built: top_xr9_open_at_deadline (this case, a link open at the deadline that sends no further edge word, and a last marker in the deadline cycle, which sets no flag).
+   * - XR-10
+     - low
+     - A header with bad parity opens a dropped exchange event, its data and marker are dropped with it, and the lane waits for its timeout (``XCHG_DEADLINE`` + ``D_MAX`` after the pretrigger, past cycle 1,100 at the reset settings) with ``busy_o`` high. A flipped bit 12 in a header or a marker ends the same way, through stray or misnumbered beats.
+     - While a lane awaits an event, the first parity error or stray beat outside a dropped exchange event closes the awaited event on the lane with that error, and the rest of that exchange event is dropped (section "Receiving" of the interface specification).
+     - Owed, not yet built: top_xr10_bit_error (bad header parity, bit 12 flipped in a header and in a marker, and a parity error inside a stale exchange event, which closes nothing).

@@ -670,6 +670,12 @@ with a parity error. A marker with bad parity closes its exchange event with the
 without the count check, and any other marker whose count differs from the data beats received has
 the count error.
 
+While a lane awaits an event, the first beat with a parity error and the first stray beat close the
+awaited event on the lane at once, with the parity or framing error, unless the beat belongs to an
+exchange event that is being dropped. What follows of the exchange event of that beat is dropped.
+A single bit error in a header or a marker, bit 12 included, therefore ends the event on the lane
+without waiting for the timeout, and the event carries ``xchg_error`` either way.
+
 A lane that has not closed the awaited event by the cycle of its pretrigger plus
 ``XCHG_DEADLINE + D_MAX`` closes it in that cycle with the timeout, with ``XCHG_DEADLINE`` from the
 event's bank. A marker of the matching exchange event present at the port in that cycle closes it
