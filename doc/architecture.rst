@@ -356,15 +356,26 @@ Collector
 Each collector keeps a list of the events it still has to announce, filled by ``ev_open`` with the
 event number, processed flag and the bank's enable bit. The list has ``QUEUE_DEPTH`` entries and
 cannot overflow, because the sequencer frees neither the bank nor the queue entry of an event
-before both collectors have reported its marker. Only the oldest entry can have data beats.
+before both collectors have reported it on ``xout_done``. The list sends every header, and the
+marker of every event that is not processed or has the output disabled.
 
 Per layer the collector takes up to two edge words per cycle from the two links, half-chamber 0
 first. A counter per layer compares the words forwarded so far with ``EDGE_SEGS``, and the
 deadline flag comes from the link input, which compares the port cycle of the word with the
-event's deadline. Words that pass go into the lane FIFO of ``EDGE_SEGS + 2`` beats. Words that do
+event's deadline. Words that pass go into the lane FIFO of ``2 * EDGE_SEGS + 2`` beats. Words that do
 not pass raise ``withhold`` in the next cycle, in time for the link input to clear the word before
 its projection output register. The lane FIFO sends one beat per cycle, and the marker joins it
 behind the last data beat.
+
+The data of a processed event can reach the FIFO while older entries of the list still wait to send
+their header and marker, for example after many not-processed pretriggers during the previous
+processed event. The FIFO holds the data meanwhile, and the event's header leaves from the list
+ahead of it. Data of two processed events can wait at once, when the older one still sits behind
+control beats as the next one starts. A third cannot, because a processed event needs a free
+back-end bank, and the bank of the first is released only after its ``xout_done``. Each event puts
+at most ``EDGE_SEGS`` data beats and its marker into the FIFO, so ``2 * EDGE_SEGS + 2`` beats never
+overflow, which an assertion checks. The earlier event's beats are also why ``D_MAX`` has an
+``EDGE_SEGS`` term.
 
 The marker is sent once every enabled link has closed the event, or at the deadline if an enabled
 link has not sent an on-time ``close`` by then. The collector sets the ``deadline`` flag in the

@@ -203,3 +203,8 @@ is owed and not yet built.
      - A header with bad parity opens a dropped exchange event, its data and marker are dropped with it, and the lane waits for its timeout (``XCHG_DEADLINE`` + ``D_MAX`` after the pretrigger, past cycle 1,100 at the reset settings) with ``busy_o`` high. A flipped bit 12 in a header or a marker ends the same way, through stray or misnumbered beats.
      - While a lane awaits an event, the first parity error or stray beat outside a dropped exchange event closes the awaited event on the lane with that error, and the rest of that exchange event is dropped (section "Receiving" of the interface specification).
      - Owed, not yet built: top_xr10_bit_error (bad header parity, bit 12 flipped in a header and in a marker, and a parity error inside a stale exchange event, which closes nothing).
+   * - XR-11
+     - low
+     - ``EVENTS`` = 16, and 30 not-processed pretriggers arrive during processed event k. The links of k close at c and its marker leaves by c+13, while the 30 header and marker pairs take until about c+73. Pretrigger k+31 at c+26 is processed, and its edge words reach the collector from about c+29 while 23 older entries still wait, against the stated rule that only the oldest entry has data. Had the data of k itself still waited behind older control beats, the FIFO of ``EDGE_SEGS + 2`` beats would have held two events and overflowed, and a beat of the later event would have waited past ``D_MAX``.
+     - The lane FIFO holds the data and marker of a processed event while older control beats leave from the list, and the header leaves from the list ahead of its data. The bank rule lets at most two processed events have data waiting, so the FIFO has ``2 * EDGE_SEGS + 2`` beats and ``D_MAX`` gains an ``EDGE_SEGS`` term, 85 cycles at the default build (section "Collector" of the microarchitecture, section "Forwarding bound" of the interface specification). The latency budget uses ``D_FWD`` and is unchanged.
+     - Owed, not yet built: top_xr11_backlog (this case, and a processed event whose data waits behind 30 control pairs when the next processed event starts, with the FIFO assertion on and every beat within ``D_MAX``).

@@ -636,8 +636,11 @@ The marker leaves at most ``D_FWD`` cycles after the earlier of the deadline cyc
 which the last enabled link closed the event (its marker at the port or its timer expiry). This
 holds when no earlier exchange event is still queued on the lane at the event's pretrigger, which
 is the case when the central trigger processor holds pretriggers while ``busy_o`` is asserted.
-Otherwise every earlier exchange event ahead of it adds at most two cycles, and every beat leaves
-within ``D_MAX = D_FWD + 2 * QUEUE_DEPTH`` cycles, where ``QUEUE_DEPTH = 2 * EVENTS``.
+Otherwise every earlier exchange event ahead of it adds at most two cycles, except one earlier
+processed event, whose data beats and marker can still wait on the lane and add up to
+``EDGE_SEGS + 2``. There is at most one such event, because a processed event needs a free back-end
+bank, and a bank is freed only after the markers of its event have left. Every beat then leaves
+within ``D_MAX = D_FWD + 2 * QUEUE_DEPTH + EDGE_SEGS`` cycles, where ``QUEUE_DEPTH = 2 * EVENTS``.
 
 Receiving
 ~~~~~~~~~
