@@ -208,3 +208,8 @@ is owed and not yet built.
      - ``EVENTS`` = 16, and 30 not-processed pretriggers arrive during processed event k. The links of k close at c and its marker leaves by c+13, while the 30 header and marker pairs take until about c+73. Pretrigger k+31 at c+26 is processed, and its edge words reach the collector from about c+29 while 23 older entries still wait, against the stated rule that only the oldest entry has data. Had the data of k itself still waited behind older control beats, the FIFO of ``EDGE_SEGS + 2`` beats would have held two events and overflowed, and a beat of the later event would have waited past ``D_MAX``.
      - The lane FIFO holds the data and marker of a processed event while older control beats leave from the list, and the header leaves from the list ahead of its data. The bank rule lets at most two processed events have data waiting, so the FIFO has ``2 * EDGE_SEGS + 2`` beats and ``D_MAX`` gains an ``EDGE_SEGS`` term, 85 cycles at the default build (section "Collector" of the microarchitecture, section "Forwarding bound" of the interface specification). The latency budget uses ``D_FWD`` and is unchanged.
      - Owed, not yet built: top_xr11_backlog (this case, and a processed event whose data waits behind 30 control pairs when the next processed event starts, with the FIFO assertion on and every beat within ``D_MAX``).
+   * - XR-12
+     - low
+     - Three meetings had no stated outcome. A ``COMMIT_AT`` write while an immediate commit is pending. A data beat or a newer header at the port in the lane's timeout cycle, which could be imported or dropped and close the event as missing or as timed out (status bit +1 or +2, counter 8 or 9). An edge word that is both past ``EDGE_SEGS`` and after the deadline (counter 12 or 13, and which marker flag).
+     - Three rows in section "Where exchange requests meet" of the interface specification. ``COMMIT_AT`` cancels a pending immediate commit, as ``COMMIT`` cancels a pending scheduled one. The timeout closes the event before any beat of its cycle except the matching marker. A word after the deadline counts as after the deadline only.
+     - Owed, not yet built: top_xr12_meetings (one directed case per row, against the model).

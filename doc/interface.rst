@@ -932,11 +932,14 @@ case                                                     outcome
 ``COMMIT`` write in the cycle a scheduled commit lands   the scheduled swap happens, and the commit request swaps again once the copy is done, which changes no setting
 ``COMMIT_AT`` naming a past number                       the write is late, and the swap lands at the next pretrigger
 ``COMMIT_AT`` write while a scheduled commit is pending  the new number replaces the old one
+``COMMIT_AT`` write with an immediate commit pending      the immediate commit is cancelled, and the swap follows the rule of a scheduled commit
 pretrigger in the access cycle of a ``COMMIT_AT`` write  not compared, the next pretrigger is, and the write is late when this one is at or after N
 header for a newer event while an older one is open      the older ends with a framing error, then the header is handled by the rules of section "Receiving"
 matching marker and the receiver timeout in one cycle    the marker closes the event without the timeout
+data beat or newer header in the lane's timeout cycle    the timeout closes the event first (status +2, counter 9), not as missing, and the beat is then handled as if the lane awaited no event, so a data beat is dropped and a header is unawaited (counter 7)
 header in the cycle of its own event's pretrigger        it matches
 two edge words of a layer with one forward place left    half-chamber 0 is forwarded, half-chamber 1 is left out as truncated
 edge word in the deadline cycle                          after the deadline, left out
+edge word past ``EDGE_SEGS`` and after the deadline      counted as after the deadline only (counter 13, status +6), not as truncated, and the marker has the ``deadline`` flag because the word's link was open at the deadline
 last link marker in the deadline cycle                   nothing is left out, so the marker has no ``deadline`` flag
 =======================================================  ============================================================
