@@ -186,8 +186,8 @@ is owed and not yet built.
    * - XR-7
      - medium
      - With the transforms of XR-6 and DY[2] = DY[3] = 10, R on layer 2 of s+1 (y = -3990) and E on layer 3 of s (y = 4000) are 10 apart in s+1 and 11 apart in s, because the transform rounds. Sector s+1 finds the four-layer candidate with two local and two lower imports and cedes it, and s finds none, so the track is lost and nothing is flagged.
-     - Not fixed, stated as a limit. The window tests of a candidate with hits of both sectors run in each block's own frame. The exactly-once conditions now require every such test to have the same outcome in both frames and no transform to saturate, which holds only away from the window and alpha limits (section "Exactly once" of the interface specification).
-     - Owed, not yet built: ring_xr7_window_limit, which counts the lost and doubled boundary tracks of events without ``xchg_error``, fails on any that no test decided differently in the two frames explains, and records the rest as the measured rate.
+     - Not fixed, stated as a limit. The window tests of a candidate with hits of both sectors run in each block's own frame. The exactly-once conditions now require every such test to have the same outcome in both frames, competing window entries to come in the same order and no transform to saturate, which holds only away from the window and alpha limits (section "Exactly once" of the interface specification).
+     - Owed, not yet built: ring_xr7_window_limit, which counts the lost and doubled boundary tracks of events without ``xchg_error``, fails on any that no window test or window order decided differently in the two frames explains, and records the rest as the measured rate.
    * - XR-8
      - medium
      - The host writes ``COMMIT_AT`` = 1000 to block A at cycle 10,000 and to block B at 10,040, and pretrigger 1000 arrives at 10,020. A swaps for event 1000, B has nothing pending then and swaps at 1001 as for a past number. Event 1000 runs on different settings in the two blocks with ``STATUS[5]`` clear, no late commit counted and no ``xchg_error``, and the host cannot read which event B last sampled.

@@ -602,12 +602,14 @@ when all of these hold:
 * Fewer than ``EDGE_SEGS`` words of its layer have been forwarded on that side in the event.
 
 Words are taken in the order in which they were at the link ports, half-chamber 0 first when both
-links of the layer present one in the same cycle. The words forwarded on a lane in an event are
-numbered from zero in this order, and the number is the word's forwarding number. A receiver that
-gets every beat imports the word with it as its index. An edge word that meets the first two conditions
+links of the layer present one in the same cycle. An edge word that meets the first two conditions
 and is not forwarded is left out of this block's tracking as well, so that both sectors track the
 same segments of the band. It is still buffered and read out here. With the output disabled, edge
 words are tracked as usual. A block never reads out imported words, because their own block does.
+
+The words forwarded on a lane in an event are numbered from zero in the order in which they are
+taken, and the number is the word's forwarding number. A receiver that gets every beat imports the
+word with this number as its index.
 
 For every event that the block opens, each of the ``2 * LAYERS`` lanes sends one exchange event, in
 event order. The header leaves at most three cycles after the pretrigger when no earlier exchange
@@ -771,19 +773,21 @@ when all of these hold for the event:
   lies in the upper band of s and the lower band of s+1, and both blocks form the same candidates
   from these segments in their own frames.
 * Every y and alpha window test between a hit of s and a hit of s+1 in these candidates has the
-  same outcome in both frames, and no transform of their segments saturates.
+  same outcome in both frames, the window entries that compete for a hit come in the same order in
+  both, and no transform of their segments saturates.
 
 The last condition is a limit of the specification. Each block tests the windows of a candidate
 with hits of both sectors in its own frame, and the transforms round, so a difference that lies
 within a unit or two of ``DY[i]`` or ``DA[i]`` can pass in one block and fail in the other (with
-``DY[i] = 10``, a difference of 10 in one frame can be 11 in the other). The candidate is then
-formed in one block only, and its track can be lost or reported twice with no flag in either block.
-Exactly-once therefore holds only away from the window and alpha limits. The ring test
-``ring_xr7_window_limit`` measures what is lost there. For every event without ``xchg_error`` it
-counts the boundary tracks of the generator that neither block reports (lost) and those that both
-report (doubled). Each counted track must have a window or alpha test that the models of the two
-blocks decide differently, or the run fails, and the counts are recorded as the rate of lost and
-doubled boundary tracks.
+``DY[i] = 10``, a difference of 10 in one frame can be 11 in the other). Two window entries whose
+yproj differ by a unit or less can likewise swap places. The candidate is then formed in one block
+only, and its track can be lost or reported twice with no flag in either block. Exactly-once
+therefore holds only away from the window and alpha limits and from near ties in the windows. The
+ring test ``ring_xr7_window_limit`` measures what is lost there. For every event without
+``xchg_error`` it counts the boundary tracks of the generator that neither block reports (lost) and
+those that both report (doubled). Each counted track must have a window test or a window order that
+the models of the two blocks decide differently, or the run fails, and the counts are recorded as
+the rate of lost and doubled boundary tracks.
 
 The tie rule gives the track to the lower sector, whose imports come from its upper neighbour.
 Events that miss the first condition are flagged by ``xchg_error`` or ``not_processed`` in one of
