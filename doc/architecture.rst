@@ -362,10 +362,10 @@ marker of every event that is not processed or has the output disabled.
 Per layer the collector takes up to two edge words per cycle from the two links, half-chamber 0
 first. A counter per layer compares the words forwarded so far with ``EDGE_SEGS``, and the
 deadline flag comes from the link input, which compares the port cycle of the word with the
-event's deadline. Words that pass go into the lane FIFO of ``2 * EDGE_SEGS + 2`` beats. Words that do
-not pass raise ``withhold`` in the next cycle, in time for the link input to clear the word before
-its projection output register. The lane FIFO sends one beat per cycle, and the marker joins it
-behind the last data beat.
+event's deadline. Words that pass go into the lane FIFO of ``2 * EDGE_SEGS + 2`` beats. Words
+that do not pass raise ``withhold`` in the next cycle, in time for the link input to clear the word
+before its projection output register. The lane FIFO sends one beat per cycle, and the marker
+joins it behind the last data beat.
 
 The data of a processed event can reach the FIFO while older entries of the list still wait to send
 their header and marker, for example after many not-processed pretriggers during the previous
@@ -390,7 +390,8 @@ Receiver
 Each lane has an input register, a check stage and a four-stage datapath to the zsel. The check
 stage tests parity and bit 12, compares the header number with the awaited number and numbers the
 data beats. It also closes the awaited event of its lane at the first parity error or stray beat
-outside a dropped exchange event, and drops the rest of that exchange event. The transform takes two stages (the 16 x 13 product, then shift, add and saturate),
+outside a dropped exchange event, and drops the rest of that exchange event. The transform takes
+two stages (the 16 x 13 product, then shift, add and saturate),
 and ``tt_projection`` takes two more. The import queue of the zsel adds one cycle, so an import is
 presented to the sorter seven cycles after its beat was at the port.
 
