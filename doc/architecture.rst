@@ -337,15 +337,17 @@ Internal interfaces
 signal                     from, to                   contract
 =========================  =========================  ==============================================================
 ``edge``                   link to xchg_out           a word used for tracking in a processed event, with its two edge marks and deadline flag, three cycles after the port
-``withhold``               xchg_out to link           one cycle after ``edge``, the word is left out of tracking, and the link drops it from ``proj``
-``close``                  link to xchg_out           as today, the collector sends the marker once the enabled links have closed
-``xout_done``              xchg_out to seq            one pulse per event and side when the marker has left, with the output status
+``withhold``               xchg_out to link           one cycle after ``edge``, either the word is left out of tracking and the link drops it from ``proj``, or the side and forwarding number of the word, which the link carries in ``proj``
+``close``                  link to xchg_out           as today, with an on-time bit when the link closed the event before the deadline cycle or by its marker in it
+``xout_done``              xchg_out to seq            one pulse per event and side once the marker has left and every enabled link has closed the event, with the final output status
 ``import``                 xchg_in to zsel            per layer and side, one projected import per cycle with source and index
 ``xin_close``              xchg_in to seq             once per awaited event and side, with the status, not before its last ``import`` was presented
 ``import_idle``            zsel to seq                the layer's import queue is empty
 ``imp_rd``                 fit to xchg_in             ``P`` read ports per side, data one cycle after the address
 ``commit_at``              cfg to seq                 the scheduled event number and its pending bit
 ``commit_due``             seq to cfg                 a pretrigger sampled in this cycle is at or after the scheduled number
+``last_evnum``             seq to cfg                 the number of the last sampled pretrigger and its valid bit, with the pretrigger of the current cycle
+``commit_late``            cfg to seq                 one cycle after the access cycle of a late ``COMMIT_AT`` write, a pulse with its number
 =========================  =========================  ==============================================================
 
 Collector
@@ -354,22 +356,42 @@ Collector
 Each collector keeps a list of the events it still has to announce, filled by ``ev_open`` with the
 event number, processed flag and the bank's enable bit. The list has ``QUEUE_DEPTH`` entries and
 cannot overflow, because the sequencer frees neither the bank nor the queue entry of an event
-before both collectors have reported its marker. Only the oldest entry can have data beats.
+before both collectors have reported it on ``xout_done``. The list sends every header, and the
+marker of every event that is not processed or has the output disabled.
 
 Per layer the collector takes up to two edge words per cycle from the two links, half-chamber 0
 first. A counter per layer compares the words forwarded so far with ``EDGE_SEGS``, and the
 deadline flag comes from the link input, which compares the port cycle of the word with the
-event's deadline. Words that pass go into the lane FIFO of ``EDGE_SEGS + 2`` beats. Words that do
-not pass raise ``withhold`` in the next cycle, in time for the link input to clear the word before
-its projection output register. The lane FIFO sends one beat per cycle, and the marker joins it
-behind the last data beat.
+event's deadline. Words that pass go into the lane FIFO of ``2 * EDGE_SEGS + 2`` beats. Words
+that do not pass raise ``withhold`` in the next cycle, in time for the link input to clear the word
+before its projection output register. The lane FIFO sends one beat per cycle, and the marker
+joins it behind the last data beat.
+
+The data of a processed event can reach the FIFO while older entries of the list still wait to send
+their header and marker, for example after many not-processed pretriggers during the previous
+processed event. The FIFO holds the data meanwhile, and the event's header leaves from the list
+ahead of it. Data of two processed events can wait at once, when the older one still sits behind
+control beats as the next one starts. A third cannot, because a processed event needs a free
+back-end bank, and the bank of the first is released only after its ``xout_done``. Each event puts
+at most ``EDGE_SEGS`` data beats and its marker into the FIFO, so ``2 * EDGE_SEGS + 2`` beats never
+overflow, which an assertion checks. The earlier event's beats are also why ``D_MAX`` has an
+``EDGE_SEGS`` term.
+
+The marker is sent once every enabled link has closed the event, or at the deadline if an enabled
+link has not sent an on-time ``close`` by then. The collector sets the ``deadline`` flag in the
+second case, which it knows when it sends the marker. It keeps counting the edge words left out
+after the marker until the last enabled link closes, and only then reports ``xout_done``, so the
+output status in the decision is final. This costs no latency, because the input close waits for
+the same links.
 
 Receiver
 ~~~~~~~~
 
 Each lane has an input register, a check stage and a four-stage datapath to the zsel. The check
 stage tests parity and bit 12, compares the header number with the awaited number and numbers the
-data beats. The transform takes two stages (the 16 x 13 product, then shift, add and saturate),
+data beats. It also closes the awaited event of its lane at the first parity error or stray beat
+outside a dropped exchange event, and drops the rest of that exchange event. The transform takes
+two stages (the 16 x 13 product, then shift, add and saturate),
 and ``tt_projection`` takes two more. The import queue of the zsel adds one cycle, so an import is
 presented to the sorter seven cycles after its beat was at the port.
 
@@ -391,7 +413,7 @@ two insertion ports of each channel sorter are fed by the two links. In a cycle 
 no word, the port takes the head of the import queue instead. After both links have closed the
 event, both ports take imports, so the queue drains at two per cycle. The channel lookup is the same
 for both kinds of word, and the stream entry carries the 2-bit source in place of the half-chamber
-bit.
+bit. A local word also carries its forwarding side and number into the entry, for the rank.
 
 Close rule
 ~~~~~~~~~~
@@ -400,7 +422,20 @@ The sequencer closes the input of a processed event when every enabled link has 
 every enabled side has sent ``xin_close``. It raises ``fe_start`` one cycle after that, once every
 layer reports ``import_idle``. It issues ``dec_req`` after the input close and both ``xout_done``,
 because the status of the outputs is part of the decision, and it releases the configuration bank
-only after both ``xout_done``, because the collectors read the event's settings up to the marker.
+only after both ``xout_done``, because the collectors read the event's settings until the links
+have closed.
+
+Late scheduled commit
+~~~~~~~~~~~~~~~~~~~~~
+
+The register file compares the number of a ``COMMIT_AT`` write with ``last_evnum`` in the access
+cycle, where a pretrigger sampled in that cycle already counts, and raises ``commit_late`` in the
+next cycle. The sequencer then compares the number with the event number of every queue entry
+(``QUEUE_DEPTH`` compares of 24 bits, modulo 2^24) and sets a late bit on each processed entry at or
+after it, in a register. The decision reads the late bit of its event in the cycle before the
+contribution word leaves, so the earliest word that carries the flag leaves three cycles after the
+access cycle, as the specification allows. The entry of a pretrigger sampled in the access cycle is
+included. Later entries are not, because the swap rule of the specification covers them.
 
 Source through the back end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -416,6 +451,37 @@ conditions and the track count, and the live and ceded slots for the ceded-track
 ``final``. The formatter copies the kept records only. The survivor rule of the remover is
 unchanged, so a ceded survivor removes what it shares with as before.
 
+Rank position
+~~~~~~~~~~~~~
+
+With imports in the streams the arrival order of a lane follows yproj in this sector's frame,
+which the neighbour does not share. The compact rank therefore carries the position of the
+specification in place of ``seq``, as ``{hits, ~channel, ~lane, ~position}``. S0 forms the position
+from the reference entry of the candidate:
+
+==============================  ==============================================
+reference                       position
+==============================  ==============================================
+lower import                    index
+local, forwarded lower          ``EDGE_SEGS`` + number
+local, not forwarded            ``2 * EDGE_SEGS`` + ``seq``
+local, forwarded upper          ``2 * EDGE_SEGS + 2 * SEGS_PER_LINK`` + number
+upper import                    ``3 * EDGE_SEGS + 2 * SEGS_PER_LINK`` + index
+==============================  ==============================================
+
+``seq`` now counts only the candidates whose reference is a local word that was not forwarded.
+These still arrive in stream key order, so ``seq`` orders them as before. The other references are
+ordered by numbers that the sender gave them and the receiver keeps as the index, which depend
+neither on the frame nor on the arrival order. Both blocks therefore rank every pair of candidates
+with references in the bands alike, and a block with nothing forwarded or imported ranks exactly as
+the released one.
+
+The position is unique within a lane and event, and its width is given in the table below. At the
+default build it has 8 bits, so the compact rank stays at 17 bits and the claim at 37. The add sits
+in S0 beside ``seq``, so the remover keeps its stages and the latency budget below stands. The
+assertion on the reference keys of a port stays, and a second assertion checks that the positions
+of a port are distinct within an event.
+
 Derived sizes
 ~~~~~~~~~~~~~
 
@@ -429,12 +495,13 @@ live bound plus the in-flight margin of section "Slot allocation", which is ``5P
 size                   value                                                     default build
 =====================  ========================================================  =========================
 stream depth           ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS``                     144 (128)
-stream entry           subchannel, yproj, alpha, source 2, index                 38 bits (37)
+stream entry           subchannel, yproj, alpha, source 2, index, forwarding 5   43 bits (37)
 live bound             ``(LINKS * SEGS_PER_LINK + 2 * LAYERS * EDGE_SEGS) / 4``  216 (192)
 candidate slot pool    live bound plus the in-flight margin                      261 (237)
 claim store            ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS`` per layer and bank  2 banks x 864 (768)
-arrival count ``seq``  ``ceil(log2(stream depth))``                              8 bits (7)
-compact rank           hits 4, channel 2, lane 3, ``seq``                        17 bits (16)
+arrival count ``seq``  ``ceil(log2(2 * SEGS_PER_LINK))``                         7 bits (7)
+rank position          ``ceil(log2(2 * SEGS_PER_LINK + 4 * EDGE_SEGS))``         8 bits (7)
+compact rank           hits 4, channel 2, lane 3, position                       17 bits (16)
 claim                  compact rank, slot, generation                            37 bits (35)
 record files           2 banks x slot pool, one register file per port           2 x 261 x 64 bits
 track ring slot        slot pool rounded up to even                              262 records (238)

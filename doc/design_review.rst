@@ -139,8 +139,10 @@ Segment exchange
 We reviewed the segment exchange plan before its design, with a reviewer who had only the
 requirements, the released specification and microarchitecture, and the plan. The rows below are
 its findings, and the plan was fixed before the exchange part of the specification was written.
-The exchange is not built, so none of the tests in the last column exists yet. Each of them is
-owed and not yet built.
+A second reading, with only the requirements, the exchange part of the specification and the
+exchange section of the microarchitecture, added rows XR-6 to XR-12, and both documents were fixed
+again. The exchange is not built, so none of the tests in the last column exists yet. Each of them
+is owed and not yet built.
 
 .. list-table::
    :header-rows: 1
@@ -176,3 +178,38 @@ owed and not yet built.
      - The links of a neighbour start late but legally. Its marker leaves after the receiver's timer, which used the link settings, so a healthy event loses its imports. A timer set past the event limit instead lets one babbling link of a neighbour hold the front ends of three sectors for thousands of cycles.
      - The sender closes its exchange event when its links close or at ``XCHG_DEADLINE`` after the pretrigger, and leaves later edge words out of its own tracking. The receiver times out at the deadline plus the forwarding bound ``D_MAX``.
      - Owed, not yet built: top_xr5_late_neighbour, top_xr5_babbling_neighbour and top_xr5_dead_neighbour, each against the model.
+   * - XR-6
+     - high
+     - Six layers, upper transform of s with A = 8000, B = 1, K = 0 and C = 1, its exact inverse on the lower side of s+1, and YPROJ_C[2] = 32. Candidates X and Y share layers 0, 1, 3 and 4 and differ in the layer-2 reference, R_X of s and R_Y of s+1, whose yproj tie at 4000 in s and at -4000 in s+1. The stream key puts the local reference first in each block, so s keeps X (three local hits) and s+1 keeps Y, and the track is reported twice with no flag. A one-unit rounding difference in yproj reverses the order the same way, and the compact rank inherits it through ``seq``.
+     - Within a channel and lane the rank compares the position of the reference instead of its stream key. The position takes the references in ring order, lower sector first, and orders forwarded and imported ones by forwarding number, which both blocks hold (section "Tracking with imports" of the interface specification). The compact rank carries the position in place of ``seq``, at the same width, and the position is formed in S0, so no stage is added (section "Rank position" of the microarchitecture).
+     - Owed, not yet built: ring_xr6_rank_order (this case at an exact tie and one unit apart, the track reported once), dedup_xr6_position (positions against the model, with imports, forwarded and local references in one lane).
+   * - XR-7
+     - medium
+     - With the transforms of XR-6 and DY[2] = DY[3] = 10, R on layer 2 of s+1 (y = -3990) and E on layer 3 of s (y = 4000) are 10 apart in s+1 and 11 apart in s, because the transform rounds. Sector s+1 finds the four-layer candidate with two local and two lower imports and cedes it, and s finds none, so the track is lost and nothing is flagged.
+     - Not fixed, stated as a limit. The window tests of a candidate with hits of both sectors run in each block's own frame. The exactly-once conditions now require every such test to have the same outcome in both frames, competing window entries to come in the same order and no transform to saturate, which holds only away from the window and alpha limits (section "Exactly once" of the interface specification).
+     - Owed, not yet built: ring_xr7_window_limit, which counts the lost and doubled boundary tracks of events without ``xchg_error``, fails on any that no window test or window order decided differently in the two frames explains, and records the rest as the measured rate.
+   * - XR-8
+     - medium
+     - The host writes ``COMMIT_AT`` = 1000 to block A at cycle 10,000 and to block B at 10,040, and pretrigger 1000 arrives at 10,020. A swaps for event 1000, B has nothing pending then and swaps at 1001 as for a past number. Event 1000 runs on different settings in the two blocks with ``STATUS[5]`` clear, no late commit counted and no ``xchg_error``, and the host cannot read which event B last sampled.
+     - The block keeps the number of the last sampled pretrigger, which ``LAST_EVNUM`` reads. A ``COMMIT_AT`` write naming that number or an earlier one is late. It sets ``STATUS[5]``, counts a late commit and sets ``xchg_error`` on every processed event from N that was pretriggered by the write and whose contribution word has not left (section "Scheduled commit" of the interface specification).
+     - Owed, not yet built: top_xr8_late_write (writes before, in and after the cycle of pretrigger N, with contribution words near the access cycle, and ``LAST_EVNUM`` after reset), ring_xr8_skewed_commit (this case on two blocks).
+   * - XR-9
+     - medium
+     - ``XCHG_DEADLINE`` = 300, and a layer-4 link sends an upper-edge word at 350 and its marker at 401, while the other links closed by 200. The marker leaves at the deadline with nothing left out yet, so it has no ``deadline`` flag and ``xout_done`` reports a clean output. The word at 350 is withheld and counted, but the receiver has seen a clean marker and the sender's status has already gone to the decision, so neither block flags the event.
+     - The ``deadline`` flag now means that the marker left at the deadline while an enabled link was open, which is known when the marker is sent. ``xout_done`` follows the later of the marker and the close of every enabled link, so the output status counts every word left out (sections "Sending" and "Event outputs" of the interface specification, section "Collector" of the microarchitecture).
+     - Owed, not yet built: top_xr9_open_at_deadline (this case, a link open at the deadline that sends no further edge word, and a last marker in the deadline cycle, which sets no flag).
+   * - XR-10
+     - low
+     - A header with bad parity opens a dropped exchange event, its data and marker are dropped with it, and the lane waits for its timeout (``XCHG_DEADLINE`` + ``D_MAX`` after the pretrigger, past cycle 1,100 at the reset settings) with ``busy_o`` high. A flipped bit 12 in a header or a marker ends the same way, through stray or misnumbered beats.
+     - While a lane awaits an event, the first parity error or stray beat outside a dropped exchange event closes the awaited event on the lane with that error, and the rest of that exchange event is dropped (section "Receiving" of the interface specification).
+     - Owed, not yet built: top_xr10_bit_error (bad header parity, bit 12 flipped in a header and in a marker, and a parity error inside a stale exchange event, which closes nothing).
+   * - XR-11
+     - low
+     - ``EVENTS`` = 16, and 30 not-processed pretriggers arrive during processed event k. The links of k close at c and its marker leaves by c+13, while the 30 header and marker pairs take until about c+73. Pretrigger k+31 at c+26 is processed, and its edge words reach the collector from about c+29 while 23 older entries still wait, against the stated rule that only the oldest entry has data. Had the data of k itself still waited behind older control beats, the FIFO of ``EDGE_SEGS + 2`` beats would have held two events and overflowed, and a beat of the later event would have waited past ``D_MAX``.
+     - The lane FIFO holds the data and marker of a processed event while older control beats leave from the list, and the header leaves from the list ahead of its data. The bank rule lets at most two processed events have data waiting, so the FIFO has ``2 * EDGE_SEGS + 2`` beats and ``D_MAX`` gains an ``EDGE_SEGS`` term, 85 cycles at the default build (section "Collector" of the microarchitecture, section "Forwarding bound" of the interface specification). The latency budget uses ``D_FWD`` and is unchanged.
+     - Owed, not yet built: top_xr11_backlog (this case, and a processed event whose data waits behind 30 control pairs when the next processed event starts, with the FIFO assertion on and every beat within ``D_MAX``).
+   * - XR-12
+     - low
+     - Three meetings had no stated outcome. A ``COMMIT_AT`` write while an immediate commit is pending. A data beat or a newer header at the port in the lane's timeout cycle, which could be imported or dropped and close the event as missing or as timed out (status bit +1 or +2, counter 8 or 9). An edge word that is both past ``EDGE_SEGS`` and after the deadline (counter 12 or 13, and which marker flag).
+     - Three rows in section "Where exchange requests meet" of the interface specification. ``COMMIT_AT`` cancels a pending immediate commit, as ``COMMIT`` cancels a pending scheduled one. The timeout closes the event before any beat of its cycle except the matching marker. A word after the deadline counts as after the deadline only.
+     - Owed, not yet built: top_xr12_meetings (one directed case per row, against the model).

@@ -581,7 +581,7 @@ bits   field          meaning
 30     not_processed  the sender did not process the event
 29     disabled       the output is disabled in the event's configuration
 28     truncated      edge words past ``EDGE_SEGS`` were left out
-27     deadline       edge words at or after the deadline were left out
+27     deadline       the marker left at the deadline while an enabled link was open
 26:13  zero
 12     control        1
 11:8   zero
@@ -607,6 +607,10 @@ and is not forwarded is left out of this block's tracking as well, so that both 
 same segments of the band. It is still buffered and read out here. With the output disabled, edge
 words are tracked as usual. A block never reads out imported words, because their own block does.
 
+The words forwarded on a lane in an event are numbered from zero in the order in which they are
+taken, and the number is the word's forwarding number. A receiver that gets every beat imports the
+word with this number as its index.
+
 For every event that the block opens, each of the ``2 * LAYERS`` lanes sends one exchange event, in
 event order. The header leaves at most three cycles after the pretrigger when no earlier exchange
 event is queued on the lane. A processed event with the output enabled sends its forwarded words
@@ -619,6 +623,13 @@ The deadline cycle of an event is the cycle of its pretrigger plus ``XCHG_DEADLI
 present at its link port in that cycle or later is after the deadline. Zero does not disable the
 deadline. Every word is then after it, and the exchange event carries no data.
 
+The marker leaves at the deadline when some enabled link has not closed the event by the deadline
+cycle, and it then has the ``deadline`` flag. A link whose marker is at its port in the deadline
+cycle counts as closed by then. A link whose timer expires in that cycle does not, because a word
+in the expiry cycle can still belong to the event. The flag is decided when the marker is sent, so
+it is set even if the open link sends no further edge word. Edge words that arrive after the marker
+are left out and counted by the sender.
+
 Forwarding bound
 ~~~~~~~~~~~~~~~~
 
@@ -627,8 +638,11 @@ The marker leaves at most ``D_FWD`` cycles after the earlier of the deadline cyc
 which the last enabled link closed the event (its marker at the port or its timer expiry). This
 holds when no earlier exchange event is still queued on the lane at the event's pretrigger, which
 is the case when the central trigger processor holds pretriggers while ``busy_o`` is asserted.
-Otherwise every earlier exchange event ahead of it adds at most two cycles, and every beat leaves
-within ``D_MAX = D_FWD + 2 * QUEUE_DEPTH`` cycles, where ``QUEUE_DEPTH = 2 * EVENTS``.
+Otherwise every earlier exchange event ahead of it adds at most two cycles, except one earlier
+processed event, whose data beats and marker can still wait on the lane and add up to
+``EDGE_SEGS + 2``. There is at most one such event, because a processed event needs a free back-end
+bank, and a bank is freed only after the markers of its event have left. Every beat then leaves
+within ``D_MAX = D_FWD + 2 * QUEUE_DEPTH + EDGE_SEGS`` cycles, where ``QUEUE_DEPTH = 2 * EVENTS``.
 
 Receiving
 ~~~~~~~~~
@@ -660,6 +674,12 @@ on the lane if it was the open one, before the header itself is handled. Bit 12 
 with a parity error. A marker with bad parity closes its exchange event with the parity error and
 without the count check, and any other marker whose count differs from the data beats received has
 the count error.
+
+While a lane awaits an event, the first beat with a parity error and the first stray beat close the
+awaited event on the lane at once, with the parity or framing error, unless the beat belongs to an
+exchange event that is being dropped. What follows of the exchange event of that beat is dropped.
+A single bit error in a header or a marker, bit 12 included, therefore ends the event on the lane
+without waiting for the timeout, and the event carries ``xchg_error`` either way.
 
 A lane that has not closed the awaited event by the cycle of its pretrigger plus
 ``XCHG_DEADLINE + D_MAX`` closes it in that cycle with the timeout, with ``XCHG_DEADLINE`` from the
@@ -712,12 +732,27 @@ Tracking with imports
 
 A segment id becomes ``(source, index)``. The 2-bit source is 0 and 1 for link half-chambers 0 and
 1, 2 for an import from the lower neighbour and 3 for one from the upper neighbour. For a local
-segment the source is the half-chamber, so every local rule stays as it was. The stream key is
-``{subchannel, yproj, source, index}``, and the reference key of the rank is the same. Imports join
+segment the source is the half-chamber, so every local rule stays as it was, apart from the rank
+below. The stream key is ``{subchannel, yproj, source, index}``. Imports join
 the z-channel streams of their layer by pad row. A stream of one layer and channel holds up to
 ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS`` entries. Two candidates share when some layer holds the same
 ``(source, index)`` in both. In the fit, ``y_i`` of an imported hit is ``y'``, ``yp_i`` is kept to
 14 bits as for a local hit, and its PID enters the sum.
+
+The rank no longer compares the reference key, because yproj is computed in each sector's own
+frame, and two sectors can order the same two references differently. Between candidates of the
+same channel and lane, the candidate whose reference ``R`` has the lower position ranks higher. The
+position takes the references in ring order, lower sector first, in five groups:
+
+* imports from the lower neighbour, by index;
+* local words forwarded to the lower neighbour, by forwarding number;
+* local words that are not forwarded, by stream key;
+* local words forwarded to the upper neighbour, by forwarding number;
+* imports from the upper neighbour, by index.
+
+A reference in the bands has the same sending sector and forwarding number in both blocks, so both
+rank every pair of candidates with such references alike. A block with no imports and no forwarded
+words ranks as the released block does. More layers, lower channel and lower lane still come first.
 
 Ownership is applied to the survivors of duplicate removal, so a survivor that is later ceded has
 still removed the candidates that share with it. A survivor with ``L`` local hits (source 0 or 1)
@@ -737,11 +772,28 @@ when all of these hold for the event:
 * Every hit of T, and every hit of every candidate in either block that shares a segment with T,
   lies in the upper band of s and the lower band of s+1, and both blocks form the same candidates
   from these segments in their own frames.
+* Every y and alpha window test between a hit of s and a hit of s+1 in these candidates has the
+  same outcome in both frames, the window entries that compete for a hit come in the same order in
+  both, and no transform of their segments saturates.
+
+The last condition is a limit of the specification. Each block tests the windows of a candidate
+with hits of both sectors in its own frame, and the transforms round, so a difference that lies
+within a unit or two of ``DY[i]`` or ``DA[i]`` can pass in one block and fail in the other (with
+``DY[i] = 10``, a difference of 10 in one frame can be 11 in the other). Two window entries whose
+yproj differ by a unit or less can likewise swap places. The candidate is then formed in one block
+only, and its track can be lost or reported twice with no flag in either block. Exactly-once
+therefore holds only away from the window and alpha limits and from near ties in the windows. The
+ring test ``ring_xr7_window_limit`` measures what is lost there. For every event without
+``xchg_error`` it counts the boundary tracks of the generator that neither block reports (lost) and
+those that both report (doubled). Each counted track must have a window test or a window order that
+the models of the two blocks decide differently, or the run fails, and the counts are recorded as
+the rate of lost and doubled boundary tracks.
 
 The tie rule gives the track to the lower sector, whose imports come from its upper neighbour.
 Events that miss the first condition are flagged by ``xchg_error`` or ``not_processed`` in one of
-the blocks, and so are events that a late scheduled commit puts on different settings. The host
-sets the bands at least two candidate spans wide, to keep the last condition. With the exchange
+the blocks, and so are events that a late scheduled commit puts on different settings, unless
+the late write comes after the event's contribution word. The host
+sets the bands at least two candidate spans wide, to keep the third condition. With the exchange
 enabled the host commits with ``COMMIT_AT``, because an immediate commit lands at a different event
 in each block.
 
@@ -756,7 +808,8 @@ event it is set when any of these holds:
 * A marker of the matching exchange event on such an input has ``not_processed``, ``disabled``,
   ``truncated`` or ``deadline`` set.
 * An output enabled in the event's configuration left out an edge word of the event.
-* The event took the old bank because a scheduled commit was late.
+* The event took the old bank because a scheduled commit was late, or a late ``COMMIT_AT`` write
+  flagged it (section "Scheduled commit").
 
 It is clear for a not-processed event. The DAQ trailer carries the status of each side, in bits
 ``[54:48]`` for the lower side and ``[61:55]`` for the upper side. The merger summary beat is
@@ -774,6 +827,10 @@ bit  status of the side
 +5   this block's output left out edge words past ``EDGE_SEGS``
 +6   this block's output left out edge words after the deadline
 ===  ==================================================================
+
+The output bits +5 and +6, and the ``xchg_error`` that they give, cover every edge word of the
+event up to the close of its last enabled link, including words that arrive after the marker has
+left.
 
 The track record has no reserved bit, so the source of the reference segment is split between two
 existing fields. Bit 21 holds its low bit, which is the half-chamber for a local reference and 0 or
@@ -796,6 +853,17 @@ swap. A banked write while it is high completes at once with ``PSLVERR`` and cha
 because waiting for an event number could hold the bus without bound. After the swap the copy
 follows as after an immediate commit.
 
+The block keeps the number of the last pretrigger it sampled, dropped ones included, and
+``LAST_EVNUM`` reads it. A write is late when a pretrigger has been sampled since reset in or before
+its access cycle and the last such number is at or after N. Event N has then taken the old bank
+here, while a block that got the write in time gives it the new one. A late write sets
+``STATUS[5]`` and counts one late commit, once even if the shadow is also locked at the swap, and
+the swap follows at the next pretrigger by the rule above. Every processed event that was
+pretriggered in or before the access cycle with a number at or after N has ``xchg_error`` set on
+its contribution word. A word that leaves in the access cycle or in the two cycles after it may lack
+the flag, and one that left earlier cannot carry it, so the host finds such events from
+``LAST_EVNUM`` and the late-commit counter.
+
 Registers
 ~~~~~~~~~
 
@@ -808,6 +876,7 @@ address         name                 kind  reset        fields
 0x0004          ``BUILD``            RO    build        adds ``[27:24]`` ``EDGE_SEGS``
 0x0008          ``STATUS``           RO    0            adds ``[4]`` scheduled commit pending, ``[5]`` late commit, cleared by the next write of ``COMMIT`` or ``COMMIT_AT``
 0x0020          ``COMMIT_AT``        RW    0            ``[23:0]`` event number, a write requests a scheduled commit
+0x0024          ``LAST_EVNUM``       RO    0            ``[23:0]`` number of the last sampled pretrigger, ``[31]`` a pretrigger was sampled since reset
 0x0070          event counter 12     RO    0            ceded tracks
 0x0074          event counter 13     RO    0            late commits
 0x0078          event counter 14     RO    0            events with ``xchg_error``
@@ -865,13 +934,16 @@ case                                                     outcome
 =======================================================  ============================================================
 ``COMMIT`` write while a scheduled commit is pending     the scheduled commit is cancelled, the swap follows the rule of an immediate commit
 ``COMMIT`` write in the cycle a scheduled commit lands   the scheduled swap happens, and the commit request swaps again once the copy is done, which changes no setting
-``COMMIT_AT`` naming a past number                       the swap lands at the next pretrigger
+``COMMIT_AT`` naming a past number                       the write is late, and the swap lands at the next pretrigger
 ``COMMIT_AT`` write while a scheduled commit is pending  the new number replaces the old one
-pretrigger in the access cycle of a ``COMMIT_AT`` write  not compared, the next pretrigger is
+``COMMIT_AT`` write with an immediate commit pending      the immediate commit is cancelled, and the swap follows the rule of a scheduled commit
+pretrigger in the access cycle of a ``COMMIT_AT`` write  not compared, the next pretrigger is, and the write is late when this one is at or after N
 header for a newer event while an older one is open      the older ends with a framing error, then the header is handled by the rules of section "Receiving"
 matching marker and the receiver timeout in one cycle    the marker closes the event without the timeout
+data beat or newer header in the lane's timeout cycle    the timeout closes the event first (status +2, counter 9), not as missing, and the beat is then handled as if the lane awaited no event, so a data beat is dropped and a header is unawaited (counter 7)
 header in the cycle of its own event's pretrigger        it matches
 two edge words of a layer with one forward place left    half-chamber 0 is forwarded, half-chamber 1 is left out as truncated
 edge word in the deadline cycle                          after the deadline, left out
+edge word past ``EDGE_SEGS`` and after the deadline      counted as after the deadline only (counter 13, status +6), not as truncated, and the marker has the ``deadline`` flag because the word's link was open at the deadline
 last link marker in the deadline cycle                   nothing is left out, so the marker has no ``deadline`` flag
 =======================================================  ============================================================
