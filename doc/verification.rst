@@ -291,6 +291,47 @@ and a commit, and sends the ``w`` lines of each event in order with random gaps.
 ``+results=<file>`` the testbench writes one ``trk`` line per surviving track that matched the model
 and one ``ev`` line per event.
 
+Three-sector case
+~~~~~~~~~~~~~~~~~
+
+The segment exchange is specified but not built, so its first case serves the reference model
+alone. ``dv/gen/tt_ring.py`` writes ``dv/tests/cases/exchange_ring.txt`` for sectors s-1, s and s+1,
+numbered 0, 1 and 2. Their frames are turned by the generator's sector width of 0.34 rad, and every
+chamber ends at the radial line of its sector boundary, so a track has at most one hit per layer
+over the three sectors. Besides tracks and noise in every sector, each event has three tracks across
+each boundary of sector 1, crossing between layers.
+
+Every sector holds the link words with their port cycles, the expected beats of each output lane,
+the edge words it leaves out, the imports and lane closes it should see, its side status and the
+truth tracks with the sectors that keep them under the ownership rule. The format is described in
+the generator. The settings are:
+
+==========  ==========================================================================
+setting     value
+==========  ==========================================================================
+bands       800 y steps inside the sector boundary of each layer, on both sides
+deadline    160 cycles, pretriggers 400 cycles apart
+enables     sector 0 has no lower input, sector 2 has no upper input and no upper output
+==========  ==========================================================================
+
+Three events carry planned faults. In the third, the upper band of layer 2 in sector 1 holds more
+than ``EDGE_SEGS`` words, and a word on the half-chamber 0 link takes the last place in the cycle
+of a half-chamber 1 word, which is truncated. In the fourth, sector 0 does not process the event.
+In the fifth, the half-chamber 0 link of layer 3 in sector 1 sends its band words from the deadline
+cycle on. Five receiver lane cases follow the events, with beats placed by hand for stale, newer,
+missing and unawaited exchange events, framing, count, parity and capacity errors, the timeout, a
+marker in the timeout cycle and transform saturation at both ends.
+
+``dv/gen/test_gen.py`` regenerates the case from its first line and checks it against the rules of
+the interface specification (section "Segment exchange"). Every edge word of an enabled output
+appears once, either as a data beat of its lane in port order or as a left-out word with the right
+reason. Markers, headers, parity and the forwarding bound of every beat are checked, the imports are
+computed again from the registers, and the owners of every truth track are derived again from its
+hits. A track in an event that meets the exactly-once conditions must have one owner. The check
+fails when the case no longer reaches truncation, a word cut in the deadline cycle, the same-cycle
+pair at the last place, both marker flags, both owners at both boundaries or a track with as many
+imported as local hits.
+
 Choices where the specification is open
 ---------------------------------------
 

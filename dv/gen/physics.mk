@@ -43,3 +43,19 @@ endef
 
 cases:
 	$(foreach name,$(PHYSICS_CASES),$(call physics_case_rule,$(name)))
+
+# THREE-SECTOR EXCHANGE CASE
+RING_GEN := dv/gen/tt_ring.py
+RING_CASES := exchange_ring
+CASE_exchange_ring := --events 6 --tracks 3 --noise 40 --crossing 3 --dense-event 2 --late-event 4 --busy-event 3
+
+define ring_case_rule
+	$(PYTHON) $(RING_GEN) --seed-name $(1) $(CASE_$(1)) --out $(PHYSICS_CASE_DIR)/$(1).txt
+
+endef
+
+cases: ring-cases
+
+.PHONY: ring-cases
+ring-cases:
+	$(foreach name,$(RING_CASES),$(call ring_case_rule,$(name)))

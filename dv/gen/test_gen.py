@@ -1,13 +1,20 @@
 #!/usr/bin/env python3
 import argparse
 import math
+import shlex
 import sys
+from collections import Counter
+from dataclasses import dataclass, field
 from pathlib import Path
 
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import tt_gen  # noqa: E402
+import tt_ring  # noqa: E402
+
+ROOT = Path(__file__).resolve().parents[2]
+RING_CASE = ROOT / "dv" / "tests" / "cases" / "exchange_ring.txt"
 
 
 def options_for(layers, **changes):
@@ -161,14 +168,343 @@ def check_case():
                 assert rows == sorted(rows)
 
 
+# THREE-SECTOR CASE
+# The checks read the case file as written and work from its words and registers, so that they
+# test the generator against the rules and not against its own data structures.
+@dataclass
+class RingSector:
+    processed: bool
+    words: dict = field(default_factory=dict)  # link: [(cycle, word)], markers left out
+    markers: dict = field(default_factory=dict)  # link: cycle
+    beats: dict = field(default_factory=dict)  # (side, layer): [(kind, word, half, parity, cycle)]
+    cut: dict = field(default_factory=dict)  # (link, index): (side, reason)
+    imports: dict = field(default_factory=dict)  # (side, layer): [(index, word, half, y, defl, saturated)]
+    status: tuple = ()
+
+
+@dataclass
+class RingEvent:
+    evnum: int
+    pretrigger: int
+    sectors: list = field(default_factory=list)
+    truth: dict = field(default_factory=dict)  # tid: (owners, guaranteed)
+    hits: dict = field(default_factory=dict)  # tid: [(sector, link, index)]
+
+
+@dataclass
+class RingCase:
+    layers: int = 0
+    events_per_build: int = 0
+    registers: list = field(default_factory=list)  # per sector, address: data
+    events: list = field(default_factory=list)
+    counters: dict = field(default_factory=dict)
+    lanes: dict = field(default_factory=dict)  # name: (header, closes, imports, counters)
+
+
+def read_ring(lines):
+    case = RingCase()
+    common = {}
+    target = common
+    event = sector = lane = None
+    for line in lines:
+        item = line.split()
+        if not item or item[0].startswith("#"):
+            continue
+        key = item[0]
+        if key == "build":
+            case.layers, case.events_per_build = int(item[1]), int(item[3])
+        elif key == "sectors":
+            case.registers = [None] * int(item[1])
+        elif key == "config":
+            target = dict(common)
+            case.registers[int(item[1])] = target
+        elif key == "apb":
+            target[int(item[1], 16)] = int(item[2], 16)
+        elif key == "event":
+            event = RingEvent(int(item[1]), int(item[2]))
+            case.events.append(event)
+        elif key == "sector":
+            sector = RingSector(item[2] == "1")
+            event.sectors.append(sector)
+        elif key == "w":
+            link, word, cycle = int(item[1]), int(item[2], 16), int(item[4])
+            assert (bin(word).count("1") + int(item[3])) % 2 == 1
+            if word & 0x1FFF == tt_gen.MARKER_Y:
+                sector.markers[link] = cycle
+                assert word >> 16 == len(sector.words.get(link, []))
+            else:
+                sector.words.setdefault(link, []).append((cycle, word))
+        elif key == "x":
+            beat = (item[3], int(item[4], 16), int(item[5]), int(item[6]), int(item[7]))
+            sector.beats.setdefault((int(item[1]), int(item[2])), []).append(beat)
+        elif key == "cut":
+            sector.cut[(int(item[2]), int(item[3]))] = (int(item[1]), item[4])
+        elif key == "import" and lane is None:
+            entry = (int(item[3]), int(item[4], 16), int(item[5]), int(item[6]), int(item[7]), item[8] == "1")
+            sector.imports.setdefault((int(item[1]), int(item[2])), []).append(entry)
+        elif key == "status":
+            sector.status = tuple(int(value) for value in item[1:])
+        elif key == "truth":
+            owners = set() if item[6] == "-" else {int(value) for value in item[6].split(",")}
+            event.truth[int(item[1])] = (owners, item[7] == "1")
+        elif key == "hit":
+            event.hits.setdefault(int(item[1]), []).append((int(item[2]), int(item[3]), int(item[4])))
+        elif key == "counters" and lane is None:
+            case.counters[(int(item[1]), int(item[2]))] = [int(value) for value in item[3:]]
+        elif key == "lane":
+            lane = (item[1:], [], [], None)
+        elif key == "close" and lane is not None:
+            lane[1].append(tuple(int(value) for value in item[1:]))
+        elif key == "import":
+            lane[2].append((int(item[1]), int(item[2]), int(item[3], 16), int(item[5]), int(item[6]), item[7] == "1"))
+        elif key == "counters":
+            lane = lane[:3] + ([int(value) for value in item[1:]],)
+        elif key == "endlane":
+            case.lanes[lane[0][0]] = lane
+            lane = None
+        elif key in ("close", "end", "await", "b"):
+            pass
+        else:
+            raise AssertionError(f"unknown line {line}")
+    return case
+
+
+def ring_bands(registers, layer):
+    value = registers[tt_ring.ADDR_EDGE + 4 * layer]
+    return tt_gen.signed_bits(value, 14), tt_gen.signed_bits(value >> 16, 14)
+
+
+def ring_transform(registers, side, layer, word):
+    offset = registers[tt_ring.ADDR_XFORM + 64 * side + 8 * layer]
+    multiply = registers[tt_ring.ADDR_XFORM + 64 * side + 8 * layer + 4]
+    y = tt_gen.signed_bits((word & 0xFFF) | side << 12, 13)
+    y_moved = tt_gen.signed_bits(offset, 14) + ((tt_gen.signed_bits(multiply, 16) * y) >> (multiply >> 16 & 0xF))
+    defl_moved = tt_gen.signed_bits(word >> 13, 7) + tt_gen.signed_bits(offset >> 16, 8)
+    clamped = (max(-8192, min(8191, y_moved)), max(-128, min(127, defl_moved)))
+    return clamped, clamped != (y_moved, defl_moved)
+
+
+def ring_edge_words(registers, sector, layer, side):
+    """Edge words of one layer and side in the order in which they were at the ports."""
+    low, high = ring_bands(registers, layer)
+    words = []
+    for half in (0, 1):
+        for index, (cycle, word) in enumerate(sector.words.get(2 * layer + half, [])):
+            y = tt_gen.signed_bits(word, 13)
+            if (side == 0 and y < 0 and y <= low) or (side == 1 and y >= 0 and y >= high):
+                words.append((cycle, half, index, word))
+    return sorted(words)
+
+
+def check_ring_sending(case, event, number, sector, facts):
+    registers = case.registers[number]
+    enable = registers[tt_ring.ADDR_XCHG_ENABLE]
+    deadline = event.pretrigger + registers[tt_ring.ADDR_XCHG_DEADLINE]
+    limit = tt_ring.edge_segs(case.layers)
+    bound = tt_ring.forward_bound(case.layers)
+    close = min(deadline, max(sector.markers.values()))
+    seen_cut = set()
+    for side in (0, 1):
+        active = sector.processed and bool(enable & tt_ring.OUTPUT_ENABLE[side])
+        flags = {}
+        lanes = {}
+        for layer in range(case.layers):
+            forwarded = []
+            flags[layer] = {"t": 0, "d": 0}
+            for cycle, half, index, word in ring_edge_words(registers, sector, layer, side):
+                link = 2 * layer + half
+                reason = sector.cut.get((link, index))
+                if not active:
+                    assert reason is None, "an edge word is left out of an event that forwards nothing"
+                    continue
+                if reason is None:
+                    assert cycle < deadline and len(forwarded) < limit
+                    forwarded.append((cycle, half, word))
+                else:
+                    assert reason == (side, "d" if cycle >= deadline else "t")
+                    assert reason[1] == "d" or len(forwarded) >= limit
+                    flags[layer][reason[1]] = 1
+                    seen_cut.add((link, index))
+                    facts["cut_" + reason[1]] += 1
+                    if reason[1] == "d" and cycle == deadline:
+                        facts["cut_in_deadline_cycle"] += 1
+            # Same-cycle pair at the last place: half-chamber 0 forwarded, half-chamber 1 truncated
+            if forwarded and len(forwarded) == limit:
+                last = forwarded[-1]
+                if last[1] == 0 and any(cycle == last[0] and half == 1 and sector.cut.get((2 * layer + 1, index))
+                                        for cycle, half, index, _ in ring_edge_words(registers, sector, layer, side)):
+                    facts["tie_at_last_place"] += 1
+            lanes[layer] = forwarded
+
+        for layer in range(case.layers):
+            beats = sector.beats[(side, layer)]
+            kinds = "".join(beat[0] for beat in beats)
+            assert kinds == "h" + "d" * (len(kinds) - 2) + "m", kinds
+            for kind, word, half, parity, cycle in beats:
+                assert (bin(word).count("1") + half + parity) % 2 == 1
+                assert kind == "d" or half == 0
+            cycles = [beat[4] for beat in beats]
+            assert cycles == sorted(set(cycles)), "beats of a lane share a cycle"
+            header, marker = beats[0][1], beats[-1][1]
+            assert header == tt_ring.header_word(event.evnum) and cycles[0] <= event.pretrigger + 3
+            data = beats[1:-1]
+            assert [(beat[1], beat[2]) for beat in data] == [(word & ~0x1000, half) for _, half, word in lanes[layer]]
+            for beat, (cycle, _, _) in zip(data, lanes[layer]):
+                assert 0 < beat[4] - cycle <= bound, "data beat outside the forwarding bound"
+            expected = tt_ring.marker_word(len(data), int(not sector.processed),
+                                           int(not enable & tt_ring.OUTPUT_ENABLE[side]), flags[layer]["t"],
+                                           flags[layer]["d"])
+            assert marker == expected, f"marker {marker:08x}, expected {expected:08x}"
+            if active:
+                assert cycles[-1] <= close + bound
+            facts["not_processed_marker"] += marker >> 30 & 1
+            facts["disabled_marker"] += marker >> 29 & 1
+            facts["data_beats"] += len(data)
+    assert seen_cut == set(sector.cut), "a cut word is not an edge word of an enabled output"
+
+
+def check_ring_receiving(case, event, number, sector):
+    registers = case.registers[number]
+    enable = registers[tt_ring.ADDR_XCHG_ENABLE]
+    for side, neighbour, their_side in ((0, number - 1, 1), (1, number + 1, 0)):
+        for layer in range(case.layers):
+            got = sector.imports.get((side, layer), [])
+            if not 0 <= neighbour < len(case.registers) or not sector.processed \
+                    or not enable & tt_ring.INPUT_ENABLE[side]:
+                assert not got, "imports into an event that awaits none"
+                continue
+            data = [beat for beat in event.sectors[neighbour].beats[(their_side, layer)] if beat[0] == "d"]
+            expected = []
+            for index, (_, word, half, _, _) in enumerate(data):
+                (y, defl), saturated = ring_transform(registers, side, layer, word)
+                expected.append((index, (word & ~0x1000) | side << 12, half, y, defl, saturated))
+            assert got == expected, f"imports of sector {number} side {side} layer {layer}"
+
+
+def check_ring_ownership(case, event, facts):
+    for tid, (owners, guaranteed) in event.truth.items():
+        hits = event.hits[tid]
+        keepers = set()
+        for number, sector in enumerate(event.sectors):
+            if not sector.processed:
+                continue
+            sources = []
+            for hit_sector, link, index in hits:
+                if hit_sector == number:
+                    if (link, index) not in sector.cut:
+                        sources.append(link % 2)
+                    continue
+                side = 0 if hit_sector == number - 1 else 1 if hit_sector == number + 1 else None
+                their = event.sectors[hit_sector]
+                if side is None or (link, index) in their.cut:
+                    continue
+                word = their.words[link][index][1]
+                forwarded = [beat[1] for beat in their.beats[(1 - side, link // 2)] if beat[0] == "d"]
+                imported = [entry[1] for entry in sector.imports.get((side, link // 2), [])]
+                if (word & ~0x1000) in forwarded and (word & ~0x1000) | side << 12 in imported:
+                    sources.append(2 + side)
+            if len(sources) < 4:
+                continue
+            local = sum(1 for source in sources if source < 2)
+            imports = [source for source in sources if source >= 2]
+            if not imports or local > len(imports) or (local == len(imports) and set(imports) == {3}):
+                keepers.add(number)
+        assert keepers == owners, f"event {event.evnum} track {tid}: owners {owners}, recomputed {keepers}"
+        visible = len(hits) - sum(1 for sector, link, index in hits if (link, index) in event.sectors[sector].cut)
+        if guaranteed and visible >= 4:
+            assert len(owners) == 1, f"event {event.evnum} track {tid} is reported by {sorted(owners)}"
+        sectors = sorted({sector for sector, _, _ in hits})
+        if guaranteed and len(sectors) == 2 and owners:
+            split = Counter(sector for sector, _, _ in hits)
+            facts[f"crossing_{sectors[0]}{sectors[1]}_kept_by_{min(owners) - sectors[0]}"] += 1
+            if split[sectors[0]] == split[sectors[1]]:
+                facts["crossing_tie"] += 1
+
+
+def check_ring_geometry():
+    """Transform coefficients against the rotation, and the edge capacity of every layer count."""
+    for layers in range(4, 9):
+        geometry = tt_gen.Geometry(layers)
+        options = argparse.Namespace(band=800, deadline=160)
+        assert tt_ring.forward_bound(layers) + 7 + tt_ring.edge_segs(layers) < 192
+        for sector in range(tt_ring.SECTORS):
+            settings = tt_ring.ring_settings(geometry, options, sector)
+            for side, turn in ((0, -1), (1, +1)):
+                for layer in range(layers):
+                    edge = tt_ring.boundary_y(geometry, layer)
+                    low, high = settings.bands[layer]
+                    band = range(round(-edge), low + 1) if side == 1 else range(high, round(edge) + 1)
+                    worst = 0.0
+                    for y in band[::16]:
+                        word = tt_gen.field_bits(y, 13)
+                        (moved, _), _ = ring_transform(dict(settings.writes()), side, layer, word)
+                        worst = max(worst, abs(moved - tt_ring.radial_move(geometry, layer, y, turn)))
+                    assert worst < 3.0, f"transform of layer {layer} side {side} is {worst:.1f} steps off"
+
+
+def ring_lane_expectations(case):
+    """Hand-counted outcomes of the receiver lane cases."""
+    limit = tt_ring.edge_segs(case.layers)
+    order, loss = case.lanes["order"], case.lanes["loss"]
+    assert order[3] == [29, 2, 0, 1, 2, 1, 0, 0, 0, 0, 0], order[3]
+    assert [close[2] for close in order[1]] == [tt_ring.CLOSE_TRUNCATED,
+                                                tt_ring.CLOSE_PARITY | tt_ring.CLOSE_CAPACITY,
+                                                tt_ring.CLOSE_COUNT, tt_ring.CLOSE_PARITY,
+                                                tt_ring.CLOSE_NOT_PROCESSED]
+    assert [entry[1] for entry in order[2] if entry[0] == 11] == [0] + list(range(2, limit))
+    assert loss[3] == [29, 1, 3, 0, 0, 1, 1, 2, 1, 2, 0], loss[3]
+    timeout = int(loss[0][3]) + tt_ring.queue_bound(case.layers, case.events_per_build)
+    assert [close[:3] for close in loss[1]] == [
+        (20, 100 + timeout, tt_ring.CLOSE_TIMEOUT), (21, 605, tt_ring.CLOSE_MISSING),
+        (23, 910, tt_ring.CLOSE_FRAMING), (25, 1200 + timeout, 0), (26, 1600 + timeout, tt_ring.CLOSE_TIMEOUT),
+        (2, 2207, tt_ring.CLOSE_DEADLINE)]
+    assert [entry[:2] for entry in loss[2]] == [(23, 0), (25, 0), (26, 0), (26, 1), (2, 0), (2, 1)]
+    assert case.lanes["saturation"][3][10] == 3 and case.lanes["saturation_low"][3][10] == 5
+    assert case.lanes["disabled"][3][7] == 2 and not case.lanes["disabled"][1]
+
+
+def check_ring_case(lines):
+    case = read_ring(lines)
+    facts = Counter()
+    for event in case.events:
+        for number, sector in enumerate(event.sectors):
+            check_ring_sending(case, event, number, sector, facts)
+            check_ring_receiving(case, event, number, sector)
+        check_ring_ownership(case, event, facts)
+    ring_lane_expectations(case)
+    return case, facts
+
+
+def check_ring():
+    check_ring_geometry()
+    text = RING_CASE.read_text()
+    command = shlex.split(text.splitlines()[0].split(";")[0].removeprefix("# generated by "))
+    assert command[1] == tt_ring.GENERATOR
+    header = " ".join(command[:2]) + " " + shlex.join(command[2:])
+    regenerated = tt_ring.generate(tt_ring.parse_args(command[2:]), header)
+    assert "\n".join(regenerated) + "\n" == text, f"{RING_CASE.name} differs from what its command line writes"
+    _, facts = check_ring_case(text.splitlines())
+
+    # The committed case must reach every rule it was planned for
+    needed = ["cut_t", "cut_d", "cut_in_deadline_cycle", "tie_at_last_place", "not_processed_marker",
+              "disabled_marker", "crossing_01_kept_by_0", "crossing_01_kept_by_1", "crossing_12_kept_by_0",
+              "crossing_12_kept_by_1", "crossing_tie"]
+    missing = [name for name in needed if not facts[name]]
+    assert not missing, f"{RING_CASE.name} does not reach {', '.join(missing)}"
+    return facts
+
+
 def main():
     check_helix()
     float_worst = check_float_fit()
     integer_worst = check_integer_fit()
     check_tables()
     check_case()
+    facts = check_ring()
     print(f"float fit within {100 * float_worst:.2f}% of the generated pt, "
           f"fixed point within {integer_worst:.4f} c/GeV of the float fit")
+    print(f"{RING_CASE.name}: {facts['data_beats']} data beats, {facts['cut_t']} words truncated, "
+          f"{facts['cut_d']} after the deadline, {facts['crossing_tie']} crossing ties")
     print("GENERATOR SELF-CHECK PASSED")
     return 0
 
