@@ -294,12 +294,13 @@ and one ``ev`` line per event.
 Three-sector case
 ~~~~~~~~~~~~~~~~~
 
-The segment exchange is specified but not built, so its first case serves the reference model
-alone. ``dv/gen/tt_ring.py`` writes ``dv/tests/cases/exchange_ring.txt`` for sectors s-1, s and s+1,
-numbered 0, 1 and 2. Their frames are turned by the generator's sector width of 0.34 rad, and every
-chamber ends at the radial line of its sector boundary, so a track has at most one hit per layer
-over the three sectors. Besides tracks and noise in every sector, each event has three tracks across
-each boundary of sector 1, crossing between layers.
+The segment exchange is specified but not built, so its first case serves the reference model alone.
+``dv/gen/tt_ring.py`` writes ``dv/tests/cases/exchange_ring.txt`` for sectors s-1, s and s+1,
+numbered 0, 1 and 2, with event numbers from 11259902 (0xABCFFE) so that they cross a multiple of
+4096. Their frames are turned by the generator's sector width of 0.34 rad, and every chamber ends at
+the radial line of its sector boundary, so a track has at most one hit per layer over the three
+sectors. Besides tracks and noise in every sector, each event has three tracks across each boundary
+of sector 1, crossing between layers.
 
 Every sector holds the link words with their port cycles, the expected beats of each output lane,
 the edge words it leaves out, the imports and lane closes it should see, its side status and the
@@ -314,13 +315,16 @@ deadline    160 cycles, pretriggers 400 cycles apart
 enables     sector 0 has no lower input, sector 2 has no upper input and no upper output
 ==========  ==========================================================================
 
-Three events carry planned faults. In the third, the upper band of layer 2 in sector 1 holds more
-than ``EDGE_SEGS`` words, and a word on the half-chamber 0 link takes the last place in the cycle
-of a half-chamber 1 word, which is truncated. In the fourth, sector 0 does not process the event.
-In the fifth, the half-chamber 0 link of layer 3 in sector 1 sends its band words from the deadline
-cycle on. Five receiver lane cases follow the events, with beats placed by hand for stale, newer,
-missing and unawaited exchange events, framing, count, parity and capacity errors, the timeout, a
-marker in the timeout cycle and transform saturation at both ends.
+Four events carry planned cases. In the first, every sector has words on both band limits of layer
+1, one step inside them and a band word with bad parity, and the upper link of layer 1 in sector 1
+sends two band words past ``SEGS_PER_LINK``. In the third, the upper band of layer 2 in sector 1
+holds more than ``EDGE_SEGS`` words, and a word on the half-chamber 0 link takes the last place in
+the cycle of a half-chamber 1 word, which is truncated. In the fourth, sector 0 does not process the
+event. In the fifth, the half-chamber 0 link of layer 3 in sector 1 sends its band words from the
+deadline cycle on. Six receiver lane cases follow the events, with beats placed by hand for stale,
+newer, missing and unawaited exchange events, header numbers 2^23 and 2^23 - 1 ahead of the awaited
+one, framing, count, parity and capacity errors, the timeout, beats in the timeout cycle, the
+``disabled`` and ``not_processed`` flags and transform saturation at both ends.
 
 ``dv/gen/test_gen.py`` regenerates the case from its first line and checks it against the rules of
 the interface specification (section "Segment exchange"). Every edge word of an enabled output
@@ -328,9 +332,9 @@ appears once, either as a data beat of its lane in port order or as a left-out w
 reason. Markers, headers, parity and the forwarding bound of every beat are checked, the imports are
 computed again from the registers, and the owners of every truth track are derived again from its
 hits. A track in an event that meets the exactly-once conditions must have one owner. The check
-fails when the case no longer reaches truncation, a word cut in the deadline cycle, the same-cycle
-pair at the last place, both marker flags, both owners at both boundaries or a track with as many
-imported as local hits.
+fails when the case no longer reaches a word on a band limit, an edge word with bad parity or past
+the capacity, truncation, a word cut in the deadline cycle, the same-cycle pair at the last place,
+both marker flags, both owners at both boundaries or a track with as many imported as local hits.
 
 Choices where the specification is open
 ---------------------------------------

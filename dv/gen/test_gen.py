@@ -175,6 +175,7 @@ def check_case():
 class RingSector:
     processed: bool
     words: dict = field(default_factory=dict)  # link: [(cycle, word)], markers left out
+    bad: set = field(default_factory=set)  # (link, index) with bad parity
     markers: dict = field(default_factory=dict)  # link: cycle
     beats: dict = field(default_factory=dict)  # (side, layer): [(kind, word, half, parity, cycle)]
     cut: dict = field(default_factory=dict)  # (link, index): (side, reason)
@@ -194,6 +195,7 @@ class RingEvent:
 @dataclass
 class RingCase:
     layers: int = 0
+    segs_per_link: int = 0
     events_per_build: int = 0
     registers: list = field(default_factory=list)  # per sector, address: data
     events: list = field(default_factory=list)
@@ -212,11 +214,11 @@ def read_ring(lines):
             continue
         key = item[0]
         if key == "build":
-            case.layers, case.events_per_build = int(item[1]), int(item[3])
+            case.layers, case.segs_per_link, case.events_per_build = int(item[1]), int(item[2]), int(item[3])
         elif key == "sectors":
             case.registers = [None] * int(item[1])
         elif key == "config":
-            target = dict(common)
+            target = dict(common, segs_per_link=case.segs_per_link)
             case.registers[int(item[1])] = target
         elif key == "apb":
             target[int(item[1], 16)] = int(item[2], 16)
@@ -228,11 +230,14 @@ def read_ring(lines):
             event.sectors.append(sector)
         elif key == "w":
             link, word, cycle = int(item[1]), int(item[2], 16), int(item[4])
-            assert (bin(word).count("1") + int(item[3])) % 2 == 1
+            good = (bin(word).count("1") + int(item[3])) % 2 == 1
             if word & 0x1FFF == tt_gen.MARKER_Y:
+                assert good
                 sector.markers[link] = cycle
                 assert word >> 16 == len(sector.words.get(link, []))
             else:
+                if not good:
+                    sector.bad.add((link, len(sector.words.get(link, []))))
                 sector.words.setdefault(link, []).append((cycle, word))
         elif key == "x":
             beat = (item[3], int(item[4], 16), int(item[5]), int(item[6]), int(item[7]))
@@ -284,14 +289,20 @@ def ring_transform(registers, side, layer, word):
     return clamped, clamped != (y_moved, defl_moved)
 
 
-def ring_edge_words(registers, sector, layer, side):
-    """Edge words of one layer and side in the order in which they were at the ports."""
+def ring_edge_words(registers, sector, layer, side, facts=None):
+    """Edge words of one layer and side that are used for tracking, in the order in which they were
+    at the ports. Every link of the case is enabled."""
     low, high = ring_bands(registers, layer)
     words = []
     for half in (0, 1):
         for index, (cycle, word) in enumerate(sector.words.get(2 * layer + half, [])):
             y = tt_gen.signed_bits(word, 13)
             if (side == 0 and y < 0 and y <= low) or (side == 1 and y >= 0 and y >= high):
+                if (2 * layer + half, index) in sector.bad or index >= registers["segs_per_link"]:
+                    if facts is not None:
+                        facts["edge_word_with_bad_parity" if index < registers["segs_per_link"]
+                              else "edge_word_past_capacity"] += 1
+                    continue
                 words.append((cycle, half, index, word))
     return sorted(words)
 
@@ -304,6 +315,9 @@ def check_ring_sending(case, event, number, sector, facts):
     bound = tt_ring.forward_bound(case.layers)
     close = min(deadline, max(sector.markers.values()))
     seen_cut = set()
+    for link, words in sector.words.items():
+        low, high = ring_bands(registers, link // 2)
+        facts["word_on_band_limit"] += sum(1 for _, word in words if tt_gen.signed_bits(word, 13) in (low, high))
     for side in (0, 1):
         active = sector.processed and bool(enable & tt_ring.OUTPUT_ENABLE[side])
         flags = {}
@@ -311,7 +325,7 @@ def check_ring_sending(case, event, number, sector, facts):
         for layer in range(case.layers):
             forwarded = []
             flags[layer] = {"t": 0, "d": 0}
-            for cycle, half, index, word in ring_edge_words(registers, sector, layer, side):
+            for cycle, half, index, word in ring_edge_words(registers, sector, layer, side, facts):
                 link = 2 * layer + half
                 reason = sector.cut.get((link, index))
                 if not active:
@@ -461,6 +475,10 @@ def ring_lane_expectations(case):
     assert [entry[:2] for entry in loss[2]] == [(23, 0), (25, 0), (26, 0), (26, 1), (2, 0), (2, 1)]
     assert case.lanes["saturation"][3][10] == 3 and case.lanes["saturation_low"][3][10] == 5
     assert case.lanes["disabled"][3][7] == 2 and not case.lanes["disabled"][1]
+    distance = case.lanes["distance"]
+    assert distance[3] == [7, 0, 0, 0, 0, 1, 1, 0, 1, 0, 0], distance[3]
+    assert [close[1:] for close in distance[1]] == [(105, tt_ring.CLOSE_MISSING, 1 << 1),
+                                                    (605, tt_ring.CLOSE_DISABLED, 1 << 3)]
 
 
 def check_ring_case(lines):
@@ -486,7 +504,7 @@ def check_ring():
     _, facts = check_ring_case(text.splitlines())
 
     # The committed case must reach every rule it was planned for
-    needed = ["cut_t", "cut_d", "cut_in_deadline_cycle", "tie_at_last_place", "not_processed_marker",
+    needed = ["word_on_band_limit", "edge_word_with_bad_parity", "edge_word_past_capacity", "cut_t", "cut_d", "cut_in_deadline_cycle", "tie_at_last_place", "not_processed_marker",
               "disabled_marker", "crossing_01_kept_by_0", "crossing_01_kept_by_1", "crossing_12_kept_by_0",
               "crossing_12_kept_by_1", "crossing_tie"]
     missing = [name for name in needed if not facts[name]]

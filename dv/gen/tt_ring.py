@@ -183,6 +183,15 @@ class PortWord:
     cycle: int
     word: int
     track: int = -1
+    parity: int = -1
+
+    def __post_init__(self):
+        if self.parity < 0:
+            self.parity = tt_gen.parity_bit(self.word)
+
+    @property
+    def good(self):
+        return (bin(self.word).count("1") + self.parity) % 2 == 1
 
     @property
     def layer(self):
@@ -204,7 +213,7 @@ class Sent:
     forwarded: list  # port words, in lane order
 
 
-def send(settings, layers, side, evnum, processed, pretrigger, words, close_cycle):
+def send(settings, layers, segs_per_link, side, evnum, processed, pretrigger, words, close_cycle):
     """Exchange event of every lane of one output side, with the edge words that it leaves out."""
     limit = edge_segs(layers)
     enabled = bool(settings.enable & OUTPUT_ENABLE[side])
@@ -213,7 +222,7 @@ def send(settings, layers, side, evnum, processed, pretrigger, words, close_cycl
     if processed and enabled:
         deadline = pretrigger + settings.deadline
         for word in sorted(words, key=lambda item: (item.cycle, item.half)):
-            if edge_side(settings, word) != side:
+            if edge_side(settings, word) != side or not word.good or word.index >= segs_per_link:
                 continue
             if word.cycle >= deadline:
                 cut.append((word, "d"))
@@ -516,11 +525,12 @@ class Crossed:
         return 2 * self.segment.layer + 1 - self.side
 
 
-def make_sector_links(rng, options, settings, segments, crossed, pretrigger, late_link):
+def make_sector_links(rng, options, settings, segments, crossed, pretrigger, late_link, overfill):
     words = {}
     markers = {}
     for link, items in enumerate(segments):
         items.sort(key=lambda segment: (segment.padrow, segment.y, segment.defl, segment.pid, segment.track))
+        items.extend(overfill.get(link, []))
         if link == late_link:
             # Band words come last, and the first of them is in the deadline cycle
             inside = [segment for segment in items if edge_side_of(settings, link // 2, segment.y) is None]
@@ -531,11 +541,14 @@ def make_sector_links(rng, options, settings, segments, crossed, pretrigger, lat
             end = start + 2 * len(items)
         else:
             cycles, end = link_cycles(rng, len(items), pretrigger + 3 + int(rng.integers(0, 10)))
-        words[link] = [PortWord(link, 0, cycle, segment.word(), segment.track)
+        words[link] = [PortWord(link, 0, cycle, segment.word(), segment.track,
+                                tt_gen.parity_bit(segment.word()) ^ getattr(segment, "bad_parity", 0))
                        for segment, cycle in zip(items, cycles)]
         markers[link] = end
 
     for item in crossed:
+        if item.target in overfill:
+            continue
         partner = [word for word in words[item.link] if edge_side(settings, word) == item.side]
         if partner:
             cycle = partner[min(item.position, len(partner) - 1)].cycle
@@ -553,7 +566,7 @@ def make_sector_links(rng, options, settings, segments, crossed, pretrigger, lat
 
     ordered = []
     for link in range(len(segments)):
-        assert len(words[link]) <= options.segs_per_link, f"link {link} holds {len(words[link])} words"
+        assert len(words[link]) <= options.segs_per_link + len(overfill.get(link, [])), f"link {link} is full"
         for index, word in enumerate(words[link]):
             word.index = index
             ordered.append(word)
@@ -590,6 +603,7 @@ def make_event(rng, geometry, options, settings, number, evnum, next_tid):
     # Noise inside each chamber, crossed band words and the planned cases
     crossed = [[] for _ in range(SECTORS)]
     late_links = [None] * SECTORS
+    overfill = [{} for _ in range(SECTORS)]
     for sector in range(SECTORS):
         for _ in range(options.noise):
             layer = int(rng.integers(0, geometry.layers))
@@ -607,6 +621,24 @@ def make_event(rng, geometry, options, settings, number, evnum, next_tid):
         # The crossed word takes the last place, so its partner in the same cycle is truncated
         segment = band_noise(rng, geometry, options, settings[CENTRE], layer, UPPER)
         crossed[CENTRE].append(Crossed(segment, limit - 1))
+    if number == options.limit_event:
+        # Words on each band limit and one step inside it, and a band word with bad parity, in every sector
+        for sector in range(SECTORS):
+            low, high = settings[sector].bands[options.limit_layer]
+            for y in (low, low + 1, high, high - 1):
+                segment = sector_noise(rng, geometry, options.limit_layer, int(y >= 0), options)
+                segment.y = y
+                segments[sector][segment.link].append(segment)
+            segment = band_noise(rng, geometry, options, settings[sector], options.limit_layer, UPPER)
+            segment.bad_parity = 1
+            segments[sector][segment.link].append(segment)
+
+        # The upper link of the limit layer in the centre runs two band words past its capacity
+        link = 2 * options.limit_layer + 1
+        while len(segments[CENTRE][link]) < options.segs_per_link:
+            segments[CENTRE][link].append(sector_noise(rng, geometry, options.limit_layer, 1, options))
+        overfill[CENTRE][link] = [band_noise(rng, geometry, options, settings[CENTRE], options.limit_layer, UPPER)
+                                  for _ in range(2)]
     if number == options.late_event:
         layer = options.late_layer
         late_links[CENTRE] = 2 * layer
@@ -617,7 +649,7 @@ def make_event(rng, geometry, options, settings, number, evnum, next_tid):
     for sector in range(SECTORS):
         processed = not (number == options.busy_event and sector == 0)
         words, markers = make_sector_links(rng, options, settings[sector], segments[sector], crossed[sector],
-                                           pretrigger, late_links[sector])
+                                           pretrigger, late_links[sector], overfill[sector])
         sectors.append(SectorEvent(processed, words, markers))
 
     hits = []
@@ -642,8 +674,8 @@ def run_exchange(geometry, options, settings, events):
     for event in events:
         for sector, item in enumerate(event.sectors):
             close_cycle = max(item.markers.values())
-            item.sent = [send(settings[sector], layers, side, event.evnum, item.processed, event.pretrigger,
-                              item.words, close_cycle) for side in (LOWER, UPPER)]
+            item.sent = [send(settings[sector], layers, options.segs_per_link, side, event.evnum, item.processed,
+                              event.pretrigger, item.words, close_cycle) for side in (LOWER, UPPER)]
             for side in (LOWER, UPPER):
                 sent = item.sent[side]
                 counters[sector][side][SENT] += len(sent.forwarded)
@@ -770,11 +802,17 @@ class LaneCase:
 
     def data(self, cycle, count, bad=(), words=None):
         for number in range(count):
-            word = words[number] if words else int(self.rng.integers(0, 1 << 32)) & ~CONTROL_BIT
+            word = words[number] if words else self.payload()
             self.beats.append(Beat(cycle + number, word, int(self.rng.integers(0, 2))))
             if number in bad:
                 self.beats[-1].parity ^= 1
         return cycle + count
+
+    def payload(self):
+        """Data beat whose deflection stays clear of saturation under the band transforms."""
+        pid, padrow, y = (int(value) for value in self.rng.integers(0, (256, 16, 4096)))
+        defl = int(self.rng.integers(-40, 41))
+        return pid << 24 | padrow << 20 | tt_gen.field_bits(defl, 7) << 13 | y
 
     def marker(self, cycle, count, bad=False, **flags):
         self.beats.append(Beat(cycle, marker_word(count, **flags)))
@@ -860,6 +898,19 @@ def lane_cases(rng, geometry, options, settings):
     case.marker(2207, 2, deadline=1)
     cases.append(case)
 
+    # Numbers half the event number range away, and a marker of a disabled output
+    case = LaneCase(rng, "distance", LOWER, 4, options.deadline, centre.transform[LOWER][4])
+    case.await_event(0x400000, 100)
+    case.header(102, 0x400000 + (1 << 23))
+    case.marker(103, 0)
+    case.header(105, 0x400000 + (1 << 23) - 1)
+    case.marker(106, 0)
+    case.await_event(0x400001, 600)
+    case.header(602, 0x400001)
+    case.data(603, 1)
+    case.marker(605, 1, disabled=1)
+    cases.append(case)
+
     # Both results of the transform saturate at both ends
     extreme = (8000, 30000, 12, 100)
     words = [0x0000_0000, 0x0007_EFFF, 0x0008_0800, 0x0003_6FFF, 0x00FC_0001, 0x0000_0FFF]
@@ -910,7 +961,8 @@ def lane_cases(rng, geometry, options, settings):
 # show. Owners count only sectors that see at least four hits of the track.
 # and "end". After the events, "counters SECTOR SIDE" with the 14 exchange counters, and the lane
 # cases, each "lane NAME SIDE LAYER DEADLINE A B K C" with await, b, close, import and counters lines
-# and "endlane". Sides are 0 (lower) and 1 (upper), and every number is decimal except words.
+# and "endlane". A lane close adds the status bits that it alone gives its side. Sides are 0 (lower)
+# and 1 (upper), and every number is decimal except words.
 def event_lines(event, settings):
     lines = [f"event {event.evnum} {event.pretrigger}"]
     for sector, item in enumerate(event.sectors):
@@ -919,7 +971,7 @@ def event_lines(event, settings):
         for link in links:
             words = [word for word in item.words if word.link == link]
             for word in words:
-                lines.append(f"w {link} {word.word:08x} {tt_gen.parity_bit(word.word)} {word.cycle}")
+                lines.append(f"w {link} {word.word:08x} {word.parity} {word.cycle}")
             marker = len(words) << 16 | tt_gen.MARKER_Y
             lines.append(f"w {link} {marker:08x} {tt_gen.parity_bit(marker)} {item.markers[link]}")
         for side in (LOWER, UPPER):
@@ -951,7 +1003,8 @@ def lane_lines(case):
     lines.extend(f"await {evnum} {pretrigger}" for evnum, pretrigger in case.awaited)
     for beat in sorted(case.beats, key=lambda beat: beat.cycle):
         lines.append(f"b {beat.cycle} {beat.word:08x} {beat.half} {beat.parity}")
-    lines.extend(f"close {close.evnum} {close.cycle} {close.status}" for close in case.lane.closes)
+    lines.extend(f"close {close.evnum} {close.cycle} {close.status} {input_status([close])}"
+                 for close in case.lane.closes)
     for entry in case.lane.imports:
         lines.append(f"import {entry.evnum} {entry.index} {entry.word:08x} {entry.half} {entry.y} {entry.defl} "
                      f"{int(entry.saturated)}")
@@ -978,6 +1031,9 @@ def parse_args(argv):
                         help="event whose half-chamber 0 link of the late layer in the centre runs past the deadline")
     parser.add_argument("--late-layer", type=int, default=3)
     parser.add_argument("--busy-event", type=int, default=-1, help="event that sector 0 does not process")
+    parser.add_argument("--limit-event", type=int, default=-1,
+                        help="event with words on both band limits of the limit layer in every sector")
+    parser.add_argument("--limit-layer", type=int, default=1)
     ring, rest = parser.parse_known_args(argv)
     options = tt_gen.parse_args(rest)
     vars(options).update(vars(ring))
