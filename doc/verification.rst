@@ -81,6 +81,29 @@ pretriggered in the access cycle of the commit write or earlier must carry the o
 An event pretriggered later may carry either until the next banked write has completed, because the
 swap waits while the shadow is locked.
 
+Segment exchange
+~~~~~~~~~~~~~~~~
+
+The exchange of the interface specification (section "Segment exchange") is modelled in
+``dv/model/tt_xchg_model_pkg.sv``, beside the released model and unused by the top-level testbench
+until the block has the exchange. ``tt_xchg_config`` extends ``tt_config`` with the exchange
+registers, so the released register map is unchanged. The package has these parts:
+
+* ``edge_marks`` and ``send``, which take the words and markers of one event with their port cycles
+  and return the beats of every lane of one output side, the edge words left out with their reason
+  and the output counters. Each beat carries the last cycle in which it may leave.
+* ``tt_xchg_lane``, one receiver lane stepped cycle by cycle. It matches headers by event number,
+  numbers and imports data beats through ``transform``, closes the awaited event at its marker, a
+  newer header, a header inside its open exchange event or the timeout, and keeps the eleven receive
+  counters.
+* ``side_status``, ``xchg_error`` and the two helpers that place them in the contribution word and
+  the DAQ trailer.
+* ``keeps`` and ``cede``, the ownership rule over survivors given the source of each hit layer, with
+  the count of ceded tracks.
+
+The model does not track with imports. The streams, candidates and fit of the released model take
+local segments only.
+
 Checks
 ------
 
@@ -336,6 +359,14 @@ fails when the case no longer reaches a word on a band limit, an edge word with 
 the capacity, truncation, a word cut in the deadline cycle, the same-cycle pair at the last place,
 both marker flags, both owners at both boundaries or a track with as many imported as local hits.
 
+The unit test ``xchg_model_ring`` (``dv/unit/xchg_model``) runs the model on the case and compares
+every output with the generator, which is the second implementation of the same rules. It sends each
+sector's events on both sides, checks the beats, the left-out words and that the generator's beat
+cycles are within the model's bounds, feeds each output lane to the neighbour's receiver at those
+cycles and checks imports, closes, side status and all fourteen counters. It then derives the owners
+of every truth track and the ceded count of every sector from the model's forwarding and imports,
+and runs the lane cases with their own closes, imports, counters and status bits.
+
 Choices where the specification is open
 ---------------------------------------
 
@@ -353,6 +384,24 @@ Choices where the specification is open
   before L2, and the design treats such an L2 as stray.
 * The design frees queue entries in event order, so an event held at L2 blocks new pretriggers
   after ``2 * EVENTS`` events even with free slots. DR-9 is tested below that depth.
+
+The exchange part leaves these open. The model and the generator read them the same way:
+
+* A word at or after the deadline that would also be past ``EDGE_SEGS`` is left out for the
+  deadline, the first of the sending conditions that it fails.
+* The ``truncated`` and ``deadline`` flags of a marker describe the words of its own layer.
+* A not-processed event whose output is disabled sends both flags.
+* A beat at the port in the timeout cycle is handled before the timeout, which takes effect at the
+  end of that cycle. A data beat there is imported, and the event still closes with the timeout.
+* Every beat counts as received, and every beat with bad parity as a parity error, stray beats
+  included. Bit 31 of a control beat is trusted like bit 12.
+* A data beat numbered ``EDGE_SEGS`` or more counts as a capacity drop, and also as a parity error
+  when its parity is bad. Stray beats do not mark the close of the awaited event.
+* An import whose ``y'`` or ``defl'`` saturates counts once.
+* The receive bits of a side status are zero when its input is disabled, and the left-out bits
+  when its output is disabled.
+* The header of a not-processed or disabled exchange event leaves within three cycles of the
+  pretrigger and its marker in the next cycle.
 
 Running
 -------
