@@ -81,6 +81,29 @@ pretriggered in the access cycle of the commit write or earlier must carry the o
 An event pretriggered later may carry either until the next banked write has completed, because the
 swap waits while the shadow is locked.
 
+Segment exchange
+~~~~~~~~~~~~~~~~
+
+The exchange of the interface specification (section "Segment exchange") is modelled in
+``dv/model/tt_xchg_model_pkg.sv``, beside the released model and unused by the top-level testbench
+until the block has the exchange. ``tt_xchg_config`` extends ``tt_config`` with the exchange
+registers, so the released register map is unchanged. The package has these parts:
+
+* ``edge_marks`` and ``send``, which take the words and markers of one event with their port cycles
+  and return the beats of every lane of one output side, the edge words left out with their reason
+  and the output counters. Each beat carries the last cycle in which it may leave.
+* ``tt_xchg_lane``, one receiver lane stepped cycle by cycle. It matches headers by event number,
+  numbers and imports data beats through ``transform``, closes the awaited event at its marker, a
+  newer header, a header inside its open exchange event or the timeout, and keeps the eleven receive
+  counters.
+* ``side_status``, ``xchg_error`` and the two helpers that place them in the contribution word and
+  the DAQ trailer.
+* ``keeps`` and ``cede``, the ownership rule over survivors given the source of each hit layer, with
+  the count of ceded tracks.
+
+The model does not track with imports. The streams, candidates and fit of the released model take
+local segments only.
+
 Checks
 ------
 
@@ -291,6 +314,59 @@ and a commit, and sends the ``w`` lines of each event in order with random gaps.
 ``+results=<file>`` the testbench writes one ``trk`` line per surviving track that matched the model
 and one ``ev`` line per event.
 
+Three-sector case
+~~~~~~~~~~~~~~~~~
+
+The segment exchange is specified but not built, so its first case serves the reference model alone.
+``dv/gen/tt_ring.py`` writes ``dv/tests/cases/exchange_ring.txt`` for sectors s-1, s and s+1,
+numbered 0, 1 and 2, with event numbers from 11259902 (0xABCFFE) so that they cross a multiple of
+4096. Their frames are turned by the generator's sector width of 0.34 rad, and every chamber ends at
+the radial line of its sector boundary, so a track has at most one hit per layer over the three
+sectors. Besides tracks and noise in every sector, each event has three tracks across each boundary
+of sector 1, crossing between layers.
+
+Every sector holds the link words with their port cycles, the expected beats of each output lane,
+the edge words it leaves out, the imports and lane closes it should see, its side status and the
+truth tracks with the sectors that keep them under the ownership rule. The format is described in
+the generator. The settings are:
+
+==========  ==========================================================================
+setting     value
+==========  ==========================================================================
+bands       800 y steps inside the sector boundary of each layer, on both sides
+deadline    160 cycles, pretriggers 400 cycles apart
+enables     sector 0 has no lower input, sector 2 has no upper input and no upper output
+==========  ==========================================================================
+
+Four events carry planned cases. In the first, every sector has words on both band limits of layer
+1, one step inside them and a band word with bad parity, and the upper link of layer 1 in sector 1
+sends two band words past ``SEGS_PER_LINK``. In the third, the upper band of layer 2 in sector 1
+holds more than ``EDGE_SEGS`` words, and a word on the half-chamber 0 link takes the last place in
+the cycle of a half-chamber 1 word, which is truncated. In the fourth, sector 0 does not process the
+event. In the fifth, the half-chamber 0 link of layer 3 in sector 1 sends its band words from the
+deadline cycle on. Six receiver lane cases follow the events, with beats placed by hand for stale,
+newer, missing and unawaited exchange events, header numbers 2^23 and 2^23 - 1 ahead of the awaited
+one, framing, count, parity and capacity errors, the timeout, beats in the timeout cycle, the
+``disabled`` and ``not_processed`` flags and transform saturation at both ends.
+
+``dv/gen/test_gen.py`` regenerates the case from its first line and checks it against the rules of
+the interface specification (section "Segment exchange"). Every edge word of an enabled output
+appears once, either as a data beat of its lane in port order or as a left-out word with the right
+reason. Markers, headers, parity and the forwarding bound of every beat are checked, the imports are
+computed again from the registers, and the owners of every truth track are derived again from its
+hits. A track in an event that meets the exactly-once conditions must have one owner. The check
+fails when the case no longer reaches a word on a band limit, an edge word with bad parity or past
+the capacity, truncation, a word cut in the deadline cycle, the same-cycle pair at the last place,
+both marker flags, both owners at both boundaries or a track with as many imported as local hits.
+
+The unit test ``xchg_model_ring`` (``dv/unit/xchg_model``) runs the model on the case and compares
+every output with the generator, which is the second implementation of the same rules. It sends each
+sector's events on both sides, checks the beats, the left-out words and that the generator's beat
+cycles are within the model's bounds, feeds each output lane to the neighbour's receiver at those
+cycles and checks imports, closes, side status and all fourteen counters. It then derives the owners
+of every truth track and the ceded count of every sector from the model's forwarding and imports,
+and runs the lane cases with their own closes, imports, counters and status bits.
+
 Choices where the specification is open
 ---------------------------------------
 
@@ -308,6 +384,24 @@ Choices where the specification is open
   before L2, and the design treats such an L2 as stray.
 * The design frees queue entries in event order, so an event held at L2 blocks new pretriggers
   after ``2 * EVENTS`` events even with free slots. DR-9 is tested below that depth.
+
+The exchange part leaves these open. The model and the generator read them the same way:
+
+* A word at or after the deadline that would also be past ``EDGE_SEGS`` is left out for the
+  deadline, the first of the sending conditions that it fails.
+* The ``truncated`` and ``deadline`` flags of a marker describe the words of its own layer.
+* A not-processed event whose output is disabled sends both flags.
+* A beat at the port in the timeout cycle is handled before the timeout, which takes effect at the
+  end of that cycle. A data beat there is imported, and the event still closes with the timeout.
+* Every beat counts as received, and every beat with bad parity as a parity error, stray beats
+  included. Bit 31 of a control beat is trusted like bit 12.
+* A data beat numbered ``EDGE_SEGS`` or more counts as a capacity drop, and also as a parity error
+  when its parity is bad. Stray beats do not mark the close of the awaited event.
+* An import whose ``y'`` or ``defl'`` saturates counts once.
+* The receive bits of a side status are zero when its input is disabled, and the left-out bits
+  when its output is disabled.
+* The header of a not-processed or disabled exchange event leaves within three cycles of the
+  pretrigger and its marker in the next cycle.
 
 Running
 -------
