@@ -93,7 +93,7 @@ point                        arm    reason
 ``tt_meb.sv:699``            case   unreachable, the eighth readout state code is never loaded
 ``tt_outfmt.sv:121``         case   unreachable, three of the eight formatter state codes are
                                     never loaded
-``tt_zsel.sv:156``           if     unreachable, the two links of a layer store at most
+``tt_zsel.sv:152``           if     unreachable, the two links of a layer store at most
                                     ``2 * SEGS_PER_LINK`` segments, which is ``DEPTH``, and the
                                     assertion on ``total`` checks it
 ``tt_fit.sv:42``             if     ``sat16`` saturating high, taken by ``fit_extreme`` but not

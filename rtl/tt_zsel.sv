@@ -52,8 +52,6 @@ module tt_zsel
   end
 
   // INSERTION SORTERS
-  logic [CHANNELS-1:0] overflow_q;  // sticky, an entry was lost
-
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     tt_entry_t               entry_q                                   [DEPTH];
     logic      [  DEPTH-1:0] used_q;  // thermometer of count_q
@@ -144,18 +142,15 @@ module tt_zsel
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        count_q             <= '0;
-        used_q              <= '0;
-        overflow_q[channel] <= 1'b0;
+        count_q <= '0;
+        used_q  <= '0;
       end else if (clear_i) begin
-        count_q             <= '0;
-        used_q              <= '0;
-        overflow_q[channel] <= 1'b0;
+        count_q <= '0;
+        used_q  <= '0;
       end else if (added != 2'd0) begin
         used_q <= used_d;
         if (total > (COUNT_W + 2)'(DEPTH)) begin
-          count_q             <= FullCount;
-          overflow_q[channel] <= 1'b1;
+          count_q <= FullCount;
         end else begin
           count_q <= total[COUNT_W:0];
         end
@@ -196,9 +191,6 @@ module tt_zsel
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !clear_i |-> total <= (COUNT_W + 2)'(DEPTH))
     else $error("stream of channel %0d overflows, an entry is dropped", channel);
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !overflow_q[channel])
-    else $error("stream of channel %0d lost an entry", channel);
   end
 
 endmodule
