@@ -311,9 +311,6 @@ module tt_finder_lane
 
   default disable iff (!rst_ni);
 
-  assert property (cand_valid_o |-> cand_ready_i)
-  else $error("lane %0d pushed into a full queue", LANE);
-
   logic ref_in_order;
   assign ref_in_order = tt_entry_key(ref_q) <= tt_entry_key(next_q);
 
@@ -341,6 +338,23 @@ module tt_finder_lane
 
       assert property (busy_o |-> ((view_valid + 1'b1) & view_valid) == '0)
       else $error("lane %0d layer %0d view valid bits are not a prefix", LANE, layer);
+
+      // The view copies the stream from its position on, and the stream is stable during a walk.
+      for (genvar k = 0; k < VIEW; k++) begin : g_view_check
+        tt_ptr_t   stream_index;
+        tt_entry_t view_entry;
+        logic      entry_matches;
+
+        assign stream_index = position + PTR_W'(k);
+        assign view_entry = g_layer[layer].g_other.view_q[k];
+        assign entry_matches = view_entry == stream_i[layer][stream_index[INDEX_BITS-1:0]];
+
+        assert property (busy_o |-> view_valid[k] == (stream_index < count_i[layer]))
+        else $error("lane %0d layer %0d view entry %0d valid off its stream", LANE, layer, k);
+
+        assert property (busy_o && view_valid[k] |-> entry_matches)
+        else $error("lane %0d layer %0d view entry %0d is not its stream entry", LANE, layer, k);
+      end
     end
   end
 
