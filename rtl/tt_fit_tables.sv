@@ -29,58 +29,76 @@ module tt_fit_tables
   localparam int unsigned COEF_IDX_W = $clog2(COEFS);
   localparam int unsigned LAYER_IDX_W = $clog2(LAYERS);
 
+  // REGISTER MAP
+  // TILT[i][p] lies at ADDR_TILT + 64i + 4p and FIT[m][j] at ADDR_FIT + 128m + 4j.
+  localparam int unsigned ADDR_W = $bits(tbl_req_i.addr);
+  localparam logic [ADDR_W-1:0] ADDR_TILT = 16'h4000;
+  localparam logic [ADDR_W-1:0] ADDR_FIT = 16'h8000;
+  localparam int unsigned WORD_LSB = 2;
+  localparam int unsigned TILT_LAYER_W = $clog2(MAX_LAYERS);
+  localparam int unsigned TILT_LAYER_LSB = WORD_LSB + PADROW_W;
+  localparam int unsigned TILT_TOP = TILT_LAYER_LSB + TILT_LAYER_W;  // lowest bit above the table
+  localparam int unsigned FIT_WORD_W = 5;  // 32 word slots per mask
+  localparam int unsigned FIT_MASK_LSB = WORD_LSB + FIT_WORD_W;
+  localparam int unsigned FIT_TOP = FIT_MASK_LSB + MAX_LAYERS;
+
+  // Words of one layer mask: A of each layer, then B of each layer, K and C2
+  localparam logic [FIT_WORD_W-1:0] FIT_B = FIT_WORD_W'(MAX_LAYERS);
+  localparam logic [FIT_WORD_W-1:0] FIT_K = FIT_WORD_W'(2 * MAX_LAYERS);
+  localparam logic [FIT_WORD_W-1:0] FIT_WORDS = FIT_WORD_W'(2 * MAX_LAYERS + 2);
+
   typedef logic [COEF_W-1:0] coef_word_t;
   typedef coef_word_t [COEFS-1:0] coef_set_t;
   typedef coef_word_t [LAYERS-1:0][NUM_PADROWS-1:0] tilt_bank_t;
   typedef coef_set_t [MASKS-1:0] fit_bank_t;
 
   // One wide vector per bank makes the bank copy a single assignment.
-  tilt_bank_t                  tilt_q        [2];
-  fit_bank_t                   fit_q         [2];
+  tilt_bank_t                    tilt_q        [2];
+  fit_bank_t                     fit_q         [2];
 
-  tbl_rsp_t                    rsp_q;
+  tbl_rsp_t                      rsp_q;
 
-  logic                        shadow_bank;
-  logic                        is_tilt;
-  logic                        is_fit;
-  logic                        tilt_in_build;
-  logic                        fit_in_build;
-  logic       [           2:0] tilt_layer;
-  logic       [  PADROW_W-1:0] tilt_padrow;
-  logic       [           7:0] fit_mask;
-  logic       [           4:0] fit_coef;
-  logic       [COEF_IDX_W-1:0] fit_index;
-  logic                        accept;
-  logic                        do_write;
-  coef_word_t                  read_word;
+  logic                          shadow_bank;
+  logic                          is_tilt;
+  logic                          is_fit;
+  logic                          tilt_in_build;
+  logic                          fit_in_build;
+  logic       [TILT_LAYER_W-1:0] tilt_layer;
+  logic       [    PADROW_W-1:0] tilt_padrow;
+  logic       [  MAX_LAYERS-1:0] fit_mask;
+  logic       [  FIT_WORD_W-1:0] fit_coef;
+  logic       [  COEF_IDX_W-1:0] fit_index;
+  logic                          accept;
+  logic                          do_write;
+  coef_word_t                    read_word;
 
   // ADDRESS DECODE
   assign shadow_bank = !active_bank_i;
   assign accept      = tbl_req_i.valid && !rsp_q.ready;
 
   // The byte offset is ignored and every access addresses a whole word.
-  assign tilt_layer  = tbl_req_i.addr[8:6];
-  assign tilt_padrow = tbl_req_i.addr[5:2];
-  assign fit_mask    = tbl_req_i.addr[14:7];
-  assign fit_coef    = tbl_req_i.addr[6:2];
+  assign tilt_layer  = tbl_req_i.addr[TILT_TOP-1:TILT_LAYER_LSB];
+  assign tilt_padrow = tbl_req_i.addr[TILT_LAYER_LSB-1:WORD_LSB];
+  assign fit_mask    = tbl_req_i.addr[FIT_TOP-1:FIT_MASK_LSB];
+  assign fit_coef    = tbl_req_i.addr[FIT_MASK_LSB-1:WORD_LSB];
 
-  assign is_tilt     = tbl_req_i.addr[15:9] == 7'b0100_000;
-  assign is_fit      = tbl_req_i.addr[15] && fit_coef < 5'd18;
+  assign is_tilt     = tbl_req_i.addr >> TILT_TOP == ADDR_TILT >> TILT_TOP;
+  assign is_fit      = tbl_req_i.addr >> FIT_TOP == ADDR_FIT >> FIT_TOP && fit_coef < FIT_WORDS;
 
   always_comb begin
     tilt_in_build = int'(tilt_layer) < LAYERS;
     fit_in_build  = 1'b0;
     fit_index     = '0;
     if (int'(fit_mask) < MASKS) begin
-      if (fit_coef < 5'd8) begin
+      if (fit_coef < FIT_B) begin
         fit_in_build = int'(fit_coef) < LAYERS;
         fit_index    = COEF_IDX_W'(fit_coef);
-      end else if (fit_coef < 5'd16) begin
-        fit_in_build = int'(fit_coef) - 8 < LAYERS;
-        fit_index    = COEF_IDX_W'(int'(fit_coef) - 8 + LAYERS);
+      end else if (fit_coef < FIT_K) begin
+        fit_in_build = int'(fit_coef) - int'(FIT_B) < LAYERS;
+        fit_index    = COEF_IDX_W'(int'(fit_coef) - int'(FIT_B) + LAYERS);
       end else begin
         fit_in_build = 1'b1;
-        fit_index    = fit_coef == 5'd16 ? COEF_IDX_W'(K_INDEX) : COEF_IDX_W'(C2_INDEX);
+        fit_index    = fit_coef == FIT_K ? COEF_IDX_W'(K_INDEX) : COEF_IDX_W'(C2_INDEX);
       end
     end
   end
@@ -92,7 +110,7 @@ module tt_fit_tables
     read_word = '0;
     if (is_tilt && tilt_in_build) begin
       for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-        if (tilt_layer == 3'(layer)) read_word = tilt_q[shadow_bank][layer][tilt_padrow];
+        if (tilt_layer == TILT_LAYER_W'(layer)) read_word = tilt_q[shadow_bank][layer][tilt_padrow];
       end
     end else if (is_fit && fit_in_build) begin
       for (int unsigned coef = 0; coef < COEFS; coef++) begin
