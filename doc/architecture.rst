@@ -106,8 +106,28 @@ track records                    2 banks x 237 x 64 bits                    one 
 segment rings                    12 x (16 slots x 64 words x 32 bits)       single-port SRAM, even and odd banks
 track ring                       16 slots x 238 x 64 bits                   single-port SRAM, even and odd banks
 fit tables                       2 banks x 64 masks x 14 coefficients x 16  flops
-merger queue                     200 x 64 bits, with the last flag          two-port register file, flag and head in flops
+merger queue                     196 x 64 bits, with the last flag          two-port register file, flag and head in flops
 ===============================  =========================================  ==============================================
+
+Merger queue
+~~~~~~~~~~~~
+
+The formatter writes a packet into the merger queue only when the whole packet fits, and drops it
+otherwise. Because merger backpressure never stalls the trigger path, the queue need not ride out a
+stall of any length. It must hold the largest packet, so that no packet is dropped while the merger
+takes a beat in every cycle. The depth follows from three figures:
+
+* An event has at most ``LINKS * SEGS_PER_LINK / 4`` track records (192 at the default build),
+  because survivors share no segment and each covers at least four layers.
+* Each record is one beat, and the header, contribution word and summary add three beats.
+* The room check of the next packet comes in the cycle after the summary beat is written. That beat
+  still waits in the head stage and is counted.
+
+The depth is therefore ``LINKS * SEGS_PER_LINK / 4 + 4`` beats (``tt_merger_depth`` in ``tt_pkg``),
+which gives 196 beats at the default build, 36 at the small build and 516 at the large build. A
+deeper queue would only absorb merger stalls, which the specification answers by dropping whole
+packets. At the small build the queue holds 2,304 bits, under the flop limit of the RAM wrapper,
+and is built from flops.
 
 Duplicate remover
 -----------------

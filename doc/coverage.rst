@@ -91,7 +91,7 @@ point                        arm    reason
 ``tt_meb.sv:247``            case   unreachable, three of the eight slot state codes are never
                                     loaded
 ``tt_meb.sv:699``            case   unreachable, the eighth readout state code is never loaded
-``tt_outfmt.sv:121``         case   unreachable, three of the eight formatter state codes are
+``tt_outfmt.sv:120``         case   unreachable, three of the eight formatter state codes are
                                     never loaded
 ``tt_zsel.sv:152``           if     unreachable, the two links of a layer store at most
                                     ``2 * SEGS_PER_LINK`` segments, which is ``DEPTH``, and the

@@ -28,8 +28,7 @@ module tt_outfmt
 );
 
   localparam int unsigned RequestDepth = 4;
-  localparam int unsigned MinOutDepth = 200;
-  localparam int unsigned OutDepth = SLOTS + 3 > MinOutDepth ? SLOTS + 3 : MinOutDepth;
+  localparam int unsigned OutDepth = tt_merger_depth(BUILD);
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned GroupWidth = 16;
   localparam int unsigned GroupIndexWidth = $clog2(GroupWidth);

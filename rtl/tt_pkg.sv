@@ -77,6 +77,17 @@ package tt_pkg;
     return tt_links(build) * build.segs_per_link / 4 + 5 * tt_ports(build);
   endfunction
 
+  // Survivors share no segment and each covers at least min_layers layers.
+  function automatic int unsigned tt_max_tracks(tt_build_t build);
+    return tt_links(build) * build.segs_per_link / build.min_layers;
+  endfunction
+
+  // Merger queue: the largest packet (records, header, contribution and summary) and the summary
+  // beat of the packet before, which still waits in the queue head when the next packet is checked
+  function automatic int unsigned tt_merger_depth(tt_build_t build);
+    return tt_max_tracks(build) + 3 + 1;
+  endfunction
+
   function automatic int unsigned tt_queue_depth(tt_build_t build);
     return 2 * build.events;
   endfunction

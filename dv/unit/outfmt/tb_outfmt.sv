@@ -5,13 +5,16 @@ module tb_outfmt;
   localparam tt_build_t BUILD = TT_BUILD_DEFAULT;
   localparam int unsigned SLOTS = tt_cand_slots(BUILD);
   localparam int unsigned WatchdogCycles = 600_000;
-  localparam int unsigned MinCapacity = 200;
+  // Merger queue of the microarchitecture: the largest packet and one beat of the packet before
+  localparam int unsigned MaxTracks = 2 * BUILD.layers * BUILD.segs_per_link / 4;
+  localparam int unsigned MinCapacity = MaxTracks + 4;
 
   // SCENARIOS
   typedef enum int unsigned {
     ScenarioFlow,
     ScenarioStall,
-    ScenarioDense
+    ScenarioDense,
+    ScenarioLargest
   } scenario_e;
 
   string       scenario_name;
@@ -27,9 +30,10 @@ module tb_outfmt;
     foreach (seed_name[i]) seed = seed * 31 + int'(seed_name[i]);
     if (!$value$plusargs("events=%d", event_total)) event_total = 300;
     case (scenario_name)
-      "flow":  scenario = ScenarioFlow;
+      "flow": scenario = ScenarioFlow;
       "stall": scenario = ScenarioStall;
       "dense": scenario = ScenarioDense;
+      "largest": scenario = ScenarioLargest;
       default: $fatal(1, "unknown scenario %s", scenario_name);
     endcase
     void'($urandom(seed));
@@ -337,7 +341,7 @@ module tb_outfmt;
     logic bank;
 
     request = tt_fmt_req_t'({$urandom, $urandom, $urandom, $urandom});
-    request.processed = $urandom_range(0, 9) < 7;
+    request.processed = scenario == ScenarioLargest || $urandom_range(0, 9) < 7;
     request.slot_valid = force_slot || $urandom_range(0, 9) < 8;
     request.contrib.evnum = EVNUM_W'(issued);
     request.contrib.not_processed = !request.processed;
@@ -349,10 +353,15 @@ module tb_outfmt;
       request.be_bank = bank;
       case (scenario)
         ScenarioDense: target = $urandom_range(0, 3) == 0 ? SLOTS : $urandom_range(60, SLOTS);
+        ScenarioLargest: target = MaxTracks;
         default: target = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(1, 30);
       endcase
       for (int s = 0; s < SLOTS; s++) begin
-        stage_live[s]   = $urandom_range(0, SLOTS - 1) < target;
+        if (scenario == ScenarioLargest) begin
+          stage_live[s] = s < target;
+        end else begin
+          stage_live[s] = $urandom_range(0, SLOTS - 1) < target;
+        end
         stage_record[s] = random_record();
         if (stage_live[s]) begin
           ev.records.push_back(stage_record[s]);
@@ -392,7 +401,7 @@ module tb_outfmt;
   endtask
 
   // Stall window: the merger holds TREADY low while a run of slotted events is sent,
-  // and every dropped packet must really have lacked room in a 200-beat queue.
+  // and every dropped packet must really have lacked room in a queue of MinCapacity beats.
   int unsigned window_errors = 0;
   int unsigned windows_with_drops = 0;
 
@@ -463,7 +472,10 @@ module tb_outfmt;
         stall_mode = scenario == ScenarioDense ? 1 : 0;
         while (issued < event_total) begin
           issue_event(1'b0);
-          repeat ($urandom_range(0, 4)) @(negedge clk);
+          // Largest packets follow each other without a gap
+          if (scenario != ScenarioLargest) begin
+            repeat ($urandom_range(0, 4)) @(negedge clk);
+          end
         end
       end
     endcase
@@ -480,7 +492,7 @@ module tb_outfmt;
              packets_dropped + (issued - next_expected));
       errors++;
     end
-    if (scenario == ScenarioFlow && drop_pulses != 0) begin
+    if ((scenario == ScenarioFlow || scenario == ScenarioLargest) && drop_pulses != 0) begin
       $error("%0d packets dropped with the merger always ready", drop_pulses);
       errors++;
     end
