@@ -16,7 +16,7 @@ module tb_gls #(
   localparam logic [31:0] VersionValue = {8'd0, 8'd1, 8'd0, 8'd0};  // 1.0.0
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic in_reset = 1'b1;
   int unsigned cycle = 0;
   int unsigned errors = 0;
@@ -159,6 +159,9 @@ module tb_gls #(
     pstrb = '0;
     pprot = '0;
 
+    // An asynchronous reset acts only on an edge of its input, so reset falls after time 0 and
+    // before the first clock edge.
+    #0.5 rst_n = 1'b0;
     repeat (ResetCycles) @(negedge clk);
     rst_n = 1'b1;
     // The synchronizer releases on the second rising edge.
