@@ -7,6 +7,7 @@ rtl/common/tt_ram_1r1w.sv
 rtl/common/tt_axis_slice.sv
 rtl/tt_cfg.sv
 rtl/tt_event_seq.sv
+rtl/tt_projection.sv
 rtl/tt_link_input.sv
 rtl/tt_zsel.sv
 rtl/tt_finder_lane.sv

@@ -37,8 +37,6 @@ module tt_link_input
   localparam logic HALF = LINK % 2 == 1;
   localparam int unsigned QUEUE_DEPTH = tt_queue_depth(BUILD);
   localparam int unsigned RECEIVED_W = 16;  // width of the marker count field
-  localparam int unsigned YPROD_W = CONST_W + DEFL_W;
-  localparam int unsigned APROD_W = CONST_W + Y_W;
   localparam logic [COUNT_W-1:0] CAPACITY = COUNT_W'(SEGS);
   // Words are attributed two cycles after the port. The tag of a pretrigger sampled with the word
   // is broadcast one cycle later, so it is in the open-event queue by then.
@@ -279,67 +277,43 @@ module tt_link_input
     mult_alpha_c_q <= head_cfg.alpha_c[LAYER];
   end
 
-  logic                       sum_valid_q;
-  logic signed [     Y_W-1:0] sum_y_q;
-  logic signed [  DEFL_W-1:0] sum_defl_q;
-  logic        [PADROW_W-1:0] sum_padrow_q;
-  logic        [ INDEX_W-1:0] sum_index_q;
-  logic signed [ YPROD_W-1:0] sum_yproj_prod_q;
-  logic signed [ APROD_W-1:0] sum_alpha_prod_q;
+  typedef struct packed {
+    logic [PADROW_W-1:0] padrow;
+    logic [INDEX_W-1:0]  index;
+  } proj_tag_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_valid_q <= 1'b0;
-    end else begin
-      sum_valid_q <= mult_valid_q;
-    end
-  end
+  proj_tag_t                     mult_tag;
+  logic signed [   PROJ_Y_W-1:0] local_y;
+  logic signed [PROJ_DEFL_W-1:0] local_defl;
+  proj_tag_t                     proj_tag;
 
-  always_ff @(posedge clk_i) begin
-    sum_y_q          <= mult_y_q;
-    sum_defl_q       <= mult_defl_q;
-    sum_padrow_q     <= mult_padrow_q;
-    sum_index_q      <= mult_index_q;
-    sum_yproj_prod_q <= mult_yproj_c_q * mult_defl_q;
-    sum_alpha_prod_q <= mult_alpha_c_q * mult_y_q;
-  end
+  assign mult_tag.padrow = mult_padrow_q;
+  assign mult_tag.index = mult_index_q;
 
-  logic signed [  YPROD_W:0] yproj_round;
-  logic signed [  APROD_W:0] alpha_round;
-  logic signed [YPROJ_W-1:0] yproj_sum;
-  logic signed [ALPHA_W+2:0] alpha_sum;
-  logic signed [ALPHA_W-1:0] alpha_sat;
+  // Sign-extended to the width of an import
+  assign local_y = PROJ_Y_W'(mult_y_q);
+  assign local_defl = PROJ_DEFL_W'(mult_defl_q);
 
-  assign yproj_round = YPROD_W'(sum_yproj_prod_q) + (YPROD_W + 1)'(32);
-  assign alpha_round = APROD_W'(sum_alpha_prod_q) + (APROD_W + 1)'(2048);
-  assign yproj_sum   = YPROJ_W'(yproj_round >>> 6) + YPROJ_W'(sum_y_q);
-  assign alpha_sum   = (ALPHA_W + 3)'(alpha_round >>> 12) + (ALPHA_W + 3)'(sum_defl_q);
+  tt_projection #(
+      .T(proj_tag_t)
+  ) u_projection (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .seg_valid_i (mult_valid_q),
+      .seg_y_i     (local_y),
+      .seg_defl_i  (local_defl),
+      .seg_tag_i   (mult_tag),
+      .yproj_c_i   (mult_yproj_c_q),
+      .alpha_c_i   (mult_alpha_c_q),
+      .proj_valid_o(proj_valid_o),
+      .proj_yproj_o(proj_o.yproj),
+      .proj_alpha_o(proj_o.alpha),
+      .proj_tag_o  (proj_tag)
+  );
 
-  always_comb begin
-    if (alpha_sum > (ALPHA_W + 3)'(2047)) begin
-      alpha_sat = ALPHA_W'(2047);
-    end else if (alpha_sum < -(ALPHA_W + 3)'(2048)) begin
-      alpha_sat = ALPHA_W'(-2048);
-    end else begin
-      alpha_sat = alpha_sum[ALPHA_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      proj_valid_o <= 1'b0;
-    end else begin
-      proj_valid_o <= sum_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    proj_o.yproj  <= yproj_sum;
-    proj_o.alpha  <= alpha_sat;
-    proj_o.half   <= HALF;
-    proj_o.index  <= sum_index_q;
-    proj_o.padrow <= sum_padrow_q;
-  end
+  assign proj_o.half   = HALF;
+  assign proj_o.index  = proj_tag.index;
+  assign proj_o.padrow = proj_tag.padrow;
 
   // CLOSE
   // The close travels with the projection pipeline so that it never overtakes the last word.

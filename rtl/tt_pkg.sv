@@ -41,6 +41,8 @@ package tt_pkg;
   localparam int unsigned PID_W = 8;
   localparam int unsigned YPROJ_W = 14;
   localparam int unsigned ALPHA_W = 12;
+  localparam int unsigned PROJ_Y_W = 14;  // projection input, wide enough for imports
+  localparam int unsigned PROJ_DEFL_W = 8;
   localparam int unsigned WINDOW_W = 12;
   localparam int unsigned CONST_W = 12;  // projection constants
   localparam int unsigned PIDSUM_W = 11;

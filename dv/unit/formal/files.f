@@ -6,6 +6,7 @@ rtl/common/tt_ram_sp.sv
 rtl/common/tt_axis_slice.sv
 rtl/tt_cfg.sv
 rtl/tt_event_seq.sv
+rtl/tt_projection.sv
 rtl/tt_link_input.sv
 rtl/tt_meb_seg_ring.sv
 rtl/tt_meb.sv

@@ -1,4 +1,5 @@
 rtl/lint_waivers.vlt
 rtl/tt_pkg.sv
 rtl/common/tt_fifo.sv
+rtl/tt_projection.sv
 rtl/tt_link_input.sv
