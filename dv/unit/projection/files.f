@@ -1,0 +1,3 @@
+rtl/lint_waivers.vlt
+rtl/tt_pkg.sv
+rtl/tt_projection.sv
