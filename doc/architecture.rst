@@ -19,12 +19,12 @@ serves the DAQ.
 Units
 -----
 
-=================  =========  ============================================================
+=================  =========  ======================================================================
 unit               instances  job
-=================  =========  ============================================================
+=================  =========  ======================================================================
 ``tt_cfg``         1          APB slave, direct registers, counters, banked settings, commit
 ``tt_event_seq``   1          strobes, event queue, processed decision, busy, close, order
-``tt_link_input``  LINKS      framing, parity, timers, segment store, projection
+``tt_link_input``  LINKS      framing, parity, timers, segment store, projection (``tt_projection``)
 ``tt_zsel``        LAYERS     channel lookup and three insertion sorters
 ``tt_finder``      3          reference lanes walking the sorted streams
 ``tt_dedup``       1          per-segment claims and candidate slots
@@ -33,7 +33,7 @@ unit               instances  job
 ``tt_decision``    1          condition bits, counts, prescalers, contribution word
 ``tt_outfmt``      1          merger packets, track ring writes, bank release
 ``tt_meb``         1          slots, segment and track rings, DAQ readout
-=================  =========  ============================================================
+=================  =========  ======================================================================
 
 Event tags and banks
 --------------------
@@ -304,7 +304,8 @@ Segment exchange
 ----------------
 
 This section describes the exchange of the interface specification (section "Segment exchange").
-It is not yet built, and no unit below exists in this release.
+It is not yet built. Of the units below only ``tt_projection`` exists in this release, and the
+link inputs use it.
 
 .. code-block:: text
 

@@ -131,10 +131,19 @@ the ``VERSION`` register had moved and on the access-cycle bin of
 ``commit_cg.commit_meets_pretrigger``, which no test reached. The exclusions now name the moved
 lines, and ``top_reconfig_pinned`` reaches the bin through its seed.
 
-The two saturation points of the link input (``tt_link_input.sv:178`` and ``:181``, the idle timer
+The two saturation points of the link input (``tt_link_input.sv:176`` and ``:179``, the idle timer
 and the event age held at their maximum) are taken by ``link_input_timer_saturation``. The test
 opens an event with ``TIMEOUT`` and ``EVENT_LIMIT`` both 0 and keeps the link silent for 69,536
 cycles. It checks that the event stays open and closes it at its marker, then checks that the next
 event closes by a timeout of 40 cycles. With this test the three tests of the link input testbench
 hit every line and branch of ``tt_link_input.sv``
 (``python3 dv/run_tests.py --coverage --filter '^link_input'``).
+
+The projection of the link input sits in ``tt_projection.sv``, which the exchange receiver will
+share. A local segment never reaches the limits of yproj, so the link input tests leave the clamp of
+yproj untaken by any segment. ``projection`` drives the unit alone with every combination of the
+extremes of its 14-bit y, 8-bit deflection and both constants, then with 20,000 random segments, and
+checks each result against the formula of the interface specification (section "Transform and
+projection"). It takes both limits of yproj and of alpha hundreds of times each, and with it every
+line and branch of ``tt_projection.sv`` is hit
+(``python3 dv/run_tests.py --coverage --filter '^(link_input|projection)'``).
