@@ -6,9 +6,10 @@ MODEL_DIR := build/model
 MODEL_NAMES := $(basename $(notdir $(wildcard model/*.m)))
 MODEL_CFLAGS := -O2 -mcx16
 MODEL_TIMEOUT := 600
+MODEL_THREADS := 2
 
 $(MODEL_DIR)/%.c: model/%.m | $(MODEL_DIR)
-	rumur --deadlock-detection off --output $@ $<
+	rumur --deadlock-detection off --threads $(MODEL_THREADS) --output $@ $<
 
 $(MODEL_DIR)/%: $(MODEL_DIR)/%.c
 	$(CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
