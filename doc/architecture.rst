@@ -336,12 +336,12 @@ Internal interfaces
 =========================  =========================  ==============================================================
 signal                     from, to                   contract
 =========================  =========================  ==============================================================
-``edge``                   link to xchg_out           a word used for tracking in a processed event, with its two edge marks and deadline flag, three cycles after the port
+``edge``                   link to xchg_out           a word used for tracking in a processed event, with its two edge marks and deadline flag, three cycles after the port, and the deadline pulse three cycles after the deadline cycle
 ``withhold``               xchg_out to link           one cycle after ``edge``, the word is left out of tracking, and the link drops it from ``proj``
 ``close``                  link to xchg_out           as today, the collector sends the marker once the enabled links have closed
 ``xout_done``              xchg_out to seq            one pulse per event and side when the marker has left, with the output status
 ``import``                 xchg_in to zsel            per layer and side, one projected import per cycle with source and index
-``xin_close``              xchg_in to seq             once per awaited event and side, with the status, not before its last ``import`` was presented
+``xin_close``              xchg_in to seq             once per awaited event and side, with the status, when the close of every lane has left the lane's datapath, eight cycles after the closing beat or timeout cycle
 ``import_idle``            zsel to seq                the layer's import queue is empty
 ``imp_rd``                 fit to xchg_in             ``P`` read ports per side, data one cycle after the address
 ``commit_at``              cfg to seq                 the scheduled event number and its pending bit
@@ -359,7 +359,12 @@ before both collectors have reported its marker. Only the oldest entry can have 
 Per layer the collector takes up to two edge words per cycle from the two links, half-chamber 0
 first. A counter per layer compares the words forwarded so far with ``EDGE_SEGS``, and the
 deadline flag comes from the link input, which compares the port cycle of the word with the
-event's deadline. Words that pass go into the lane FIFO of ``EDGE_SEGS + 2`` beats. Words that do
+event's deadline. The link input also delays the deadline pulse by the three cycles of ``edge``,
+and the collector closes an exchange event at the deadline only on that pulse. A word that was at
+its port in the cycle before the deadline is then taken before the close, not after the marker has
+been queued. The edge path keeps port order, and the words, the deadline pulse and the link closes
+of an event all reach the collector before the first edge word of the next processed event, which
+is pretriggered only after the walk. Words that pass go into the lane FIFO of ``EDGE_SEGS + 2`` beats. Words that do
 not pass raise ``withhold`` in the next cycle, in time for the link input to clear the word before
 its projection output register. The lane FIFO sends one beat per cycle, and the marker joins it
 behind the last data beat.
@@ -368,15 +373,31 @@ Receiver
 ~~~~~~~~
 
 Each lane has an input register, a check stage and a four-stage datapath to the zsel. The check
-stage tests parity and bit 12, compares the header number with the awaited number and numbers the
-data beats. The transform takes two stages (the 16 x 13 product, then shift, add and saturate),
-and ``tt_projection`` takes two more. The import queue of the zsel adds one cycle, so an import is
+stage tests parity and bit 12, compares the header number with the awaited number, numbers the
+data beats and compares the ``cfg_id`` of a matching marker with the awaited ``CFG_ID``. The
+transform takes two stages (the 16 x 13 product, then shift, add and saturate), and
+``tt_projection`` takes two more. The import queue of the zsel adds one cycle, so an import is
 presented to the sorter seven cycles after its beat was at the port.
 
 The awaited event is held once per side, because every lane of a side awaits the same event. It
-holds the number, the pretrigger time, the bank and the timeout cycle, ``XCHG_DEADLINE + D_MAX``
-after the pretrigger. Each lane keeps its own close status and reports to a side-level AND, and the
-side sends ``xin_close`` when every lane has closed.
+holds the number, the ``CFG_ID``, the pretrigger time, the bank and the timeout cycle,
+``XCHG_DEADLINE + D_MAX`` after the pretrigger. ``ev_open`` writes it at the end of its cycle, and
+the check stage takes the number from ``ev_open`` in that cycle, so a header that was at the port in
+the cycle of its own pretrigger matches.
+
+The timer is compared with the port cycle of the beat in the check stage, one cycle behind the
+port. The check stage handles the beat first and applies the timeout after it, so a matching marker
+that was at the port in the timeout cycle closes the event without the timeout.
+
+A close, whether by a beat or by the timeout, does not go to the side-level AND from the check
+stage. It travels down the datapath and through the import queue stage with the lane's last
+import, so the side cannot report ``xin_close`` while an import of the event is still on its way to the
+sorter. ``import_idle`` alone would not cover this, because it sees the queue and not the stages
+before it. Each lane keeps its own close status from the end of its datapath, and the side sends
+``xin_close`` in the cycle after every lane has closed. The sequencer therefore sees the close eight
+cycles after the closing beat or the timeout cycle, one cycle after a last import that was at the
+port in the same cycle. The latency budget does not change, because a marker follows the last data
+beat and the insertion tail of at least four cycles follows the last import.
 
 The import store of a side has ``2 banks x LAYERS x EDGE_SEGS`` entries of 26 bits (``y'`` 14, pad
 row 4, PID 8), written at the transform output with the event's back-end bank. It has ``P`` read

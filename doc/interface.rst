@@ -581,8 +581,9 @@ bits   field          meaning
 30     not_processed  the sender did not process the event
 29     disabled       the output is disabled in the event's configuration
 28     truncated      edge words past ``EDGE_SEGS`` were left out
-27     deadline       edge words at or after the deadline were left out
-26:13  zero
+27     deadline       the exchange event was closed at the deadline
+26:21  zero
+20:13  cfg_id         ``CFG_ID`` of the sender's event
 12     control        1
 11:8   zero
 7:0    count          data beats of the exchange event
@@ -611,9 +612,15 @@ For every event that the block opens, each of the ``2 * LAYERS`` lanes sends one
 event order. The header leaves at most three cycles after the pretrigger when no earlier exchange
 event is queued on the lane. A processed event with the output enabled sends its forwarded words
 and then the marker, once every link enabled in the event's configuration has closed the event or
-at the deadline, whichever is first. A not-processed event, and an event whose configuration
-disables the output, sends the header and the marker at once, with ``not_processed`` or
-``disabled`` set and a count of zero.
+at the deadline, whichever is first. Every forwarded word leaves ahead of the marker, a word that
+was at its link port in the cycle before the deadline included. A not-processed event, and an
+event whose configuration disables the output, sends the header and the marker at once, with
+``not_processed`` or ``disabled`` set and a count of zero.
+
+An exchange event is closed at the deadline when an enabled link has not closed the event by the
+end of the deadline cycle. Its marker then has the ``deadline`` flag, whether or not a word arrives
+later. The marker cannot wait for words that may never come, and every word that does come after
+the deadline is left out.
 
 The deadline cycle of an event is the cycle of its pretrigger plus ``XCHG_DEADLINE``. A word
 present at its link port in that cycle or later is after the deadline. Zero does not disable the
@@ -635,7 +642,9 @@ Receiving
 
 Each lane of an input that is enabled in the event's configuration awaits the processed event
 that is in the front end, from its pretrigger until the lane closes it. Exchange event numbers are
-compared modulo 2^24. With ``d = (header number - awaited number) mod 2^24``, the header matches
+compared modulo 2^24. The matching relies on the central trigger processor numbering pretriggers in
+increasing order modulo 2^24. Gaps are allowed, but a number must not come again within 2^23
+pretriggers. With ``d = (header number - awaited number) mod 2^24``, the header matches
 when ``d = 0``, is newer when ``0 < d < 2^23`` and is stale when ``d >= 2^23``. The beats of an
 exchange event are handled by its header:
 
@@ -659,13 +668,14 @@ while an exchange event is open ends that event with a framing error, and closes
 on the lane if it was the open one, before the header itself is handled. Bit 12 is trusted even
 with a parity error. A marker with bad parity closes its exchange event with the parity error and
 without the count check, and any other marker whose count differs from the data beats received has
-the count error.
+the count error. A matching marker is also compared with the receiving event, and a ``cfg_id``
+other than the event's own ``CFG_ID`` is a configuration mismatch.
 
 A lane that has not closed the awaited event by the cycle of its pretrigger plus
 ``XCHG_DEADLINE + D_MAX`` closes it in that cycle with the timeout, with ``XCHG_DEADLINE`` from the
-event's bank. A marker of the matching exchange event present at the port in that cycle closes it
-without the timeout. Whatever arrives
-of the exchange event after a timeout is dropped.
+event's bank. A beat present at the port in that cycle is handled first, so a marker of the
+matching exchange event closes the event without the timeout and a data beat is still imported.
+Whatever arrives of the exchange event after a timeout is dropped.
 
 An input side has closed the event when all ``LAYERS`` of its lanes have. The input of a processed
 event is closed when every link and every exchange input enabled in its configuration has closed it.
@@ -733,17 +743,21 @@ A track T that crosses the boundary between sectors s and s+1 is reported by exa
 when all of these hold for the event:
 
 * Both blocks processed it, and neither has ``xchg_error`` set.
-* Both used the same banked settings, which scheduled commits give.
+* Both used the same banked settings. The host gives every configuration of the ring its own
+  ``CFG_ID``, the same in every block.
 * Every hit of T, and every hit of every candidate in either block that shares a segment with T,
   lies in the upper band of s and the lower band of s+1, and both blocks form the same candidates
   from these segments in their own frames.
 
 The tie rule gives the track to the lower sector, whose imports come from its upper neighbour.
 Events that miss the first condition are flagged by ``xchg_error`` or ``not_processed`` in one of
-the blocks, and so are events that a late scheduled commit puts on different settings. The host
-sets the bands at least two candidate spans wide, to keep the last condition. With the exchange
-enabled the host commits with ``COMMIT_AT``, because an immediate commit lands at a different event
-in each block.
+the blocks. Events on different settings are flagged as well, because each enabled receiver compares
+the ``cfg_id`` of the neighbour's marker with its own event's. This covers a late scheduled commit,
+a ``COMMIT_AT`` that reaches one block after the pretrigger of its number and an immediate commit.
+The host sets the bands at least two candidate spans wide, to keep the last condition. With the
+exchange enabled the host commits with ``COMMIT_AT``, because an immediate commit lands at a
+different event in each block, and it writes ``COMMIT_AT`` to every block of the ring before the
+pretrigger of the number it names.
 
 Event outputs
 ~~~~~~~~~~~~~
@@ -754,8 +768,9 @@ event it is set when any of these holds:
 * An input enabled in the event's configuration closed the event on some lane as missing, by the
   timeout, or with a parity, framing, count or capacity error.
 * A marker of the matching exchange event on such an input has ``not_processed``, ``disabled``,
-  ``truncated`` or ``deadline`` set.
-* An output enabled in the event's configuration left out an edge word of the event.
+  ``truncated`` or ``deadline`` set, or a ``cfg_id`` other than the event's ``CFG_ID``.
+* An output enabled in the event's configuration left out an edge word past ``EDGE_SEGS``, or
+  closed the exchange event at the deadline.
 * The event took the old bank because a scheduled commit was late.
 
 It is clear for a not-processed event. The DAQ trailer carries the status of each side, in bits
@@ -769,10 +784,10 @@ bit  status of the side
 +0   receive error, parity, framing, count or capacity on some lane
 +1   missing on some lane
 +2   timeout on some lane
-+3   a marker with ``not_processed`` or ``disabled``
++3   a marker with ``not_processed`` or ``disabled``, or a configuration mismatch
 +4   a marker with ``truncated`` or ``deadline``
 +5   this block's output left out edge words past ``EDGE_SEGS``
-+6   this block's output left out edge words after the deadline
++6   this block's output closed the exchange event at the deadline
 ===  ==================================================================
 
 The track record has no reserved bit, so the source of the reference segment is split between two
@@ -820,8 +835,8 @@ address         name                 kind  reset        fields
 ==============  ===================  ====  ===========  ================================================
 
 The exchange counters are placed at ``0x0300 + 64s + 4n``, 32 bits each and wrapping, and
-``CNT_CLEAR`` clears them. Counters 0 to 10 count what the input of the side receives, whether or
-not it is enabled. Counters 11 to 13 count what its output sends or leaves out.
+``CNT_CLEAR`` clears them. Counters 0 to 10 and 14 count what the input of the side receives,
+whether or not it is enabled. Counters 11 to 13 count what its output sends or leaves out.
 
 ===  =======================================================================
 n    exchange counter
@@ -840,6 +855,7 @@ n    exchange counter
 11   data beats sent
 12   edge words left out past ``EDGE_SEGS``
 13   edge words left out after the deadline
+14   configuration mismatches
 ===  =======================================================================
 
 Reset
@@ -865,13 +881,15 @@ case                                                     outcome
 =======================================================  ============================================================
 ``COMMIT`` write while a scheduled commit is pending     the scheduled commit is cancelled, the swap follows the rule of an immediate commit
 ``COMMIT`` write in the cycle a scheduled commit lands   the scheduled swap happens, and the commit request swaps again once the copy is done, which changes no setting
-``COMMIT_AT`` naming a past number                       the swap lands at the next pretrigger
+``COMMIT_AT`` naming a past number                       the swap lands at the next pretrigger, and the receivers on both sides flag the events from that number to the swap by ``cfg_id``
 ``COMMIT_AT`` write while a scheduled commit is pending  the new number replaces the old one
 pretrigger in the access cycle of a ``COMMIT_AT`` write  not compared, the next pretrigger is
 header for a newer event while an older one is open      the older ends with a framing error, then the header is handled by the rules of section "Receiving"
 matching marker and the receiver timeout in one cycle    the marker closes the event without the timeout
+matching data beat and the timeout in one cycle          the beat is imported, then the event closes with the timeout
 header in the cycle of its own event's pretrigger        it matches
 two edge words of a layer with one forward place left    half-chamber 0 is forwarded, half-chamber 1 is left out as truncated
+edge word in the cycle before the deadline cycle         forwarded ahead of the marker when a forward place is left
 edge word in the deadline cycle                          after the deadline, left out
-last link marker in the deadline cycle                   nothing is left out, so the marker has no ``deadline`` flag
+last link marker in the deadline cycle                   the links close the exchange event, so the marker has no ``deadline`` flag
 =======================================================  ============================================================

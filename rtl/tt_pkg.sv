@@ -443,15 +443,16 @@ package tt_pkg;
   } tt_xchg_header_t;
 
   typedef struct packed {
-    logic        kind;           // 1
-    logic        not_processed;
-    logic        disabled;       // output disabled in the event's configuration
-    logic        truncated;      // edge words past the capacity left out
-    logic        deadline;       // edge words after the deadline left out
-    logic [13:0] zero_hi;
-    logic        control;
-    logic [3:0]  zero_lo;
-    logic [7:0]  count;          // data beats of the exchange event
+    logic       kind;           // 1
+    logic       not_processed;
+    logic       disabled;       // output disabled in the event's configuration
+    logic       truncated;      // edge words past the capacity left out
+    logic       deadline;       // closed at the deadline
+    logic [5:0] zero_hi;
+    logic [7:0] cfg_id;         // CFG_ID of the sender's event
+    logic       control;
+    logic [3:0] zero_lo;
+    logic [7:0] count;          // data beats of the exchange event
   } tt_xchg_marker_t;
 
   // ARITHMETIC HELPERS
