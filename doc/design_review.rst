@@ -137,10 +137,12 @@ Segment exchange
 ----------------
 
 We reviewed the segment exchange plan before its design, with a reviewer who had only the
-requirements, the released specification and microarchitecture, and the plan. The rows below are
+requirements, the released specification and microarchitecture, and the plan. The XR rows below are
 its findings, and the plan was fixed before the exchange part of the specification was written.
-The exchange is not built, so none of the tests in the last column exists yet. Each of them is
-owed and not yet built.
+The XM rows are the counterexamples of the Murphi models of the exchange, which were run on that
+specification before any RTL (section "Segment exchange models" of the event lifecycle model
+notes). Each was fixed in the specification. The exchange is not built, so none of the tests in the
+last column exists yet. Each of them is owed and not yet built.
 
 .. list-table::
    :header-rows: 1
@@ -176,3 +178,28 @@ owed and not yet built.
      - The links of a neighbour start late but legally. Its marker leaves after the receiver's timer, which used the link settings, so a healthy event loses its imports. A timer set past the event limit instead lets one babbling link of a neighbour hold the front ends of three sectors for thousands of cycles.
      - The sender closes its exchange event when its links close or at ``XCHG_DEADLINE`` after the pretrigger, and leaves later edge words out of its own tracking. The receiver times out at the deadline plus the forwarding bound ``D_MAX``.
      - Owed, not yet built: top_xr5_late_neighbour, top_xr5_babbling_neighbour and top_xr5_dead_neighbour, each against the model.
+   * - XM-1
+     - high
+     - A processed event with the output enabled still has a link open at the deadline. A word that was at its port in the cycle before the deadline is still in the three cycles of ``edge`` when the collector, comparing the cycle with the deadline itself, queues the marker. The word then reaches a closed exchange event, where it can neither be forwarded nor be left out under a flag, so XR-1 no longer holds.
+     - The link input delays the deadline pulse with the edge words, and the collector closes at the deadline only on that pulse. The ``deadline`` flag and output status bit +6 now mean that the exchange event was closed at the deadline (section "Sending" of the interface specification, section "Collector" of the microarchitecture).
+     - Owed, not yet built: xchg_out_xm1_deadline_word (words at the port in the cycle before the deadline and in the deadline cycle, links still open), top_xm1_deadline_word (the same at the top level, checked against the model).
+   * - XM-2
+     - high
+     - The host writes ``COMMIT_AT`` N to sector s, and its write to s+1 arrives after the pretrigger of N. Sector s swaps at N and s+1 at the next pretrigger. Event N closes clean on both sides of the lane on different settings, and neither block sets ``xchg_error``, so a boundary track can be reported twice or by neither.
+     - The marker carries the sender's ``CFG_ID`` in bits 20:13. A receiver flags a matching marker with another ID as a configuration mismatch in ``xchg_error``, side status bit +3 and exchange counter 14. The host gives every configuration one ``CFG_ID`` in every block and writes ``COMMIT_AT`` to every block before the pretrigger of N (sections "Receiving" and "Exactly once" of the interface specification).
+     - Owed, not yet built: ring_xm2_commit_split (three blocks, ``COMMIT_AT`` reaching the middle one after the pretrigger of N, every event up to its swap flagged on both sides of each lane), xchg_in_xm2_cfg_id.
+   * - XM-3
+     - low
+     - A header is at ``xin`` in the cycle of its own pretrigger. It reaches the check stage in the cycle of ``ev_open``, before the awaited register is written, and is dropped as unawaited, against the rule that it matches. Two blocks built to the specification never send a header that early, so only a testbench or a skewed neighbour reaches this case.
+     - The check stage takes the awaited number from ``ev_open`` in the cycle in which ``ev_open`` writes the register (section "Receiver" of the microarchitecture).
+     - Owed, not yet built: xchg_in_xm3_header_at_pretrigger.
+   * - XM-4
+     - medium
+     - A matching marker is at ``xin`` in the timeout cycle. The timer of the awaited register fires in that cycle while the check stage still holds the beat of the cycle before, so the event closes with the timeout and the marker is dropped, against the rule that it closes the event without the timeout. A healthy neighbour then gets ``xchg_error`` for nothing.
+     - The timer is compared with the port cycle of the beat in the check stage, and the timeout is applied after the beat. A data beat in the timeout cycle is imported (section "Receiving" of the interface specification, section "Receiver" of the microarchitecture).
+     - Owed, not yet built: xchg_in_xm4_timeout_cycle (a marker, a data beat and a newer header in the timeout cycle, and a marker one cycle after it).
+   * - XM-5
+     - high
+     - A data beat is at ``xin``, and the event closes a few cycles later or in the same cycle, by its marker or by the timeout. The close goes from the check stage to the side AND and ``xin_close`` at once. The sequencer closes the input and raises ``fe_start`` while the import is still in the transform and projection stages, because ``import_idle`` sees only the queue. The import enters the stream during the walk, or after ``fe_done`` in the stream of the next processed event.
+     - The close of a lane travels the datapath behind its last import, and the sequencer sees ``xin_close`` eight cycles after the closing beat or the timeout cycle (section "Receiver" of the microarchitecture).
+     - Owed, not yet built: xchg_in_xm5_close_behind_import (a data beat followed by the marker, and by the timeout, with ``fe_start`` checked against the last import), top_xm5_import_at_close.
