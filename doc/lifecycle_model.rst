@@ -4,7 +4,9 @@ Event lifecycle model
 We checked the event lifecycle in Murphi before the RTL of the sequencer, the buffer and the
 configuration was written. The models are in ``model/`` and run with the rumur model checker.
 ``make model`` builds every model, compiles the generated C with ``gcc -O2 -mcx16`` and fails on
-any violated invariant, error statement or liveness property. It stops a run after ten minutes.
+any violated invariant, error statement or liveness property. Each verifier runs on two threads,
+and a run is stopped after ten minutes. The models of the segment exchange are described in their
+own section below.
 
 Models
 ------
@@ -76,22 +78,6 @@ invariant instead. Every link close, walk end, contribution word, formatter rele
 handover, readout, commit and bank copy moves an entry, a slot or the shadow bank forward, so a run
 without new pretriggers or software writes is finite. The invariant requires one of these steps to
 be enabled in every state that is not idle, so every such run ends with all events complete.
-
-Results
--------
-
-The figures are those of ``make model``.
-
-===================  ==========  ===========  ========  =========
-model                states      rules fired  run time  result
-===================  ==========  ===========  ========  =========
-``lifecycle.m``      820,922     4,188,401    139 s     no error
-``commit_cycle.m``   34,464      943,768      46 s      no error
-===================  ==========  ===========  ========  =========
-
-The whole of ``make model`` took 243 s including both builds, and 84 s of CPU time. It ran on eight
-threads of a shared machine with a load average above 60 on eight cores, so on an idle machine both
-models should need well under a minute. The message model alone needs about 65 s of CPU time.
 
 Decisions
 ---------
@@ -198,3 +184,195 @@ one slot it needs about a quarter of that. The models leave out the following:
 * Words that arrive after a link timed out for their event. The environment abandons the event at
   the timeout.
 * Stray markers, segment data, counters, flags, the merger stream and all latencies.
+
+Segment exchange models
+-----------------------
+
+We checked the segment exchange of the interface specification in two more models before any of
+its RTL was written. ``xchg_lane.m`` models the messages of one lane between two blocks.
+``xchg_receiver.m`` models the receiver lane cycle by cycle, because its check stage reads the
+awaited event in one cycle while ``ev_open`` writes it, and the sequencer acts on the lane's close
+in later cycles. Both have a single lane. Every lane runs the same rules, and the lanes of a side
+share only the awaited event and the side AND.
+
+Message model
+~~~~~~~~~~~~~
+
+The sender is the collector of one side in block A, and the receiver is the matching lane of the
+neighbour, block B. One rule is one message or one step of a unit:
+
+* A pretrigger, sampled by both blocks in the same rule. Each block opens the event or drops it
+  (full queue). An opened event is processed when the front end of the block is free, and either
+  block may leave it not processed although its front end is free (no back-end bank).
+* On the sender, an edge word at a link port, the close of the event by its links, and the
+  deadline. All three enter the edge path, a FIFO of two places, and reach the collector in a
+  rule of their own. The walk ends once the links have closed and the edge path is empty.
+* The collector puts one beat per rule on the wire, which holds one beat.
+* The receiver takes the beat on the wire by the rules of section "Receiving" of the interface
+  specification. The model has no time, so the timeout may close the awaited event in any state.
+  The walk of the receiver ends once the lane has closed the awaited event.
+* A reset of either block, or a lane fault on the beat on the wire: a parity error, bit 12 flipped
+  (a control beat becomes a data beat, a data beat a header or a marker), bit 31 of a control beat
+  flipped, or a header that the receiver takes twice. A run has at most one reset or fault.
+
+Each block starts with its side of the lane enabled or disabled, and a reset disables it, as the
+reset value of ``XCHG_ENABLE`` does. Event numbers are kept relative to the next pretrigger and
+compared modulo 8. A pretrigger is taken only while every number in the state is within four of
+the new one, as the 24-bit numbers are within a timeout. A beat also carries the number of the
+event that sent it and, for a data beat, its place in the forward order. The receiver does not read
+them, and the checks do.
+
+Cycle model
+~~~~~~~~~~~
+
+One rule is one clock edge. The parameters are the inputs of the cycle: the beat at the port (none,
+a header with one of three numbers, a data beat, or a marker with a count of zero or one, each with
+good or bad parity), a pretrigger with the enable bit of the input, and the end of the walk. The
+state holds the ``ev_open`` register, the input register, the lane state of the check stage, the
+awaited register with its timer, the six registers from the check stage to the sorter (check
+register, two transform stages, two projection stages and the import queue), the ``xin_close``
+register of the side and the phase of the sequencer (free, collecting, waiting for ``fe_start``,
+walking). An import is presented to the sorter from the last register, seven cycles after its beat
+was at the port.
+
+Beside the pipeline the model keeps a reference lane. It applies the rules of section "Receiving"
+to each beat in its port cycle, with the awaited event from its pretrigger cycle and the timeout in
+its timeout cycle. Its outcome (an import with its index, or a close and how) is registered and
+compared with the check stage one cycle later. The timeout falls three cycles after the pretrigger,
+far shorter than any real one, so that closes, imports in flight and the next event meet.
+
+Checked properties
+~~~~~~~~~~~~~~~~~~
+
+The message model checks these properties:
+
+* No import is delivered into another event. An import must come from the exchange event of the
+  awaited number while the front end of the receiver holds that event.
+* A lane inside a matching exchange event awaits an event that it has not closed, the awaited
+  event is the one in the front end of the receiver, and a lane closes only an open awaited event.
+* An event closed clean by its marker has exactly the forwarded words of the sender as imports, at
+  their forward indices, and was closed by the marker of the same event on the same settings.
+* Clean headers arrive in event order.
+* Without a fault or a reset there is no stray beat and no framing, count or capacity error. Every
+  such error is explained by a fault or a reset since the last clean header.
+* XR-1 on the sender. Every edge word of an enabled output is forwarded or left out of tracking, a
+  word is left out past ``EDGE_SEGS`` only under the ``truncated`` flag and after the deadline only
+  under the ``deadline`` flag, and a disabled output leaves nothing out. A word from before the
+  deadline that reaches a closed exchange event is an error.
+* From every state, a state can be reached in which the collector list, the edge path and the wire
+  are empty and both front ends are free. This is a liveness property of rumur and also rules out
+  deadlock.
+
+The cycle model checks that the check stage gives the outcome of the reference lane in every cycle,
+that every import reaches the sorter before ``fe_start`` and belongs to the event in the front end,
+and that ``xin_close`` comes once per awaited event, at most eight cycles after the timeout cycle.
+With a bound of seven the run fails, so eight is exact. Its liveness property requires that the
+front end can always become free.
+
+We also ran each model with a deliberate fault to see that the checks catch it: a timeout that
+leaves the lane inside the matching event, a header compare that always matches, a sender reset
+that leaves no mark, no bypass from ``ev_open``, and a close sent to the sequencer from the check
+stage. Each run failed. Dropping ``import_idle`` from ``fe_start`` is not caught, because once the
+close follows the last import through the datapath the one-register queue is empty at the close.
+
+Sizes
+~~~~~
+
+=========================  =====================  =====================
+item                       ``xchg_lane.m``        ``xchg_receiver.m``
+=========================  =====================  =====================
+lanes                      1                      1
+event numbers              modulo 8, window 4     modulo 8, window 3
+``EDGE_SEGS``              1                      1
+edge words per event       2                      not modelled
+collector list             2                      not modelled
+edge path                  2                      not modelled
+beats on the wire          1                      one per cycle
+resets and lane faults     one per run            any beat in any cycle
+timeout                    any time               3 cycles
+datapath registers         not modelled           6
+=========================  =====================  =====================
+
+Two edge words with one forward place are the smallest case with truncation. With two list
+entries an exchange event waits behind an earlier one, and a stale header meets the awaited event.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+The models found five counterexamples in the specification as it was written. Each became a rule
+in the interface specification or the microarchitecture and a row of the design review with its
+owed test, and the models in ``model/`` hold the fixes.
+
+====  ==============  ======================================================  ==========
+id    model           counterexample                                          states
+====  ==============  ======================================================  ==========
+XM-1  message         a word from before the deadline reaches the collector   600
+                      after the marker was queued
+XM-2  message with    an event closes clean on both sides on different        2,111,383
+      the commit      settings
+XM-3  cycle           a header in the cycle of its own pretrigger is dropped  728
+                      as unawaited
+XM-4  cycle           a marker at the port in the timeout cycle is dropped    572
+                      after the timeout
+XM-5  cycle           an import reaches the sorter after ``fe_start``         3,198
+====  ==============  ======================================================  ==========
+
+The last column gives the states explored when the error was found.
+
+Decisions
+~~~~~~~~~
+
+The specification left these points open, and they are now written into it:
+
+* Pretrigger numbers increase modulo 2^24, gaps allowed, and a number does not come again within
+  2^23 pretriggers. Without this no match by number can keep imports in their event.
+* The ``deadline`` flag means that the exchange event was closed at the deadline, not that a word
+  was left out. The marker cannot wait for words that may never come.
+* A beat at the port in the timeout cycle is handled before the timeout, so a data beat of the
+  matching exchange event is still imported.
+* The edge path keeps port order, and everything of one event reaches the collector before the
+  first edge word of the next processed event, which is pretriggered only after the walk.
+
+Two points are choices of the models only. A reset is one rule, and a pretrigger while a block is
+in reset is a drop in that block. After a close the lane awaits no event, whether the awaited
+register still holds the closed event or not.
+
+What is left out
+~~~~~~~~~~~~~~~~
+
+* The scheduled commit and the late swap. An earlier version of the message model had a host that
+  writes ``COMMIT_AT`` to each block in turn and a shadow that can be locked at the due
+  pretrigger, and it found XM-2. Without lane faults it needed 7.1 million states against 296,200
+  without the commit, and with the faults it did not finish in five minutes, so the commit was cut.
+  The compare of ``cfg_id`` in the receiver stays in the model.
+* More than one lane, the side AND and the other side. The lanes of a side share the awaited event,
+  which both models have, and the AND only waits for the last lane.
+* Time in the message model. The timeout may come at any time, so the model shows that an early or
+  late neighbour does no harm, not that a healthy one beats the timeout. ``D_MAX`` is arithmetic of
+  the specification and is not checked by a model.
+* Two resets or faults in one run, and the counters, status bits and the late flag, which the checks
+  do not need.
+* The lane FIFO of the collector, the half-chamber order of the two links of a layer, the transform,
+  the projection and the import store. In the cycle model the import queue is one register, so its
+  ``2 * EDGE_SEGS`` entries and their drain at two per cycle are left out.
+* The links in the cycle model. They close the event at once, so the exchange input alone decides
+  when the input of the event closes. A reset of the receiver is the start state of the cycle
+  model, which takes any beat from the first cycle on.
+
+Results
+-------
+
+The figures are those of ``make model``.
+
+=====================  ==========  ===========  ========  =========
+model                  states      rules fired  run time  result
+=====================  ==========  ===========  ========  =========
+``lifecycle.m``        820,922     4,188,401    27 s      no error
+``commit_cycle.m``     34,464      943,768      10 s      no error
+``xchg_lane.m``        4,163,956   19,971,127   116 s     no error
+``xchg_receiver.m``    7,007       205,803      5 s       no error
+=====================  ==========  ===========  ========  =========
+
+The whole of ``make model`` took 169 s including the four builds, and 234 s of CPU time, on a
+shared machine with a load average of about 8 on eight cores. An earlier run of the two lifecycle
+models on eight threads at a load average above 60 took 139 s and 46 s.

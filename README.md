@@ -87,7 +87,7 @@ most two waivers, and on a table that does not hold 30 rows.
 | `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests |
 | `make sim-alt` | the tests in the second simulator (outside CI) |
 | `make physics` | the two physics cases and their accuracy and efficiency checks alone |
-| `make model` | the Murphi models of the event lifecycle and the commit pipeline (outside CI) |
+| `make model` | the Murphi models of the event lifecycle, the commit pipeline, the exchange lane and the exchange receiver pipeline (outside CI) |
 | `make synth`, `make synth-unit-MODULE` | synthesis at the slow corner (outside CI) |
 | `make pnr`, `make equiv`, `make gls` | layout, equivalence and gate-level runs (outside CI) |
 
