@@ -468,6 +468,72 @@ package tt_pkg;
     logic [7:0] count;          // data beats of the exchange event
   } tt_xchg_marker_t;
 
+  // Exchange settings of one configuration bank
+  typedef struct packed {
+    logic [3:0]                              enable;    // in lower, in upper, out lower, out upper
+    logic [TIMER_W-1:0]                      deadline;  // cycles after the pretrigger
+    logic signed [MAX_LAYERS-1:0][13:0]      edge_lo;
+    logic signed [MAX_LAYERS-1:0][13:0]      edge_hi;
+    logic signed [1:0][MAX_LAYERS-1:0][13:0] xform_a;   // [side][layer]
+    logic signed [1:0][MAX_LAYERS-1:0][15:0] xform_b;
+    logic [1:0][MAX_LAYERS-1:0][3:0]         xform_k;
+    logic signed [1:0][MAX_LAYERS-1:0][7:0]  xform_c;
+  } tt_xchg_cfg_t;
+
+  localparam int unsigned XIDX_W = 4;  // import index, below the largest EDGE_SEGS (12)
+
+  // Projected import of one layer, to the z-channel selector
+  typedef struct packed {
+    tt_source_e                source;
+    logic [XIDX_W-1:0]         index;
+    logic [PADROW_W-1:0]       padrow;
+    logic signed [YPROJ_W-1:0] yproj;
+    logic signed [ALPHA_W-1:0] alpha;
+  } tt_import_t;
+
+  // Import as kept in the import store for the fit
+  typedef struct packed {
+    logic signed [PROJ_Y_W-1:0] y;
+    logic [PADROW_W-1:0]        padrow;
+    logic [PID_W-1:0]           pid;
+  } tt_stored_import_t;
+
+  typedef struct packed {
+    logic              be_bank;
+    logic [XIDX_W-1:0] index;
+  } tt_import_rd_t;
+
+  // Receive status of one side and event, bits +0 to +4 of the side status
+  typedef struct packed {
+    logic cut;      // a marker with truncated or deadline
+    logic flagged;  // a marker with not_processed or disabled
+    logic timeout;
+    logic missing;
+    logic error;    // parity, framing, count or capacity
+  } tt_xin_status_t;
+
+  typedef struct packed {
+    logic [QIDX_W-1:0] qidx;
+    tt_xin_status_t    status;
+  } tt_xin_close_t;
+
+  // Increments of the exchange counters 0 to 10 of one side in one cycle, up to one per lane
+  localparam int unsigned XCNT_INC_W = 4;
+
+  typedef struct packed {
+    logic [XCNT_INC_W-1:0] received;
+    logic [XCNT_INC_W-1:0] parity;
+    logic [XCNT_INC_W-1:0] framing;
+    logic [XCNT_INC_W-1:0] count;
+    logic [XCNT_INC_W-1:0] capacity;
+    logic [XCNT_INC_W-1:0] stale;
+    logic [XCNT_INC_W-1:0] newer;
+    logic [XCNT_INC_W-1:0] unawaited;
+    logic [XCNT_INC_W-1:0] missing;
+    logic [XCNT_INC_W-1:0] timeout;
+    logic [XCNT_INC_W-1:0] saturated;
+  } tt_xin_count_t;
+
   // ARITHMETIC HELPERS
   function automatic logic signed [15:0] tt_sat16(logic signed [63:0] value);
     if (value > 64'sd32767) return 16'sh7fff;
