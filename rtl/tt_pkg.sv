@@ -499,6 +499,7 @@ package tt_pkg;
   } tt_stored_import_t;
 
   typedef struct packed {
+    logic              valid;    // the fit uses the word
     logic              be_bank;
     logic [XIDX_W-1:0] index;
   } tt_import_rd_t;

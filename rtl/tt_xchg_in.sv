@@ -17,7 +17,6 @@ module tt_xchg_in
     input  logic                                                   ev_open_i,
     input  tt_tag_t                                                ev_tag_i,
     input  logic              [     EVNUM_W-1:0]                   ev_evnum_i,
-    input  tt_time_t                                               now_i,
     // Banked settings
     input  tt_evcfg_t         [             1:0]                   evcfg_i,
     input  tt_xchg_cfg_t      [             1:0]                   xcfg_i,
