@@ -106,5 +106,12 @@ check-tools:
 # Synthesis, layout, the second simulator and the elaboration checks
 include tools/tools.mk
 
+# Units that are in the file list but not yet wired into the top are checked alone, because the
+# top's lint and elaboration never reach them.
+UNWIRED_MODULES := tt_xchg_in
+
+lint: $(addprefix lint-module-,$(UNWIRED_MODULES))
+elab: $(addprefix elab-module-,$(UNWIRED_MODULES))
+
 include model/model.mk
 include dv/gen/physics.mk
