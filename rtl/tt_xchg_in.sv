@@ -42,8 +42,7 @@ module tt_xchg_in
   localparam int unsigned WAIT_W = TIMER_W + 1;
   localparam int unsigned NUMBER_W = 8;  // width of the marker count field
   localparam int unsigned COEF_B_W = 16;
-  localparam int unsigned PROD_W = COEF_B_W + Y_W;
-  localparam int unsigned SUM_W = PROD_W + 1;
+  localparam int unsigned SUM_W = COEF_B_W + Y_W + 1;
   localparam int unsigned DSUM_W = PROJ_DEFL_W + 1;
   // The close waits for the imports still in the transform and projection stages.
   localparam int unsigned CLOSE_STAGES = 4;
@@ -85,7 +84,6 @@ module tt_xchg_in
   logic await_live;
   logic [EVNUM_W-1:0] await_evnum;
   logic [QIDX_W-1:0] await_qidx;
-  logic await_cfg_bank;
   logic await_be_bank;
   logic [LAYERS-1:0] lane_closed;
   logic [LAYERS-1:0] lane_close;
@@ -97,7 +95,6 @@ module tt_xchg_in
   assign await_live = await_push || (await_valid_q && !await_done_q);
   assign await_evnum = await_push ? ev_evnum_i : await_evnum_q;
   assign await_qidx = await_push ? ev_tag_i.qidx : await_qidx_q;
-  assign await_cfg_bank = await_push ? ev_tag_i.cfg_bank : await_cfg_bank_q;
   assign await_be_bank = await_push ? ev_tag_i.be_bank : await_be_bank_q;
   assign lane_closed = await_push ? '0 : lane_closed_q;
   assign await_expired = !await_push && await_valid_q && !await_done_q && await_timer_q == '0;
@@ -361,7 +358,6 @@ module tt_xchg_in
     logic                 check_valid_q;
     logic    [XIDX_W-1:0] check_index_q;
     tt_seg_t              check_seg_q;
-    logic                 check_cfg_bank_q;
     logic                 check_be_bank_q;
     logic    [QIDX_W-1:0] check_qidx_q;
 
@@ -374,31 +370,49 @@ module tt_xchg_in
     end
 
     always_ff @(posedge clk_i) begin
-      check_index_q    <= number_q[XIDX_W-1:0];
-      check_seg_q      <= in_data_q;
-      check_cfg_bank_q <= await_cfg_bank;
-      check_be_bank_q  <= await_be_bank;
-      check_qidx_q     <= await_qidx;
+      check_index_q   <= number_q[XIDX_W-1:0];
+      check_seg_q     <= in_data_q;
+      check_be_bank_q <= await_be_bank;
+      check_qidx_q    <= await_qidx;
+    end
+
+    // COEFFICIENTS
+    // Copied from the awaited event's bank in every cycle, so the transform starts from flops
+    // and not from the settings ports. A bank does not change while an event holds it, and the
+    // first import reaches the product stage two cycles after ev_open.
+    logic signed [   COEF_B_W-1:0] coef_b_q;
+    logic signed [      SUM_W-1:0] coef_offset_q;  // A << K, added before the shift
+    logic        [            3:0] coef_k_q;
+    logic signed [PROJ_DEFL_W-1:0] coef_c_q;
+    logic signed [    CONST_W-1:0] coef_yproj_q;
+    logic signed [    CONST_W-1:0] coef_alpha_q;
+
+    always_ff @(posedge clk_i) begin
+      coef_b_q <= xcfg_i[await_cfg_bank_q].xform_b[SIDE][lane];
+      coef_offset_q <= SUM_W'(xcfg_i[await_cfg_bank_q].xform_a[SIDE][lane]) <<<
+          xcfg_i[await_cfg_bank_q].xform_k[SIDE][lane];
+      coef_k_q <= xcfg_i[await_cfg_bank_q].xform_k[SIDE][lane];
+      coef_c_q <= xcfg_i[await_cfg_bank_q].xform_c[SIDE][lane];
+      coef_yproj_q <= evcfg_i[await_cfg_bank_q].yproj_c[lane];
+      coef_alpha_q <= evcfg_i[await_cfg_bank_q].alpha_c[lane];
     end
 
     // TRANSFORM PRODUCT
-    // The sign of y is restored from the side before the multiply.
+    // The sign of y is restored from the side before the multiply. The offset is added here as
+    // A << K, because (B * y + (A << K)) >>> K equals A + ((B * y) >>> K) and the adder joins the
+    // product tree instead of following the shift.
     logic signed [     Y_W-1:0] y_restored;
-    logic signed [COEF_B_W-1:0] coef_b;
     logic                       product_valid_q;
-    logic signed [  PROD_W-1:0] product_q;
-    logic signed [PROJ_Y_W-1:0] product_a_q;
+    logic signed [   SUM_W-1:0] product_q;
     logic        [         3:0] product_k_q;
     logic signed [  DSUM_W-1:0] product_defl_q;
     logic        [PADROW_W-1:0] product_padrow_q;
     logic        [   PID_W-1:0] product_pid_q;
     logic        [  XIDX_W-1:0] product_index_q;
-    logic                       product_cfg_bank_q;
     logic                       product_be_bank_q;
     logic        [  QIDX_W-1:0] product_qidx_q;
 
     assign y_restored = {Y_SIGN, check_seg_q.y[Y_W-2:0]};
-    assign coef_b = xcfg_i[check_cfg_bank_q].xform_b[SIDE][lane];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -409,49 +423,33 @@ module tt_xchg_in
     end
 
     always_ff @(posedge clk_i) begin
-      product_q <= coef_b * y_restored;
-      product_a_q <= xcfg_i[check_cfg_bank_q].xform_a[SIDE][lane];
-      product_k_q <= xcfg_i[check_cfg_bank_q].xform_k[SIDE][lane];
-      product_defl_q     <= DSUM_W'(check_seg_q.defl) +
-          DSUM_W'(xcfg_i[check_cfg_bank_q].xform_c[SIDE][lane]);
-      product_padrow_q <= check_seg_q.padrow;
-      product_pid_q <= check_seg_q.pid;
-      product_index_q <= check_index_q;
-      product_cfg_bank_q <= check_cfg_bank_q;
+      product_q         <= SUM_W'(coef_b_q * y_restored) + coef_offset_q;
+      product_k_q       <= coef_k_q;
+      product_defl_q    <= DSUM_W'(check_seg_q.defl) + DSUM_W'(coef_c_q);
+      product_padrow_q  <= check_seg_q.padrow;
+      product_pid_q     <= check_seg_q.pid;
+      product_index_q   <= check_index_q;
       product_be_bank_q <= check_be_bank_q;
-      product_qidx_q <= check_qidx_q;
+      product_qidx_q    <= check_qidx_q;
     end
 
-    // SHIFT, OFFSET AND SATURATE
-    logic signed [      SUM_W-1:0] y_sum;
+    // SHIFT AND SATURATE
+    logic signed [      SUM_W-1:0] y_shifted;
     logic signed [   PROJ_Y_W-1:0] y_sat;
     logic signed [PROJ_DEFL_W-1:0] defl_sat;
     logic                          y_clamped;
     logic                          defl_clamped;
 
-    assign y_sum = SUM_W'(product_q >>> product_k_q) + SUM_W'(product_a_q);
+    assign y_shifted = product_q >>> product_k_q;
+    assign y_clamped = !(&y_shifted[SUM_W-1:PROJ_Y_W-1] || !(|y_shifted[SUM_W-1:PROJ_Y_W-1]));
+    assign defl_clamped = product_defl_q[DSUM_W-1] != product_defl_q[DSUM_W-2];
 
     always_comb begin
-      y_clamped = 1'b1;
-      if (y_sum > SUM_W'(Y_MAX)) begin
-        y_sat = PROJ_Y_W'(Y_MAX);
-      end else if (y_sum < -SUM_W'(Y_MAX + 1)) begin
-        y_sat = PROJ_Y_W'(-Y_MAX - 1);
-      end else begin
-        y_sat     = y_sum[PROJ_Y_W-1:0];
-        y_clamped = 1'b0;
-      end
-    end
-
-    always_comb begin
-      defl_clamped = 1'b1;
-      if (product_defl_q > DSUM_W'(DEFL_MAX)) begin
-        defl_sat = PROJ_DEFL_W'(DEFL_MAX);
-      end else if (product_defl_q < -DSUM_W'(DEFL_MAX + 1)) begin
-        defl_sat = PROJ_DEFL_W'(-DEFL_MAX - 1);
-      end else begin
-        defl_sat     = product_defl_q[PROJ_DEFL_W-1:0];
-        defl_clamped = 1'b0;
+      y_sat = y_shifted[PROJ_Y_W-1:0];
+      if (y_clamped) y_sat = y_shifted[SUM_W-1] ? PROJ_Y_W'(-Y_MAX - 1) : PROJ_Y_W'(Y_MAX);
+      defl_sat = product_defl_q[PROJ_DEFL_W-1:0];
+      if (defl_clamped) begin
+        defl_sat = product_defl_q[DSUM_W-1] ? PROJ_DEFL_W'(-DEFL_MAX - 1) : PROJ_DEFL_W'(DEFL_MAX);
       end
     end
 
@@ -462,7 +460,6 @@ module tt_xchg_in
     logic        [   PADROW_W-1:0] moved_padrow_q;
     logic        [      PID_W-1:0] moved_pid_q;
     logic        [     XIDX_W-1:0] moved_index_q;
-    logic                          moved_cfg_bank_q;
     logic                          moved_be_bank_q;
     logic        [     QIDX_W-1:0] moved_qidx_q;
 
@@ -477,14 +474,13 @@ module tt_xchg_in
     end
 
     always_ff @(posedge clk_i) begin
-      moved_y_q        <= y_sat;
-      moved_defl_q     <= defl_sat;
-      moved_padrow_q   <= product_padrow_q;
-      moved_pid_q      <= product_pid_q;
-      moved_index_q    <= product_index_q;
-      moved_cfg_bank_q <= product_cfg_bank_q;
-      moved_be_bank_q  <= product_be_bank_q;
-      moved_qidx_q     <= product_qidx_q;
+      moved_y_q       <= y_sat;
+      moved_defl_q    <= defl_sat;
+      moved_padrow_q  <= product_padrow_q;
+      moved_pid_q     <= product_pid_q;
+      moved_index_q   <= product_index_q;
+      moved_be_bank_q <= product_be_bank_q;
+      moved_qidx_q    <= product_qidx_q;
     end
 
     assign count_saturated[lane] = moved_saturated_q;
@@ -529,8 +525,8 @@ module tt_xchg_in
         .seg_y_i     (moved_y_q),
         .seg_defl_i  (moved_defl_q),
         .seg_tag_i   (proj_tag),
-        .yproj_c_i   ($signed(evcfg_i[moved_cfg_bank_q].yproj_c[lane])),
-        .alpha_c_i   ($signed(evcfg_i[moved_cfg_bank_q].alpha_c[lane])),
+        .yproj_c_i   (coef_yproj_q),
+        .alpha_c_i   (coef_alpha_q),
         .proj_valid_o(imp_valid_o[lane]),
         .proj_yproj_o(imp_o[lane].yproj),
         .proj_alpha_o(imp_o[lane].alpha),
