@@ -63,13 +63,17 @@ module tb_xchg_in_smoke;
   tt_xin_close_t seen;
   int received = 0;
   int framing = 0;
+  int saturated = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     for (int lane = 0; lane < LAYERS; lane++) begin
       if (imp_valid[lane]) begin
         imports++;
-        if (imp[lane].yproj != 14'(lane == 0 ? 100 * (imp[lane].index + 1) + OFFSET : 7 + OFFSET)
+        if (imports > 4) begin
+          if (imp[lane].yproj != -14'sd8192 || imp[lane].alpha != 12'sd127) errors++;
+        end else if (imp[lane].yproj != 14'(lane == 0 ? 100 * (imp[lane].index + 1) + OFFSET :
+                                                   7 + OFFSET)
             || imp[lane].alpha != 12'sd4 || imp[lane].source != SOURCE_LOWER) begin
           errors++;
           $display("ERROR: import lane %0d index %0d yproj %0d", lane, imp[lane].index,
@@ -83,6 +87,7 @@ module tb_xchg_in_smoke;
       seen = close;
     end
     received += int'(count.received);
+    saturated += int'(count.saturated);
     framing += int'(count.framing);
   end
 
@@ -184,6 +189,40 @@ module tb_xchg_in_smoke;
       errors++;
       $display("ERROR: received %0d framing %0d", received, framing);
     end
+    // Second event on bank 1: y' = 5 - 4 * y saturates low, defl' = 3 + 127 saturates high.
+    ev_tag.cfg_bank = 1'b1;
+    ev_tag.be_bank = 1'b0;
+    ev_tag.qidx = 6'd4;
+    xcfg[1].xform_a[0][0] = 14'sd5;
+    xcfg[1].xform_b[0][0] = -16'sd4;
+    xcfg[1].xform_k[0][0] = 4'd0;
+    xcfg[1].xform_c[0][0] = 8'sd127;
+    @(negedge clk);
+    ev_open  = 1'b1;
+    ev_evnum = 24'hfffffe;
+    send(0, header_word(24'hfffffe));
+    @(negedge clk);
+    ev_open   = 1'b0;
+    xin_valid = '0;
+    send(0, data_word(4000));
+    @(negedge clk);
+    xin_valid = '0;
+    send(0, marker_word(1));
+    @(negedge clk);
+    xin_valid = '0;
+    repeat (8) @(negedge clk);
+    rd[0][0] = '{valid: 1'b1, be_bank: 1'b0, index: 4'd0};
+    @(negedge clk);
+    @(negedge clk);
+    if (rd_data[0][0].y != -14'sd8192) begin
+      errors++;
+      $display("ERROR: saturated y %0d", rd_data[0][0].y);
+    end
+    if (saturated != 1) begin
+      errors++;
+      $display("ERROR: %0d saturations", saturated);
+    end
+
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
