@@ -32,8 +32,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION = 45
 # The z-channel selector has a port for every bit of both configuration banks (8,477 in all), and at
-# 45% its die edge holds only 7,176 pin positions, so the die is sized for the pins instead.
-ifeq ($(TT_TOP),tt_zsel_small)
+# 45% its die edge holds only 7,176 pin positions, so the die is sized for the pins instead. The
+# exchange receiver takes both banks as well (8,906 pins against 8,824 positions at 45%).
+ifneq ($(filter $(TT_TOP),tt_zsel_small tt_xchg_in),)
 export CORE_UTILIZATION = 30
 endif
 export PLACE_DENSITY = 0.60
