@@ -445,6 +445,24 @@ The import store of a side has ``2 banks x LAYERS x EDGE_SEGS`` entries of 26 bi
 row 4, PID 8), written at the transform output with the event's back-end bank. It has ``P`` read
 ports like a link's segment store.
 
+A few details of the receiver as built:
+
+* The check stage takes the awaited event from ``ev_open`` in the cycle of the pulse, so that a
+  header that was at the port with its pretrigger matches. The timeout is a down-counter loaded
+  with ``XCHG_DEADLINE + D_MAX`` from the event's bank at ``ev_open``.
+* Only one event is awaited per side, because the front end serves one processed event at a time.
+  An assertion checks that no processed ``ev_open`` with the input enabled comes before the
+  ``xin_close`` of the previous event.
+* The transform and projection coefficients of each lane are copied from the awaited event's bank
+  into flops every cycle, so the multipliers start from flops and not from the settings ports. A
+  bank does not change while an event holds it.
+* The offset is added before the shift, as ``(B * y + (A << K)) >>> K``, which equals
+  ``A + ((B * y) >>> K)`` and lets the adder join the product.
+* ``xin_close`` leaves four cycles after the last lane has closed, which is the cycle in which the
+  import of a data beat just ahead of the closing beat is presented, and never earlier.
+* The import store is in flops. Every fit pipeline reads every layer in the same cycle, which no
+  RAM macro of the kit serves, and a side holds only 2,496 bits at the default build.
+
 Insertion of imports
 ~~~~~~~~~~~~~~~~~~~~
 
