@@ -507,7 +507,7 @@ package tt_pkg;
   // Receive status of one side and event, bits +0 to +4 of the side status
   typedef struct packed {
     logic cut;      // a marker with truncated or deadline
-    logic flagged;  // a marker with not_processed or disabled
+    logic flagged;  // a marker with not_processed, disabled or another cfg_id
     logic timeout;
     logic missing;
     logic error;    // parity, framing, count or capacity
@@ -518,7 +518,7 @@ package tt_pkg;
     tt_xin_status_t    status;
   } tt_xin_close_t;
 
-  // Increments of the exchange counters 0 to 10 of one side in one cycle, up to one per lane
+  // Increments of the exchange counters 0 to 10 and 14 of one side in one cycle, one per lane
   localparam int unsigned XCNT_INC_W = 4;
 
   typedef struct packed {
@@ -533,6 +533,7 @@ package tt_pkg;
     logic [XCNT_INC_W-1:0] missing;
     logic [XCNT_INC_W-1:0] timeout;
     logic [XCNT_INC_W-1:0] saturated;
+    logic [XCNT_INC_W-1:0] mismatch;   // configuration mismatches
   } tt_xin_count_t;
 
   // ARITHMETIC HELPERS

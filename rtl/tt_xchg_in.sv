@@ -44,8 +44,9 @@ module tt_xchg_in
   localparam int unsigned COEF_B_W = 16;
   localparam int unsigned SUM_W = COEF_B_W + Y_W + 1;
   localparam int unsigned DSUM_W = PROJ_DEFL_W + 1;
-  // The close waits for the imports still in the transform and projection stages.
-  localparam int unsigned CLOSE_STAGES = 4;
+  // The close follows the last import of the event through the transform, the projection and
+  // the import queue of the z-channel selector, and reaches the sequencer one cycle after it.
+  localparam int unsigned CLOSE_STAGES = 7;
   localparam tt_source_e SOURCE = SIDE == 0 ? SOURCE_LOWER : SOURCE_UPPER;
   localparam logic Y_SIGN = SIDE != 0;
   localparam int Y_MAX = 2 ** (PROJ_Y_W - 1) - 1;
@@ -74,6 +75,7 @@ module tt_xchg_in
   logic await_done_q;  // every lane has closed, the report is in flight
   logic [QIDX_W-1:0] await_qidx_q;
   logic [EVNUM_W-1:0] await_evnum_q;
+  logic [CFGID_W-1:0] await_cfg_id_q;
   logic await_cfg_bank_q;
   logic await_be_bank_q;
   logic [WAIT_W-1:0] await_timer_q;
@@ -142,6 +144,7 @@ module tt_xchg_in
     if (await_push) begin
       await_qidx_q     <= ev_tag_i.qidx;
       await_evnum_q    <= ev_evnum_i;
+      await_cfg_id_q   <= evcfg_i[ev_tag_i.cfg_bank].cfg_id;
       await_cfg_bank_q <= ev_tag_i.cfg_bank;
       await_be_bank_q  <= ev_tag_i.be_bank;
     end
@@ -162,6 +165,7 @@ module tt_xchg_in
   logic [LAYERS-1:0] count_unawaited;
   logic [LAYERS-1:0] count_timeout;
   logic [LAYERS-1:0] count_saturated;
+  logic [LAYERS-1:0] count_mismatch;
 
   for (genvar lane = 0; lane < LAYERS; lane++) begin : g_lane
 
@@ -191,7 +195,6 @@ module tt_xchg_in
     logic                          number_wrap_q;
     logic                          capacity_q;
 
-    open_e                         open_now;
     open_e                         open_next;
     logic           [NUMBER_W-1:0] number_next;
     logic                          number_wrap_next;
@@ -216,14 +219,9 @@ module tt_xchg_in
     assign past_capacity = number_wrap_q || int'(number_q) >= EDGE_SEGS;
     assign count_match = !number_wrap_q && in_data_q[NUMBER_W-1:0] == number_q;
 
-    // A matching marker in the timeout cycle closes the event without the timeout. Every other
-    // beat of that cycle is taken after the timeout, as if the lane awaited no event.
-    assign timeout = await_expired && !lane_closed[lane] && !(marker && open_q == OPEN_MATCHING);
-
     always_comb begin
       lane_close[lane]      = 1'b0;
       status                = '0;
-      open_now              = open_q;
       awaiting              = await_live && !lane_closed[lane];
       number_next           = number_q;
       number_wrap_next      = number_wrap_q;
@@ -235,20 +233,12 @@ module tt_xchg_in
       count_stale[lane]     = 1'b0;
       count_newer[lane]     = 1'b0;
       count_unawaited[lane] = 1'b0;
-
-      // timeout first
-      if (timeout) begin
-        lane_close[lane] = 1'b1;
-        status.timeout   = 1'b1;
-        status.error     = open_q == OPEN_MATCHING && capacity_q;
-        awaiting         = 1'b0;
-        if (open_q == OPEN_MATCHING) open_now = OPEN_DROPPED;
-      end
-      open_next = open_now;
+      count_mismatch[lane]  = 1'b0;
+      open_next             = open_q;
 
       // data beat
       if (data_beat) begin
-        case (open_now)
+        case (open_q)
           OPEN_MATCHING: begin
             {number_wrap_next, number_next} = {1'b0, number_q} + (NUMBER_W + 1)'(1);
             number_wrap_next |= number_wrap_q;
@@ -277,9 +267,9 @@ module tt_xchg_in
 
       // header
       if (header) begin
-        if (open_now != OPEN_NONE) begin
+        if (open_q != OPEN_NONE) begin
           count_framing[lane] = 1'b1;
-          if (open_now == OPEN_MATCHING) begin
+          if (open_q == OPEN_MATCHING) begin
             lane_close[lane] = 1'b1;
             status.error     = 1'b1;
             awaiting         = 1'b0;
@@ -309,16 +299,17 @@ module tt_xchg_in
 
       // marker
       if (marker) begin
-        case (open_now)
+        case (open_q)
           OPEN_MATCHING: begin
             lane_close[lane] = 1'b1;
             if (!good) begin
               status.error = 1'b1;
             end else begin
-              count_count[lane] = !count_match;
-              status.error      = capacity_q || !count_match;
-              status.flagged    = in_data_q[30] || in_data_q[29];
-              status.cut        = in_data_q[28] || in_data_q[27];
+              count_count[lane]    = !count_match;
+              status.error         = capacity_q || !count_match;
+              count_mismatch[lane] = in_data_q[20:13] != await_cfg_id_q;
+              status.flagged       = in_data_q[30] || in_data_q[29] || count_mismatch[lane];
+              status.cut           = in_data_q[28] || in_data_q[27];
             end
           end
           OPEN_NONE: begin
@@ -331,6 +322,16 @@ module tt_xchg_in
           default: ;
         endcase
         open_next = OPEN_NONE;
+      end
+
+      // The timer counts port cycles of the beat in this stage, and the beat of the timeout cycle
+      // is taken before the timeout, so a matching marker in that cycle still closes cleanly.
+      timeout = await_expired && !lane_closed[lane] && !lane_close[lane];
+      if (timeout) begin
+        lane_close[lane] = 1'b1;
+        status.timeout   = 1'b1;
+        status.error     = open_next == OPEN_MATCHING && capacity_next;
+        if (open_next == OPEN_MATCHING) open_next = OPEN_DROPPED;
       end
 
       lane_status[lane] = status;
@@ -561,6 +562,7 @@ module tt_xchg_in
       count_o.missing   <= ones(count_newer);
       count_o.timeout   <= ones(count_timeout);
       count_o.saturated <= ones(count_saturated);
+      count_o.mismatch  <= ones(count_mismatch);
     end
   end
 
