@@ -64,17 +64,18 @@ module tb_xchg_in_smoke;
   int received = 0;
   int framing = 0;
   int saturated = 0;
+  int mismatch = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     for (int lane = 0; lane < LAYERS; lane++) begin
       if (imp_valid[lane]) begin
         imports++;
-        if (imports > 4) begin
+        if (imports > 5) begin
           if (imp[lane].yproj != -14'sd8192 || imp[lane].alpha != 12'sd127) errors++;
-        end else if (imp[lane].yproj != 14'(lane == 0 ? 100 * (imp[lane].index + 1) + OFFSET :
-                                                   7 + OFFSET)
-            || imp[lane].alpha != 12'sd4 || imp[lane].source != SOURCE_LOWER) begin
+        end else if (imp[lane].yproj != expected_y(
+                lane, imp[lane].index
+            ) || imp[lane].alpha != 12'sd4 || imp[lane].source != SOURCE_LOWER) begin
           errors++;
           $display("ERROR: import lane %0d index %0d yproj %0d", lane, imp[lane].index,
                    imp[lane].yproj);
@@ -88,15 +89,21 @@ module tb_xchg_in_smoke;
     end
     received += int'(count.received);
     saturated += int'(count.saturated);
+    mismatch += int'(count.mismatch);
     framing += int'(count.framing);
   end
+
+  function automatic logic signed [YPROJ_W-1:0] expected_y(int lane, int index);
+    if (lane == 0) return YPROJ_W'(100 * (index + 1) + OFFSET);
+    return YPROJ_W'((lane == 4 ? 7 : 9) + OFFSET);
+  endfunction
 
   function automatic logic [31:0] header_word(int evnum);
     return {1'b0, 6'd0, 12'(evnum >> 12), 1'b1, 12'(evnum)};
   endfunction
 
-  function automatic logic [31:0] marker_word(int beats);
-    return {1'b1, 4'd0, 14'd0, 1'b1, 4'd0, 8'(beats)};
+  function automatic logic [31:0] marker_word(int beats, int cfg_id = 0);
+    return {1'b1, 4'd0, 6'd0, 8'(cfg_id), 1'b1, 4'd0, 8'(beats)};
   endfunction
 
   function automatic logic [31:0] data_word(int y);
@@ -135,6 +142,7 @@ module tb_xchg_in_smoke;
     send(2, header_word(6));
     send(3, data_word(1), 1);
     send(4, header_word(5));
+    send(5, header_word(5));
     @(negedge clk);
     xin_valid = '0;
     ev_open = 1'b1;
@@ -151,41 +159,45 @@ module tb_xchg_in_smoke;
     send(0, data_word(200));
     send(1, header_word(5));
     send(4, marker_word(2));
+    send(5, data_word(9));
     @(negedge clk);
     xin_valid = '0;
     send(0, data_word(300));
-    send(1, marker_word(0));
+    send(1, marker_word(0, 1));
     @(negedge clk);
     xin_valid = '0;
     send(0, marker_word(3));
     @(negedge clk);
     xin_valid = '0;
 
-    repeat (DEADLINE + D_MAX + 10) @(negedge clk);
+    // Lane 5 closes by its marker in the timeout cycle, which takes the beat before the timeout.
+    while (cycle < pretrigger + DEADLINE + D_MAX) @(negedge clk);
+    send(5, marker_word(1));
+    @(negedge clk);
+    xin_valid = '0;
+    repeat (12) @(negedge clk);
     rd[0][0] = '{valid: 1'b1, be_bank: 1'b1, index: 4'd1};
     @(negedge clk);
     @(negedge clk);
 
-    if (imports != 4) begin
+    if (imports != 5) begin
       errors++;
-      $display("ERROR: %0d imports, expected 4", imports);
+      $display("ERROR: %0d imports, expected 5", imports);
     end
-    if (closes != 1 || seen.qidx != 6'd3 || seen.status != 5'b00111) begin
+    if (closes != 1 || seen.qidx != 6'd3 || seen.status != 5'b01011) begin
       errors++;
       $display("ERROR: %0d closes, status %b", closes, seen.status);
     end
-    // Lane 5 times out with its pretrigger plus DEADLINE + D_MAX at the port, reported four
-    // cycles after its check.
-    if (close_cycle != pretrigger + DEADLINE + D_MAX + 5) begin
+    if (close_cycle != pretrigger + DEADLINE + D_MAX + 8) begin
       errors++;
       $display("ERROR: close in cycle %0d, expected %0d", close_cycle,
-               pretrigger + DEADLINE + D_MAX + 5);
+               pretrigger + DEADLINE + D_MAX + 8);
     end
     if (rd_data[0][0].y != 14'(200 + OFFSET) || rd_data[0][0].pid != 8'd7) begin
       errors++;
       $display("ERROR: store read y %0d pid %0d", rd_data[0][0].y, rd_data[0][0].pid);
     end
-    if (received != 14 || framing != 1) begin
+    if (received != 17 || framing != 1 || mismatch != 1) begin
       errors++;
       $display("ERROR: received %0d framing %0d", received, framing);
     end
