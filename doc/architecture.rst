@@ -447,9 +447,12 @@ ports like a link's segment store.
 
 A few details of the receiver as built:
 
-* The check stage takes the awaited event from ``ev_open`` in the cycle of the pulse, so that a
-  header that was at the port with its pretrigger matches. The timeout is a down-counter loaded
-  with ``XCHG_DEADLINE + D_MAX`` from the event's bank at ``ev_open``.
+* The awaited register keeps a down-counter in place of the pretrigger time. ``ev_open`` loads it
+  with ``XCHG_DEADLINE + D_MAX`` from the event's bank, and it reaches zero in the check-stage cycle
+  of a beat that was at the port in the timeout cycle.
+* Every lane's datapath has the same length, so the lane closes are gathered into the side-level
+  AND at the check stage and the side's close travels the seven stages as one pulse. The sequencer
+  sees it in the same cycle as with a delay per lane.
 * Only one event is awaited per side, because the front end serves one processed event at a time.
   An assertion checks that no processed ``ev_open`` with the input enabled comes before the
   ``xin_close`` of the previous event.
@@ -458,8 +461,6 @@ A few details of the receiver as built:
   bank does not change while an event holds it.
 * The offset is added before the shift, as ``(B * y + (A << K)) >>> K``, which equals
   ``A + ((B * y) >>> K)`` and lets the adder join the product.
-* ``xin_close`` leaves four cycles after the last lane has closed, which is the cycle in which the
-  import of a data beat just ahead of the closing beat is presented, and never earlier.
 * The import store is in flops. Every fit pipeline reads every layer in the same cycle, which no
   RAM macro of the kit serves, and a side holds only 2,496 bits at the default build.
 
