@@ -547,22 +547,58 @@ module tt_xchg_in
     return total;
   endfunction
 
+  // The pulses are registered before they are summed, to keep the sum off the check stage.
+  logic [LAYERS-1:0] pulse_received_q;
+  logic [LAYERS-1:0] pulse_parity_q;
+  logic [LAYERS-1:0] pulse_framing_q;
+  logic [LAYERS-1:0] pulse_count_q;
+  logic [LAYERS-1:0] pulse_capacity_q;
+  logic [LAYERS-1:0] pulse_stale_q;
+  logic [LAYERS-1:0] pulse_newer_q;
+  logic [LAYERS-1:0] pulse_unawaited_q;
+  logic [LAYERS-1:0] pulse_timeout_q;
+  logic [LAYERS-1:0] pulse_saturated_q;
+  logic [LAYERS-1:0] pulse_mismatch_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_o <= '0;
+      pulse_received_q  <= '0;
+      pulse_parity_q    <= '0;
+      pulse_framing_q   <= '0;
+      pulse_count_q     <= '0;
+      pulse_capacity_q  <= '0;
+      pulse_stale_q     <= '0;
+      pulse_newer_q     <= '0;
+      pulse_unawaited_q <= '0;
+      pulse_timeout_q   <= '0;
+      pulse_saturated_q <= '0;
+      pulse_mismatch_q  <= '0;
+      count_o           <= '0;
     end else begin
-      count_o.received  <= ones(count_received);
-      count_o.parity    <= ones(count_parity);
-      count_o.framing   <= ones(count_framing);
-      count_o.count     <= ones(count_count);
-      count_o.capacity  <= ones(count_capacity);
-      count_o.stale     <= ones(count_stale);
-      count_o.newer     <= ones(count_newer);
-      count_o.unawaited <= ones(count_unawaited);
-      count_o.missing   <= ones(count_newer);
-      count_o.timeout   <= ones(count_timeout);
-      count_o.saturated <= ones(count_saturated);
-      count_o.mismatch  <= ones(count_mismatch);
+      pulse_received_q  <= count_received;
+      pulse_parity_q    <= count_parity;
+      pulse_framing_q   <= count_framing;
+      pulse_count_q     <= count_count;
+      pulse_capacity_q  <= count_capacity;
+      pulse_stale_q     <= count_stale;
+      pulse_newer_q     <= count_newer;
+      pulse_unawaited_q <= count_unawaited;
+      pulse_timeout_q   <= count_timeout;
+      pulse_saturated_q <= count_saturated;
+      pulse_mismatch_q  <= count_mismatch;
+
+      count_o.received  <= ones(pulse_received_q);
+      count_o.parity    <= ones(pulse_parity_q);
+      count_o.framing   <= ones(pulse_framing_q);
+      count_o.count     <= ones(pulse_count_q);
+      count_o.capacity  <= ones(pulse_capacity_q);
+      count_o.stale     <= ones(pulse_stale_q);
+      count_o.newer     <= ones(pulse_newer_q);
+      count_o.unawaited <= ones(pulse_unawaited_q);
+      count_o.missing   <= ones(pulse_newer_q);
+      count_o.timeout   <= ones(pulse_timeout_q);
+      count_o.saturated <= ones(pulse_saturated_q);
+      count_o.mismatch  <= ones(pulse_mismatch_q);
     end
   end
 
