@@ -68,29 +68,32 @@ module tb_xchg_in_smoke;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    for (int lane = 0; lane < LAYERS; lane++) begin
-      if (imp_valid[lane]) begin
-        imports++;
-        if (imports > 5) begin
-          if (imp[lane].yproj != -14'sd8192 || imp[lane].alpha != 12'sd127) errors++;
-        end else if (imp[lane].yproj != expected_y(
-                lane, imp[lane].index
-            ) || imp[lane].alpha != 12'sd4 || imp[lane].source != SOURCE_LOWER) begin
-          errors++;
-          $display("ERROR: import lane %0d index %0d yproj %0d", lane, imp[lane].index,
-                   imp[lane].yproj);
+    // Flops hold random values until the first edge in reset, so the tallies start after it.
+    if (rst_n) begin
+      for (int lane = 0; lane < LAYERS; lane++) begin
+        if (imp_valid[lane]) begin
+          imports++;
+          if (imports > 5) begin
+            if (imp[lane].yproj != -14'sd8192 || imp[lane].alpha != 12'sd127) errors++;
+          end else if (imp[lane].yproj != expected_y(
+                  lane, int'(imp[lane].index)
+              ) || imp[lane].alpha != 12'sd4 || imp[lane].source != SOURCE_LOWER) begin
+            errors++;
+            $display("ERROR: import lane %0d index %0d yproj %0d", lane, imp[lane].index,
+                     imp[lane].yproj);
+          end
         end
       end
+      if (close_valid) begin
+        closes++;
+        close_cycle = cycle;
+        seen = close;
+      end
+      received += int'(count.received);
+      saturated += int'(count.saturated);
+      mismatch += int'(count.mismatch);
+      framing += int'(count.framing);
     end
-    if (close_valid) begin
-      closes++;
-      close_cycle = cycle;
-      seen = close;
-    end
-    received += int'(count.received);
-    saturated += int'(count.saturated);
-    mismatch += int'(count.mismatch);
-    framing += int'(count.framing);
   end
 
   function automatic logic signed [YPROJ_W-1:0] expected_y(int lane, int index);
@@ -212,7 +215,7 @@ module tb_xchg_in_smoke;
     @(negedge clk);
     ev_open  = 1'b1;
     ev_evnum = 24'hfffffe;
-    send(0, header_word(24'hfffffe));
+    send(0, header_word(int'(24'hfffffe)));
     @(negedge clk);
     ev_open   = 1'b0;
     xin_valid = '0;
