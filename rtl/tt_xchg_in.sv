@@ -84,6 +84,7 @@ module tt_xchg_in
   logic [CLOSE_STAGES-1:0] close_pipe_q;
 
   logic await_live;
+  logic [EVNUM_W-1:0] await_evnum;
   logic [QIDX_W-1:0] await_qidx;
   logic await_be_bank;
   logic [LAYERS-1:0] lane_closed;
@@ -94,6 +95,7 @@ module tt_xchg_in
 
   assign await_push = ev_open_i && ev_tag_i.processed && xcfg_i[ev_tag_i.cfg_bank].enable[SIDE];
   assign await_live = await_push || (await_valid_q && !await_done_q);
+  assign await_evnum = await_push ? ev_evnum_i : await_evnum_q;
   assign await_qidx = await_push ? ev_tag_i.qidx : await_qidx_q;
   assign await_be_bank = await_push ? ev_tag_i.be_bank : await_be_bank_q;
   assign lane_closed = await_push ? '0 : lane_closed_q;
@@ -206,8 +208,6 @@ module tt_xchg_in
     logic                          past_capacity;
     logic                          count_match;
     logic           [ EVNUM_W-1:0] distance;
-    logic           [ EVNUM_W-1:0] distance_held;
-    logic           [ EVNUM_W-1:0] distance_open;
     logic                          take;
     tt_xin_status_t                status;
 
@@ -215,10 +215,7 @@ module tt_xchg_in
     assign data_beat = in_valid_q && !in_data_q[XCHG_CONTROL_BIT];
     assign header = in_valid_q && in_data_q[XCHG_CONTROL_BIT] && !in_data_q[31];
     assign marker = in_valid_q && in_data_q[XCHG_CONTROL_BIT] && in_data_q[31];
-    // Both distances are formed at once and picked by await_push, which arrives late.
-    assign distance_held = {in_data_q[24:13], in_data_q[11:0]} - await_evnum_q;
-    assign distance_open = {in_data_q[24:13], in_data_q[11:0]} - ev_evnum_i;
-    assign distance = await_push ? distance_open : distance_held;
+    assign distance = {in_data_q[24:13], in_data_q[11:0]} - await_evnum;
     assign past_capacity = number_wrap_q || int'(number_q) >= EDGE_SEGS;
     assign count_match = !number_wrap_q && in_data_q[NUMBER_W-1:0] == number_q;
 
