@@ -390,8 +390,10 @@ module tt_xchg_in
 
     always_ff @(posedge clk_i) begin
       coef_b_q <= xcfg_i[await_cfg_bank_q].xform_b[SIDE][lane];
-      coef_offset_q <= SUM_W'(xcfg_i[await_cfg_bank_q].xform_a[SIDE][lane]) <<<
-          xcfg_i[await_cfg_bank_q].xform_k[SIDE][lane];
+      // An element of a packed array is unsigned, so A is sign-extended explicitly.
+      coef_offset_q <= SUM_W'($signed(
+          xcfg_i[await_cfg_bank_q].xform_a[SIDE][lane]
+      )) <<< xcfg_i[await_cfg_bank_q].xform_k[SIDE][lane];
       coef_k_q <= xcfg_i[await_cfg_bank_q].xform_k[SIDE][lane];
       coef_c_q <= xcfg_i[await_cfg_bank_q].xform_c[SIDE][lane];
       coef_yproj_q <= evcfg_i[await_cfg_bank_q].yproj_c[lane];
