@@ -8,7 +8,7 @@ module tb_xchg_in_smoke;
   localparam int EDGE_SEGS = tt_edge_segs(BUILD);
   localparam int D_MAX = 5 + 2 * EDGE_SEGS + 2 * tt_queue_depth(BUILD);
   localparam int DEADLINE = 100;
-  localparam int OFFSET = 10;
+  localparam int OFFSET = -37;  // negative, to catch a lost sign of A
 
   logic                                        clk = 1'b0;
   logic                                        rst_n = 1'b0;
