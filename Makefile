@@ -31,6 +31,9 @@ MODEL_FILES := $(shell sed -e 's|//.*||' -e 's|\#.*||' $(MODEL_LIST))
 HAVE_TOP := $(wildcard rtl/$(TOP).sv)
 MODULES := $(basename $(notdir $(filter-out %_pkg.sv,$(filter %.sv,$(RTL_FILES)))))
 
+# Units in the file list that the top does not instantiate yet, checked alone by lint and elab
+UNITS := tt_xchg_out
+
 comma := ,
 build_name = $(word 1,$(subst :, ,$(1)))
 build_params = $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
@@ -51,7 +54,7 @@ lint-module-%:
 	slang -q -Werror --top $* $(RTL_ARGS) -f $(MODEL_LIST)
 
 ifneq ($(HAVE_TOP),)
-lint: $(foreach b,$(BUILDS),lint-$(call build_name,$(b)))
+lint: $(foreach b,$(BUILDS),lint-$(call build_name,$(b))) $(addprefix lint-module-,$(UNITS))
 
 define lint_build
 .PHONY: lint-$(call build_name,$(1))
@@ -104,6 +107,7 @@ check-tools:
 	  command -v $$tool >/dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
 # Synthesis, layout, the second simulator and the elaboration checks
+elab: $(addprefix elab-module-,$(UNITS))
 include tools/tools.mk
 
 include model/model.mk

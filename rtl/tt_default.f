@@ -22,4 +22,5 @@ rtl/tt_decision.sv
 rtl/tt_outfmt.sv
 rtl/tt_meb_seg_ring.sv
 rtl/tt_meb.sv
+rtl/tt_xchg_out.sv
 rtl/tt_top.sv
