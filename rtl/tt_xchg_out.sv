@@ -49,11 +49,7 @@ module tt_xchg_out
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned BANK_DEPTH = EDGE_SEGS + 1;  // two banks hold 2 * EDGE_SEGS + 2 beats
   localparam int unsigned BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
-  localparam int unsigned DEADLINE_W = TIMER_W + 1;
   localparam logic [NUMBER_W-1:0] CAPACITY = NUMBER_W'(EDGE_SEGS);
-  // The timer starts the cycle after the pretrigger and runs to the cycle in which the edge words
-  // of the deadline cycle arrive, three cycles after the port.
-  localparam logic [DEADLINE_W-1:0] DEADLINE_OFFSET = 1;
 
   typedef logic [PTR_W:0] ptr_t;  // list index with a wrap bit
 
@@ -177,38 +173,55 @@ module tt_xchg_out
 
   // COLLECTOR
   // One processed event with the output enabled collects edge words at a time.
-  logic                                cur_valid_q;
-  logic [     PTR_W-1:0]               cur_index_q;
-  logic [DEADLINE_W-1:0]               cur_timer_q;
-  logic [     LINKS-1:0]               cur_enable_q;
-  logic [     LINKS-1:0]               cur_closed_q;
-  logic                                cur_late_close_q;  // an enabled link closed late
-  logic                                cur_marker_q;  // marker queued
-  logic [    LAYERS-1:0][NUMBER_W-1:0] cur_count_q;
-  logic [    LAYERS-1:0]               cur_truncated_q;
-  logic                                cur_left_late_q;
+  logic                             cur_valid_q;
+  logic [  PTR_W-1:0]               cur_index_q;
+  logic [TIMER_W-1:0]               cur_timer_q;
+  logic                             cur_zero_q;  // edge words of the deadline cycle arrive
+  logic                             cur_deadline_q;
+  logic [  LINKS-1:0]               cur_enable_q;
+  logic [  LINKS-1:0]               cur_closed_q;
+  logic                             cur_late_close_q;  // an enabled link closed late
+  logic                             cur_marker_q;  // marker queued
+  logic [ LAYERS-1:0][NUMBER_W-1:0] cur_count_q;
+  logic [ LAYERS-1:0]               cur_truncated_q;
+  logic                             cur_left_late_q;
 
-  logic                                cur_open;
-  logic [     LINKS-1:0]               close_hit;
-  logic                                closed_all;
-  logic                                late_close;
-  logic                                closed_on_time;
-  logic                                marker_now;
-  logic                                cur_done;
+  logic                             cur_open;
+  logic [  LINKS-1:0]               close_hit;
+  logic                             closed_all;
+  logic                             late_close;
+  logic                             closed_on_time;
+  logic                             marker_now;
+  logic                             cur_done;
 
   assign cur_open = ev_open_i && ev_processed_i && ev_enable_i;
 
-  always_comb begin
-    for (int unsigned link = 0; link < LINKS; link++) begin
-      close_hit[link] = close_valid_i[link] && close_ptr_q[link] == cur_index_q;
+  // The pointer compare is done a cycle early, to keep it off the path from the close inputs.
+  logic [LINKS-1:0] close_match_q;
+  logic [PTR_W-1:0] cur_index_next;
+
+  assign cur_index_next = cur_open ? tail_index : cur_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_match_q <= '0;
+    end else begin
+      for (int unsigned link = 0; link < LINKS; link++) begin
+        close_match_q[link] <= (close_valid_i[link] ? next_index(close_ptr_q[link]) :
+                                close_ptr_q[link]) == cur_index_next;
+      end
     end
   end
 
-  assign closed_all = &(cur_closed_q | close_hit);
+  assign close_hit = close_valid_i & close_match_q;
+
+  // The marker is decided a cycle after the closes and the deadline, so that the edge words of a
+  // link that closes by its timer, which arrive with the close, still go ahead of it.
+  assign closed_all = &cur_closed_q;
   assign late_close = cur_late_close_q || |(close_hit & cur_enable_q & ~close_ontime_i);
-  assign closed_on_time = closed_all && !late_close;
-  assign marker_now = cur_valid_q && !cur_marker_q && (closed_on_time || cur_timer_q == '0);
-  assign cur_done = cur_valid_q && closed_all && (cur_marker_q || marker_now);
+  assign closed_on_time = closed_all && !cur_late_close_q;
+  assign marker_now = cur_valid_q && !cur_marker_q && (closed_all || cur_deadline_q);
+  assign cur_done = cur_valid_q && closed_all;
 
   // EDGE WORDS
   // A word that meets the marker in its cycle is after the deadline, because the marker leaves
@@ -265,6 +278,8 @@ module tt_xchg_out
       cur_valid_q      <= 1'b0;
       cur_index_q      <= '0;
       cur_timer_q      <= '0;
+      cur_zero_q       <= 1'b0;
+      cur_deadline_q   <= 1'b0;
       cur_enable_q     <= '0;
       cur_closed_q     <= '0;
       cur_late_close_q <= 1'b0;
@@ -274,8 +289,10 @@ module tt_xchg_out
       cur_left_late_q  <= 1'b0;
     end else if (cur_open) begin
       cur_valid_q      <= 1'b1;
-      cur_index_q      <= tail_index;
-      cur_timer_q      <= DEADLINE_W'(ev_deadline_i) + DEADLINE_OFFSET;
+      cur_index_q      <= cur_index_next;
+      cur_timer_q      <= ev_deadline_i;
+      cur_zero_q       <= 1'b0;
+      cur_deadline_q   <= 1'b0;
       cur_enable_q     <= ev_link_enable_i;
       cur_closed_q     <= ~ev_link_enable_i;
       cur_late_close_q <= 1'b0;
@@ -284,9 +301,14 @@ module tt_xchg_out
       cur_truncated_q  <= '0;
       cur_left_late_q  <= 1'b0;
     end else if (cur_valid_q) begin
+      // The timer is zero two cycles after the deadline cycle, one cycle before the edge words of
+      // the deadline cycle arrive.
       if (cur_timer_q != '0) begin
         cur_timer_q <= cur_timer_q - 1'b1;
+      end else begin
+        cur_zero_q <= 1'b1;
       end
+      cur_deadline_q <= cur_zero_q;
       if (cur_done) begin
         cur_valid_q <= 1'b0;
       end
@@ -309,7 +331,7 @@ module tt_xchg_out
       end else if (ev_open_i && tail_index == PTR_W'(entry)) begin
         status_q[entry] <= '0;
       end else if (cur_done && cur_index_q == PTR_W'(entry)) begin
-        status_q[entry] <= {cur_left_late_q || |late, |cur_truncated_q || |cut};
+        status_q[entry] <= {cur_left_late_q, |cur_truncated_q};
       end
     end
   end
@@ -528,6 +550,9 @@ module tt_xchg_out
 
   assert property (cur_open |-> !cur_valid_q || cur_done)
   else $error("xchg_out %0d: processed event opened while another collects", SIDE);
+
+  assert property (cur_done |-> candidate == '0)
+  else $error("xchg_out %0d: edge word after every enabled link closed", SIDE);
 
   assert property (marker_now |-> forward == '0)
   else $error("xchg_out %0d: data beat in the marker cycle", SIDE);

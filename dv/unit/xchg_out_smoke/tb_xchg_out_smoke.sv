@@ -87,6 +87,9 @@ module tb_xchg_out_smoke;
   int late_total;
   int withheld_total;
   int forwarded_total;
+  int cycle;
+  int open_cycle;
+  int marker_cycle;  // last marker on lane 1
 
   function automatic logic [31:0] header(logic [23:0] evnum);
     return {1'b0, 6'd0, evnum[23:12], 1'b1, evnum[11:0]};
@@ -122,6 +125,8 @@ module tb_xchg_out_smoke;
   initial begin
     forever begin
       @(posedge clk);
+      cycle++;
+      if (xout_valid[1] && xout_data[1][31] && xout_data[1][12]) marker_cycle = cycle - 1;
       if (rst_n) begin
         for (int layer = 0; layer < LAYERS; layer++) begin
           if (xout_valid[layer]) begin
@@ -212,6 +217,8 @@ module tb_xchg_out_smoke;
   initial begin
     int watchdog;
     errors = 0;
+    cycle = 0;
+    marker_cycle = 0;
     sent_total = 0;
     truncated_total = 0;
     late_total = 0;
@@ -271,6 +278,7 @@ module tb_xchg_out_smoke;
 
     // Processed with a short deadline: link 0 stays open past it
     open(24'h123457, 1'b1, 1'b1, 12, 12'h00f);
+    open_cycle = cycle;
     expected_status.push_back(2'b10);
     for (int layer = 0; layer < LAYERS; layer++) begin
       expected[layer].push_back('{half: 1'b0, word: header(24'h123457)});
@@ -294,6 +302,45 @@ module tb_xchg_out_smoke;
     check_reply(0, 1'b1, 1'b0, 0);
     close(12'h001, 1'b0);
     tick();
+    repeat (10) tick();
+    // The marker leaves at the deadline stage plus three, with the lane FIFO empty.
+    if (marker_cycle - open_cycle != 18) begin
+      $error("deadline marker %0d cycles after the open, expected 18", marker_cycle - open_cycle);
+      errors++;
+    end
+
+    // Last link marker in the deadline cycle: no deadline flag
+    open(24'h123459, 1'b1, 1'b1, 12, '1);
+    open_cycle = cycle;
+    expect_event(24'h123459, marker(1'b0, 1'b0, 1'b0, 1'b0, 0), 0, LAYERS - 1);
+    expected_status.push_back(2'b00);
+    tick();
+    repeat (13) tick();
+    close('1, 1'b1);
+    tick();
+    repeat (10) tick();
+    if (marker_cycle - open_cycle != 18) begin
+      $error("closing marker %0d cycles after the open, expected 18", marker_cycle - open_cycle);
+      errors++;
+    end
+
+    // A word that arrives with the close of its link goes ahead of the marker
+    open(24'h12345a, 1'b1, 1'b1, 1000, '1);
+    expected_status.push_back(2'b00);
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      expected[layer].push_back('{half: 1'b0, word: header(24'h12345a)});
+    end
+    expected[2].push_back(data_beat(2, 1, 0));
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      expected[layer].push_back('{half: 1'b0,
+                                word: marker(1'b0, 1'b0, 1'b0, 1'b0, layer == 2 ? 1 : 0)});
+    end
+    tick();
+    repeat (5) tick();
+    close('1, 1'b1);
+    give(5, 0, 1'b1, 1'b0);
+    tick();
+    check_reply(5, 1'b0, 1'b1, 0);
     repeat (10) tick();
 
     // Processed with the output disabled: nothing withheld
@@ -325,7 +372,7 @@ module tb_xchg_out_smoke;
       $error("%0d done pulses missing", expected_status.size());
       errors++;
     end
-    if (sent_total != 2 * EDGE_SEGS / 2 + 3 + 1 || truncated_total != 4 || late_total != 1
+    if (sent_total != EDGE_SEGS + 3 + 1 + 1 || truncated_total != 4 || late_total != 1
         || forwarded_total != sent_total || withheld_total != 5) begin
       $error("counters: sent %0d, truncated %0d, late %0d, forwarded %0d, withheld %0d",
              sent_total, truncated_total, late_total, forwarded_total, withheld_total);
