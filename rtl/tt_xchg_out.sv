@@ -513,8 +513,10 @@ module tt_xchg_out
   end
 
   // DONE
-  // An entry retires once every lane has sent its marker and every enabled link has closed it.
-  assign retire = head_q != tail_q && &lane_past && &closed_q[head_index];
+  // An entry retires once every lane has sent its marker and every enabled link has closed it, and
+  // a collecting event only after its final status is written.
+  assign retire = head_q != tail_q && &lane_past && &closed_q[head_index]
+      && !(cur_valid_q && cur_index_q == head_index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
