@@ -16,13 +16,14 @@ module tt_xchg_out
     input  logic [EVNUM_W-1:0]               ev_evnum_i,
     input  logic                             ev_processed_i,
     input  logic                             ev_enable_i,        // this side's output enabled
-    input  logic [TIMER_W-1:0]               ev_deadline_i,      // XCHG_DEADLINE
+    input  logic [CFGID_W-1:0]               ev_cfg_id_i,
     input  logic [  LINKS-1:0]               ev_link_enable_i,
     // Edge words from the link inputs, three cycles after the port
     input  logic [  LINKS-1:0]               edge_valid_i,
     input  logic [  LINKS-1:0][        31:0] edge_word_i,
     input  logic [  LINKS-1:0]               edge_band_i,        // in this side's band
     input  logic [  LINKS-1:0]               edge_late_i,        // after the deadline
+    input  logic [  LINKS-1:0]               edge_deadline_i,    // deadline, three cycles late
     // Link closes in event order, three cycles after the closing cycle
     input  logic [  LINKS-1:0]               close_valid_i,
     input  logic [  LINKS-1:0]               close_ontime_i,
@@ -37,7 +38,7 @@ module tt_xchg_out
     output logic [ LAYERS-1:0]               xout_parity_o,
     // Output status to the sequencer, one pulse per opened event in event order
     output logic                             xout_done_o,
-    output logic [        1:0]               xout_status_o,      // [0] past EDGE_SEGS, [1] late
+    output logic [        1:0]               xout_status_o,      // [0] past EDGE_SEGS, [1] deadline
     // Counter increments of this side (data beats sent, left out past EDGE_SEGS, after deadline)
     output logic [ INCR_W-1:0]               count_sent_o,
     output logic [ INCR_W-1:0]               count_truncated_o,
@@ -88,7 +89,8 @@ module tt_xchg_out
   endfunction
 
   function automatic logic [31:0] marker_word(logic not_processed, logic disabled, logic truncated,
-                                              logic deadline, logic [NUMBER_W-1:0] count);
+                                              logic deadline, logic [CFGID_W-1:0] cfg_id,
+                                              logic [NUMBER_W-1:0] count);
     tt_xchg_marker_t marker;
     marker               = '0;
     marker.kind          = 1'b1;
@@ -96,6 +98,7 @@ module tt_xchg_out
     marker.disabled      = disabled;
     marker.truncated     = truncated;
     marker.deadline      = deadline;
+    marker.cfg_id        = cfg_id;
     marker.control       = 1'b1;
     marker.count         = 8'(count);
     return marker;
@@ -107,6 +110,7 @@ module tt_xchg_out
   logic [  PTR_W-1:0] tail_index;
   logic [  PTR_W-1:0] head_index;
   logic [EVNUM_W-1:0] evnum_q         [DEPTH];
+  logic [CFGID_W-1:0] cfg_id_q        [DEPTH];
   logic [  DEPTH-1:0] header_parity_q;
   logic [  DEPTH-1:0] processed_q;
   logic [  DEPTH-1:0] enable_q;
@@ -123,6 +127,7 @@ module tt_xchg_out
   always_ff @(posedge clk_i) begin
     if (ev_open_i) begin
       evnum_q[tail_index]         <= ev_evnum_i;
+      cfg_id_q[tail_index]        <= ev_cfg_id_i;
       header_parity_q[tail_index] <= ~^header_word(ev_evnum_i);
       processed_q[tail_index]     <= ev_processed_i;
       enable_q[tail_index]        <= ev_enable_i;
@@ -175,16 +180,15 @@ module tt_xchg_out
   // One processed event with the output enabled collects edge words at a time.
   logic                             cur_valid_q;
   logic [  PTR_W-1:0]               cur_index_q;
-  logic [TIMER_W-1:0]               cur_timer_q;
-  logic                             cur_zero_q;  // edge words of the deadline cycle arrive
-  logic                             cur_deadline_q;
+  logic                             cur_deadline_q;  // deadline pulse seen
+  logic [CFGID_W-1:0]               cur_cfg_id_q;
+  logic                             cur_closed_at_deadline_q;
   logic [  LINKS-1:0]               cur_enable_q;
   logic [  LINKS-1:0]               cur_closed_q;
   logic                             cur_late_close_q;  // an enabled link closed late
   logic                             cur_marker_q;  // marker queued
   logic [ LAYERS-1:0][NUMBER_W-1:0] cur_count_q;
   logic [ LAYERS-1:0]               cur_truncated_q;
-  logic                             cur_left_late_q;
 
   logic                             cur_open;
   logic [  LINKS-1:0]               close_hit;
@@ -215,8 +219,8 @@ module tt_xchg_out
 
   assign close_hit = close_valid_i & close_match_q;
 
-  // The marker is decided a cycle after the closes and the deadline, so that the edge words of a
-  // link that closes by its timer, which arrive with the close, still go ahead of it.
+  // The marker is decided a cycle after the closes and the deadline pulse, so that the edge words
+  // of a link that closes by its timer, which arrive with the close, still go ahead of it.
   assign closed_all = &cur_closed_q;
   assign late_close = cur_late_close_q || |(close_hit & cur_enable_q & ~close_ontime_i);
   assign closed_on_time = closed_all && !cur_late_close_q;
@@ -262,8 +266,12 @@ module tt_xchg_out
       second_beat[layer] =
           make_beat({edge_word_i[2*layer+1][31:13], 1'b0, edge_word_i[2*layer+1][11:0]}, 1'b1);
       if (marker_now) begin
-        first_beat[layer] = make_beat(marker_word(1'b0, 1'b0, cur_truncated_q[layer],
-                                                  !closed_on_time, cur_count_q[layer]), 1'b0);
+        first_beat[layer] = make_beat(
+          marker_word(
+            1'b0, 1'b0, cur_truncated_q[layer], !closed_on_time, cur_cfg_id_q, cur_count_q[layer]
+          ),
+          1'b0
+        );
       end else if (forward[2*layer]) begin
         first_beat[layer] =
             make_beat({edge_word_i[2*layer][31:13], 1'b0, edge_word_i[2*layer][11:0]}, 1'b0);
@@ -275,40 +283,34 @@ module tt_xchg_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_valid_q      <= 1'b0;
-      cur_index_q      <= '0;
-      cur_timer_q      <= '0;
-      cur_zero_q       <= 1'b0;
-      cur_deadline_q   <= 1'b0;
-      cur_enable_q     <= '0;
-      cur_closed_q     <= '0;
-      cur_late_close_q <= 1'b0;
-      cur_marker_q     <= 1'b0;
-      cur_count_q      <= '0;
-      cur_truncated_q  <= '0;
-      cur_left_late_q  <= 1'b0;
+      cur_valid_q              <= 1'b0;
+      cur_index_q              <= '0;
+      cur_deadline_q           <= 1'b0;
+      cur_cfg_id_q             <= '0;
+      cur_closed_at_deadline_q <= 1'b0;
+      cur_enable_q             <= '0;
+      cur_closed_q             <= '0;
+      cur_late_close_q         <= 1'b0;
+      cur_marker_q             <= 1'b0;
+      cur_count_q              <= '0;
+      cur_truncated_q          <= '0;
     end else if (cur_open) begin
-      cur_valid_q      <= 1'b1;
-      cur_index_q      <= cur_index_next;
-      cur_timer_q      <= ev_deadline_i;
-      cur_zero_q       <= 1'b0;
-      cur_deadline_q   <= 1'b0;
-      cur_enable_q     <= ev_link_enable_i;
-      cur_closed_q     <= ~ev_link_enable_i;
-      cur_late_close_q <= 1'b0;
-      cur_marker_q     <= 1'b0;
-      cur_count_q      <= '0;
-      cur_truncated_q  <= '0;
-      cur_left_late_q  <= 1'b0;
+      cur_valid_q              <= 1'b1;
+      cur_index_q              <= cur_index_next;
+      cur_deadline_q           <= 1'b0;
+      cur_cfg_id_q             <= ev_cfg_id_i;
+      cur_closed_at_deadline_q <= 1'b0;
+      cur_enable_q             <= ev_link_enable_i;
+      cur_closed_q             <= ~ev_link_enable_i;
+      cur_late_close_q         <= 1'b0;
+      cur_marker_q             <= 1'b0;
+      cur_count_q              <= '0;
+      cur_truncated_q          <= '0;
     end else if (cur_valid_q) begin
-      // The timer is zero two cycles after the deadline cycle, one cycle before the edge words of
-      // the deadline cycle arrive.
-      if (cur_timer_q != '0) begin
-        cur_timer_q <= cur_timer_q - 1'b1;
-      end else begin
-        cur_zero_q <= 1'b1;
+      cur_deadline_q <= cur_deadline_q || |edge_deadline_i;
+      if (marker_now && !closed_on_time) begin
+        cur_closed_at_deadline_q <= 1'b1;
       end
-      cur_deadline_q <= cur_zero_q;
       if (cur_done) begin
         cur_valid_q <= 1'b0;
       end
@@ -319,7 +321,6 @@ module tt_xchg_out
       for (int unsigned layer = 0; layer < LAYERS; layer++) begin
         cur_truncated_q[layer] <= cur_truncated_q[layer] || cut[2*layer] || cut[2*layer+1];
       end
-      cur_left_late_q <= cur_left_late_q || |late;
     end
   end
 
@@ -331,7 +332,7 @@ module tt_xchg_out
       end else if (ev_open_i && tail_index == PTR_W'(entry)) begin
         status_q[entry] <= '0;
       end else if (cur_done && cur_index_q == PTR_W'(entry)) begin
-        status_q[entry] <= {cur_left_late_q, |cur_truncated_q};
+        status_q[entry] <= {cur_closed_at_deadline_q, |cur_truncated_q};
       end
     end
   end
@@ -468,8 +469,12 @@ module tt_xchg_out
         end
         LANE_MARKER: begin
           lane_send[layer] = 1'b1;
-          lane_beat[layer] =
-              make_beat(marker_word(!processed_q[entry], !enable_q[entry], 1'b0, 1'b0, '0), 1'b0);
+          lane_beat[layer] = make_beat(
+            marker_word(
+              !processed_q[entry], !enable_q[entry], 1'b0, 1'b0, cfg_id_q[entry], '0
+            ),
+            1'b0
+          );
           advance = 1'b1;
           state_next = LANE_HEADER;
         end

@@ -17,12 +17,13 @@ module tb_xchg_out_smoke;
   logic [EVNUM_W-1:0]               ev_evnum;
   logic                             ev_processed;
   logic                             ev_enable;
-  logic [TIMER_W-1:0]               ev_deadline;
+  logic [CFGID_W-1:0]               ev_cfg_id;
   logic [  LINKS-1:0]               ev_link_enable;
   logic [  LINKS-1:0]               edge_valid;
   logic [  LINKS-1:0][        31:0] edge_word;
   logic [  LINKS-1:0]               edge_band;
   logic [  LINKS-1:0]               edge_late;
+  logic [  LINKS-1:0]               edge_deadline;
   logic [  LINKS-1:0]               close_valid;
   logic [  LINKS-1:0]               close_ontime;
   logic [  LINKS-1:0]               withhold;
@@ -48,12 +49,13 @@ module tb_xchg_out_smoke;
       .ev_evnum_i       (ev_evnum),
       .ev_processed_i   (ev_processed),
       .ev_enable_i      (ev_enable),
-      .ev_deadline_i    (ev_deadline),
+      .ev_cfg_id_i      (ev_cfg_id),
       .ev_link_enable_i (ev_link_enable),
       .edge_valid_i     (edge_valid),
       .edge_word_i      (edge_word),
       .edge_band_i      (edge_band),
       .edge_late_i      (edge_late),
+      .edge_deadline_i  (edge_deadline),
       .close_valid_i    (close_valid),
       .close_ontime_i   (close_ontime),
       .withhold_o       (withhold),
@@ -90,6 +92,8 @@ module tb_xchg_out_smoke;
   int cycle;
   int open_cycle;
   int marker_cycle;  // last marker on lane 1
+  int deadline_cycle;  // deadline pulse of the processed event
+  logic [CFGID_W-1:0] cfg_id;  // of the last opened event
 
   function automatic logic [31:0] header(logic [23:0] evnum);
     return {1'b0, 6'd0, evnum[23:12], 1'b1, evnum[11:0]};
@@ -97,7 +101,9 @@ module tb_xchg_out_smoke;
 
   function automatic logic [31:0] marker(logic not_processed, logic disabled, logic truncated,
                                          logic deadline, int count);
-    return {1'b1, not_processed, disabled, truncated, deadline, 14'd0, 1'b1, 4'd0, 8'(count)};
+    return {
+      1'b1, not_processed, disabled, truncated, deadline, 6'd0, cfg_id, 1'b1, 4'd0, 8'(count)
+    };
   endfunction
 
   function automatic logic [31:0] edge_data(int layer, int half, int number);
@@ -170,26 +176,32 @@ module tb_xchg_out_smoke;
 
   // STIMULUS
   task automatic idle();
-    ev_open      = 1'b0;
-    edge_valid   = '0;
-    edge_band    = '0;
-    edge_late    = '0;
-    close_valid  = '0;
-    close_ontime = '0;
+    ev_open       = 1'b0;
+    edge_valid    = '0;
+    edge_band     = '0;
+    edge_late     = '0;
+    edge_deadline = '0;
+    close_valid   = '0;
+    close_ontime  = '0;
   endtask
 
   task automatic tick();
     @(negedge clk);
     idle();
+    if (cycle == deadline_cycle) edge_deadline = '1;
   endtask
 
   task automatic open(logic [23:0] evnum, logic processed, logic enable, int deadline,
                       logic [LINKS-1:0] links);
-    ev_open        = 1'b1;
-    ev_evnum       = evnum;
-    ev_processed   = processed;
-    ev_enable      = enable;
-    ev_deadline    = TIMER_W'(deadline);
+    ev_open      = 1'b1;
+    ev_evnum     = evnum;
+    ev_processed = processed;
+    ev_enable    = enable;
+    ev_cfg_id    = evnum[7:0] ^ 8'h5a;
+    cfg_id       = ev_cfg_id;
+    // The link inputs delay the deadline pulse by three cycles, and the open comes a cycle after
+    // the pretrigger.
+    if (processed) deadline_cycle = cycle + deadline + 2;
     ev_link_enable = links;
   endtask
 
@@ -228,7 +240,8 @@ module tb_xchg_out_smoke;
     ev_evnum = '0;
     ev_processed = 1'b0;
     ev_enable = 1'b0;
-    ev_deadline = '0;
+    ev_cfg_id = '0;
+    deadline_cycle = -1;
     ev_link_enable = '0;
     idle();
     rst_n = 1'b0;
@@ -276,7 +289,8 @@ module tb_xchg_out_smoke;
     tick();
     repeat (30) tick();
 
-    // Processed with a short deadline: link 0 stays open past it
+    // Processed with a short deadline: links 0 and 2 stay open past it. A word of the cycle
+    // before the deadline goes ahead of the marker, and one of the deadline cycle is left out.
     open(24'h123457, 1'b1, 1'b1, 12, 12'h00f);
     open_cycle = cycle;
     expected_status.push_back(2'b10);
@@ -288,19 +302,27 @@ module tb_xchg_out_smoke;
     give(0, 0, 1'b1, 1'b0);
     expected[0].push_back(data_beat(0, 0, 0));
     tick();
-    close(12'hffe, 1'b1);
+    close(12'hffa, 1'b1);
     tick();
-    // The deadline cycle is 12 cycles after the pretrigger, whose edge words arrive 3 cycles later.
-    repeat (6) tick();
+    repeat (7) tick();
+    give(2, 0, 1'b1, 1'b0);
+    expected[1].push_back(data_beat(1, 0, 0));
+    tick();
+    check_reply(2, 1'b0, 1'b1, 0);
+    if (edge_deadline == '0) begin
+      $error("deadline pulse not in the expected cycle");
+      errors++;
+    end
+    give(0, 1, 1'b1, 1'b1);
     expected[0].push_back('{half: 1'b0, word: marker(1'b0, 1'b0, 1'b0, 1'b1, 1)});
-    for (int layer = 1; layer < LAYERS; layer++) begin
+    expected[1].push_back('{half: 1'b0, word: marker(1'b0, 1'b0, 1'b0, 1'b1, 1)});
+    for (int layer = 2; layer < LAYERS; layer++) begin
       expected[layer].push_back('{half: 1'b0, word: marker(1'b0, 1'b0, 1'b0, 1'b1, 0)});
     end
-    repeat (6) tick();
-    give(0, 1, 1'b1, 1'b1);
     tick();
     check_reply(0, 1'b1, 1'b0, 0);
-    close(12'h001, 1'b0);
+    repeat (6) tick();
+    close(12'h005, 1'b0);
     tick();
     repeat (10) tick();
     // The marker leaves at the deadline stage plus three, with the lane FIFO empty.
@@ -372,7 +394,7 @@ module tb_xchg_out_smoke;
       $error("%0d done pulses missing", expected_status.size());
       errors++;
     end
-    if (sent_total != EDGE_SEGS + 3 + 1 + 1 || truncated_total != 4 || late_total != 1
+    if (sent_total != EDGE_SEGS + 3 + 2 + 1 || truncated_total != 4 || late_total != 1
         || forwarded_total != sent_total || withheld_total != 5) begin
       $error("counters: sent %0d, truncated %0d, late %0d, forwarded %0d, withheld %0d",
              sent_total, truncated_total, late_total, forwarded_total, withheld_total);
