@@ -367,6 +367,23 @@ cycles and checks imports, closes, side status and all fourteen counters. It the
 of every truth track and the ceded count of every sector from the model's forwarding and imports,
 and runs the lane cases with their own closes, imports, counters and status bits.
 
+The collector ``tt_xchg_out`` is built as a unit and not yet instantiated by the top. Its directed
+test ``xchg_out_smoke`` (``dv/unit/xchg_out_smoke``) drives the sequencer and link side of one
+collector and compares every lane beat with a list written by hand from section "Sending" of the
+interface specification. The events are:
+
+* a not-processed event, which sends a header and a marker on every lane;
+* a processed event with more than ``EDGE_SEGS`` band words of layer 0 from both half-chambers in
+  the same cycles, and words of layer 1 inside and outside the band;
+* a processed event closed at the deadline with two links open, with a word from the cycle before
+  the deadline, which leaves ahead of the marker, and one from the deadline cycle, which is left out;
+* a processed event whose last links close in the deadline cycle, so the marker has no flag;
+* a word that arrives together with the close of its link and leaves ahead of the marker;
+* a processed event whose output is disabled, where no word is withheld.
+
+It also checks the parity of every beat, the cycle of the two markers at the deadline, the withhold
+and forwarding replies to the links, the output status of every event and the counter increments.
+
 Choices where the specification is open
 ---------------------------------------
 
