@@ -199,4 +199,6 @@ Each figure names the target that measured it. Targets of the requirements are g
 - The later-work items of the requirements (neighbour-sector exchange, charge-based PID, displaced
   tracks, SECDED and triplicated configuration, deflection-offset histograms) are not built. The
   exchange is specified in section "Segment exchange" of the interface specification and of the
-  microarchitecture, and the tests that its design review asks for are not written.
+  microarchitecture, and the tests that its design review asks for are not written. Its collector
+  `tt_xchg_out` is built and tested as a unit, but the top does not instantiate it, and the link
+  inputs do not yet drive its edge, deadline and close ports.
