@@ -387,7 +387,7 @@ module tt_xchg_out
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_lane_fifo
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-      /* verilator lint_off UNUSEDSIGNAL */  // the banks report their fill on the handshake alone
+      /* verilator lint_off UNUSEDSIGNAL */  // the lane uses the handshake only
       logic [BANK_COUNT_W-1:0] bank_count;
       /* verilator lint_on UNUSEDSIGNAL */
 
