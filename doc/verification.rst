@@ -379,6 +379,8 @@ interface specification. The events are:
   the deadline, which leaves ahead of the marker, and one from the deadline cycle, which is left out;
 * a processed event whose last links close in the deadline cycle, so the marker has no flag;
 * a word that arrives together with the close of its link and leaves ahead of the marker;
+* 25 not-processed events ahead of two processed events, whose data then wait in the lane FIFO
+  together and fill all of its ``2 * EDGE_SEGS + 2`` places;
 * a processed event whose output is disabled, where no word is withheld.
 
 It also checks the parity of every beat, the cycle of the two markers at the deadline, the withhold

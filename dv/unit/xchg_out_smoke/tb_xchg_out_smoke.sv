@@ -94,6 +94,9 @@ module tb_xchg_out_smoke;
   int marker_cycle;  // last marker on lane 1
   int deadline_cycle;  // deadline pulse of the processed event
   logic [CFGID_W-1:0] cfg_id;  // of the last opened event
+  int pending_closes;
+  int fill;  // beats in the lane FIFO of lane 0
+  int max_fill;
 
   function automatic logic [31:0] header(logic [23:0] evnum);
     return {1'b0, 6'd0, evnum[23:12], 1'b1, evnum[11:0]};
@@ -132,6 +135,9 @@ module tb_xchg_out_smoke;
     forever begin
       @(posedge clk);
       cycle++;
+      fill = int'(u_dut.g_lane_fifo[0].g_bank[0].bank_count)
+          + int'(u_dut.g_lane_fifo[0].g_bank[1].bank_count);
+      if (fill > max_fill) max_fill = fill;
       if (xout_valid[1] && xout_data[1][31] && xout_data[1][12]) marker_cycle = cycle - 1;
       if (rst_n) begin
         for (int layer = 0; layer < LAYERS; layer++) begin
@@ -212,6 +218,14 @@ module tb_xchg_out_smoke;
     edge_late[link]  = late;
   endtask
 
+  // Closes the oldest event that every link still owes
+  task automatic close_one();
+    if (pending_closes > 0) begin
+      close('1, 1'b1);
+      pending_closes--;
+    end
+  endtask
+
   task automatic close(logic [LINKS-1:0] links, logic ontime);
     close_valid  = links;
     close_ontime = ontime ? links : '0;
@@ -229,6 +243,7 @@ module tb_xchg_out_smoke;
   initial begin
     int watchdog;
     errors = 0;
+    max_fill = 0;
     cycle = 0;
     marker_cycle = 0;
     sent_total = 0;
@@ -365,6 +380,54 @@ module tb_xchg_out_smoke;
     check_reply(5, 1'b0, 1'b1, 0);
     repeat (10) tick();
 
+    // Backlog: a processed event's data waits behind 25 control pairs, and the next processed
+    // event fills the lane FIFO to its last place. The links close each event four cycles after
+    // it opens, one event per cycle.
+    pending_closes = 0;
+    for (int event_index = 0; event_index < 25; event_index++) begin
+      open(24'h200000 + 24'(event_index), 1'b0, 1'b1, 1000, '1);
+      expect_event(24'h200000 + 24'(event_index), marker(1'b1, 1'b0, 1'b0, 1'b0, 0), 0, LAYERS - 1);
+      expected_status.push_back(2'b00);
+      if (event_index >= 4) close_one();
+      pending_closes++;
+      tick();
+    end
+    for (int round = 0; round < 2; round++) begin
+      automatic logic [23:0] evnum = 24'h300000 + 24'(round);
+      open(evnum, 1'b1, 1'b1, 1000, '1);
+      expected_status.push_back(2'b00);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        expected[layer].push_back('{half: 1'b0, word: header(evnum)});
+      end
+      close_one();
+      tick();
+      repeat (3) begin
+        close_one();
+        tick();
+      end
+      for (int step = 0; step < EDGE_SEGS / 2; step++) begin
+        for (int link = 0; link < LINKS; link++) begin
+          give(link, 10 * round + step, 1'b1, 1'b0);
+        end
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          expected[layer].push_back(data_beat(layer, 0, 10 * round + step));
+          expected[layer].push_back(data_beat(layer, 1, 10 * round + step));
+        end
+        tick();
+      end
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        expected[layer].push_back('{half: 1'b0, word: marker(1'b0, 1'b0, 1'b0, 1'b0, EDGE_SEGS)});
+      end
+      pending_closes++;
+      close_one();
+      tick();
+    end
+    repeat (100) tick();
+    if (max_fill != 2 * EDGE_SEGS + 2) begin
+      $error("lane FIFO of lane 0 reached %0d beats, expected %0d", max_fill, 2 * EDGE_SEGS + 2);
+      errors++;
+    end
+
     // Processed with the output disabled: nothing withheld
     open(24'h123458, 1'b1, 1'b0, 1000, '1);
     expect_event(24'h123458, marker(1'b0, 1'b1, 1'b0, 1'b0, 0), 0, LAYERS - 1);
@@ -394,7 +457,7 @@ module tb_xchg_out_smoke;
       $error("%0d done pulses missing", expected_status.size());
       errors++;
     end
-    if (sent_total != EDGE_SEGS + 3 + 2 + 1 || truncated_total != 4 || late_total != 1
+    if (sent_total != EDGE_SEGS + 3 + 2 + 1 + 2 * LAYERS * EDGE_SEGS || truncated_total != 4 || late_total != 1
         || forwarded_total != sent_total || withheld_total != 5) begin
       $error("counters: sent %0d, truncated %0d, late %0d, forwarded %0d, withheld %0d",
              sent_total, truncated_total, late_total, forwarded_total, withheld_total);
