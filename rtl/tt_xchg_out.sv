@@ -26,7 +26,7 @@ module tt_xchg_out
     input  logic [  LINKS-1:0]               edge_deadline_i,    // deadline, three cycles late
     // Link closes in event order, three cycles after the closing cycle
     input  logic [  LINKS-1:0]               close_valid_i,
-    input  logic [  LINKS-1:0]               close_ontime_i,
+    input  logic [  LINKS-1:0]               close_ontime_i,     // closed by the deadline
     // Withhold or forwarding number back to the link inputs, one cycle after the edge word
     output logic [  LINKS-1:0]               withhold_o,
     output logic [  LINKS-1:0]               fwd_valid_o,
