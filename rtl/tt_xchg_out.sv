@@ -24,7 +24,7 @@ module tt_xchg_out
     input  logic [  LINKS-1:0]               edge_band_i,        // in this side's band
     input  logic [  LINKS-1:0]               edge_late_i,        // after the deadline
     input  logic [  LINKS-1:0]               edge_deadline_i,    // deadline, three cycles late
-    // Link closes in event order, three cycles after the closing cycle
+    // Closes of every event by every link in event order, three cycles after the closing cycle
     input  logic [  LINKS-1:0]               close_valid_i,
     input  logic [  LINKS-1:0]               close_ontime_i,     // closed by the deadline
     // Withhold or forwarding number back to the link inputs, one cycle after the edge word
