@@ -386,6 +386,15 @@ interface specification. The events are:
 It also checks the parity of every beat, the cycle of the two markers at the deadline, the withhold
 and forwarding replies to the links, the output status of every event and the counter increments.
 
+The random test ``xchg_out_random`` (``dv/unit/xchg_out_random``, seeds ``pebble`` and ``slate``)
+opens 400 events, of which about a third are processed, with random link enables, output enables,
+deadlines up to 60 cycles and up to ten edge words per link. Each link closes its events in order
+at random times, and a processed event opens only after the deadline pulse of the one before. The
+testbench derives every lane from the rules of section "Sending" (half-chamber 0 first, at most
+``EDGE_SEGS`` words per layer, none after the deadline, the marker when every enabled link has
+closed or at the deadline pulse) and checks the beats, the markers, the output status of every
+event and the three counters.
+
 Choices where the specification is open
 ---------------------------------------
 
