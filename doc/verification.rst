@@ -387,7 +387,7 @@ It also checks the parity of every beat, the cycle of the two markers at the dea
 and forwarding replies to the links, the output status of every event and the counter increments.
 
 The random test ``xchg_out_random`` (``dv/unit/xchg_out_random``, seeds ``pebble`` and ``slate``)
-opens 400 events, of which about a third are processed, with random link enables, output enables,
+opens 400 events, processed or not at random, with random link enables, output enables,
 deadlines up to 60 cycles and up to ten edge words per link. Each link closes its events in order
 at random times, and a processed event opens only after the deadline pulse of the one before. The
 testbench derives every lane from the rules of section "Sending" (half-chamber 0 first, at most
