@@ -367,6 +367,34 @@ cycles and checks imports, closes, side status and all fourteen counters. It the
 of every truth track and the ceded count of every sector from the model's forwarding and imports,
 and runs the lane cases with their own closes, imports, counters and status bits.
 
+The collector ``tt_xchg_out`` is built as a unit and not yet instantiated by the top. Its directed
+test ``xchg_out_smoke`` (``dv/unit/xchg_out_smoke``) drives the sequencer and link side of one
+collector and compares every lane beat with a list written by hand from section "Sending" of the
+interface specification. The events are:
+
+* a not-processed event, which sends a header and a marker on every lane;
+* a processed event with more than ``EDGE_SEGS`` band words of layer 0 from both half-chambers in
+  the same cycles, and words of layer 1 inside and outside the band;
+* a processed event closed at the deadline with two links open, with a word from the cycle before
+  the deadline, which leaves ahead of the marker, and one from the deadline cycle, which is left out;
+* a processed event whose last links close in the deadline cycle, so the marker has no flag;
+* a word that arrives together with the close of its link and leaves ahead of the marker;
+* 25 not-processed events ahead of two processed events, whose data then wait in the lane FIFO
+  together and fill all of its ``2 * EDGE_SEGS + 2`` places;
+* a processed event whose output is disabled, where no word is withheld.
+
+It also checks the parity of every beat, the cycle of the two markers at the deadline, the withhold
+and forwarding replies to the links, the output status of every event and the counter increments.
+
+The random test ``xchg_out_random`` (``dv/unit/xchg_out_random``, seeds ``pebble`` and ``slate``)
+opens 400 events, processed or not at random, with random link enables, output enables,
+deadlines up to 60 cycles and up to ten edge words per link. Each link closes its events in order
+at random times, and a processed event opens only after the deadline pulse of the one before. The
+testbench derives every lane from the rules of section "Sending" (half-chamber 0 first, at most
+``EDGE_SEGS`` words per layer, none after the deadline, the marker when every enabled link has
+closed or at the deadline pulse) and checks the beats, the markers, the output status of every
+event and the three counters.
+
 Choices where the specification is open
 ---------------------------------------
 
