@@ -56,8 +56,14 @@ package tt_xchg_model_pkg;
     return 5 + edge_segs(layers);
   endfunction
 
+  // D_MAX, with one earlier processed event whose data still waits on the lane
   function automatic int queue_bound(int layers, int events);
-    return forward_bound(layers) + 2 * (2 * events);
+    return forward_bound(layers) + 2 * (2 * events) + edge_segs(layers);
+  endfunction
+
+  // Beats that the lane FIFO of a collector holds
+  function automatic int lane_fifo_depth(int layers);
+    return 2 * edge_segs(layers) + 2;
   endfunction
 
   // CONFIGURATION WITH THE EXCHANGE REGISTERS
@@ -201,7 +207,8 @@ package tt_xchg_model_pkg;
     int left_deadline;
   endclass
 
-  // Cycle in which the last enabled link closed the event at its marker.
+  // Cycle in which the last enabled link closed the event at its marker. A link that closes by
+  // its timer counts as closed one cycle after the expiry, so callers pass expiry + 1 for it.
   function automatic longint last_close(tt_xchg_config cfg, tt_xchg_port_t port[$]);
     longint last = 0;
     foreach (port[n])
@@ -218,6 +225,7 @@ package tt_xchg_model_pkg;
     bit active = processed && cfg.output_enabled(side);
     longint deadline = pretrigger + cfg.deadline();
     longint marker_latest = (closed < deadline ? closed : deadline) + forward_bound(cfg.layers);
+    bit open_at_deadline = active && closed > deadline;
     tt_xchg_port_t words[MAX_LINKS][$];  // by segment index, markers left out
 
     foreach (port[n]) if (!is_marker(port[n].data)) words[port[n].link].push_back(port[n]);
@@ -227,7 +235,6 @@ package tt_xchg_model_pkg;
       int forwarded = 0;
       tt_xchg_beat_t beat;
       bit left_truncated = 0;
-      bit left_deadline = 0;
 
       beat = '{header_word(evnum), 1'b0, 1'b0, pretrigger + 3, -1, -1};
       beat.parity = beat_parity(beat.data, beat.half);
@@ -256,7 +263,6 @@ package tt_xchg_model_pkg;
         if (word.cycle >= deadline) begin
           out.cut.push_back('{link, index, 1'b1});
           out.left_deadline++;
-          left_deadline = 1;
         end else if (forwarded >= limit) begin
           out.cut.push_back('{link, index, 1'b0});
           out.left_truncated++;
@@ -277,7 +283,7 @@ package tt_xchg_model_pkg;
 
       if (active)
         beat = '{
-            marker_word(forwarded, 0, 0, left_truncated, left_deadline),
+            marker_word(forwarded, 0, 0, left_truncated, open_at_deadline),
             1'b0,
             1'b0,
             marker_latest,
@@ -388,19 +394,27 @@ package tt_xchg_model_pkg;
       awaiting = 0;
     endfunction
 
+    // First parity error or stray beat outside a dropped exchange event
+    function void close_on_error(longint cycle, bit parity, bit framing);
+      tt_xchg_close_t status = open == XCHG_MATCHING ? errors : '0;
+      if (!awaiting) return;
+      status.parity  = status.parity | parity;
+      status.framing = status.framing | framing;
+      close(cycle, status);
+    endfunction
+
     function void take_header(longint cycle, logic [31:0] data, bit good);
       longint unsigned number;
       longint unsigned distance;
       if (open != XCHG_BETWEEN) begin
         counters[XCNT_FRAMING]++;
-        if (open == XCHG_MATCHING) begin
-          tt_xchg_close_t status = errors;
-          status.framing = 1;
-          close(cycle, status);
-        end
+        if (open == XCHG_MATCHING) close_on_error(cycle, 0, 1);
       end
       open = XCHG_DROPPED;
-      if (!good) return;
+      if (!good) begin
+        close_on_error(cycle, 1, 0);
+        return;
+      end
       if (!awaiting) begin
         counters[XCNT_UNAWAITED]++;
         return;
@@ -425,7 +439,10 @@ package tt_xchg_model_pkg;
     function void take_marker(longint cycle, logic [31:0] data, bit good);
       tt_xchg_close_t status = errors;
       case (open)
-        XCHG_BETWEEN: counters[XCNT_FRAMING]++;
+        XCHG_BETWEEN: begin
+          counters[XCNT_FRAMING]++;
+          close_on_error(cycle, !good, 1);
+        end
         XCHG_MATCHING: begin
           if (!good) status.parity = 1;
           else begin
@@ -445,23 +462,27 @@ package tt_xchg_model_pkg;
       open = XCHG_BETWEEN;
     endfunction
 
-    function void take_data(logic [31:0] data, logic half, bit good);
+    function void take_data(longint cycle, logic [31:0] data, logic half, bit good);
       int number;
       tt_xchg_import_t item;
       if (open == XCHG_BETWEEN) begin
         counters[XCNT_FRAMING]++;
+        close_on_error(cycle, !good, 1);
         return;
       end
       if (open == XCHG_DROPPED) return;
       number = numbered;
       numbered++;
-      if (!good) errors.parity = 1;
       if (number >= limit) begin
         errors.capacity = 1;
         counters[XCNT_CAPACITY]++;
+      end
+      if (!good) begin
+        close_on_error(cycle, 1, 0);
+        open = XCHG_DROPPED;
         return;
       end
-      if (!good) return;
+      if (number >= limit) return;
       transform(cfg, side, layer, data, item);
       item.evnum = awaited.evnum;
       item.index = number;
@@ -470,28 +491,36 @@ package tt_xchg_model_pkg;
       if (item.saturated) counters[XCNT_SATURATED]++;
     endfunction
 
-    // One cycle of the lane: the pretrigger, then the beat at the port, then the timeout.
+    function void time_out(longint cycle);
+      tt_xchg_close_t status = open == XCHG_MATCHING ? errors : '0;
+      status.timeout = 1;
+      counters[XCNT_TIMEOUT]++;
+      close(cycle, status);
+      if (open == XCHG_MATCHING) open = XCHG_DROPPED;
+    endfunction
+
+    // One cycle of the lane: the pretrigger, then the beat at the port. The timeout of the cycle
+    // comes before every beat except a marker of the matching exchange event, which closes the
+    // event without it.
     function void step(longint cycle, bit valid, tt_xchg_beat_t beat);
+      bit expiring;
       if (!awaiting && upcoming.size() > 0 && upcoming[0].pretrigger <= cycle) begin
         awaited  = upcoming.pop_front();
         awaiting = 1;
+      end
+      expiring = awaiting && cycle == awaited.timeout;
+
+      if (expiring && !(valid && beat.data[12] && beat.data[31] && open == XCHG_MATCHING)) begin
+        time_out(cycle);
       end
 
       if (valid) begin
         bit good = beat_good(beat.data, beat.half, beat.parity);
         counters[XCNT_RECEIVED]++;
         if (!good) counters[XCNT_PARITY]++;
-        if (!beat.data[12]) take_data(beat.data, beat.half, good);
+        if (!beat.data[12]) take_data(cycle, beat.data, beat.half, good);
         else if (!beat.data[31]) take_header(cycle, beat.data, good);
         else take_marker(cycle, beat.data, good);
-      end
-
-      if (awaiting && cycle == awaited.timeout) begin
-        tt_xchg_close_t status = open == XCHG_MATCHING ? errors : '0;
-        status.timeout = 1;
-        counters[XCNT_TIMEOUT]++;
-        close(cycle, status);
-        if (open == XCHG_MATCHING) open = XCHG_DROPPED;
       end
     endfunction
 
@@ -551,6 +580,20 @@ package tt_xchg_model_pkg;
     trailer[54:48] = lower;
     trailer[61:55] = upper;
     return trailer;
+  endfunction
+
+  // RANK POSITION
+  // Position of a candidate's reference within its lane, in ring order. A local reference gives
+  // its forwarding side (-1 when it was not forwarded) and number, or its arrival count among the
+  // references that were not forwarded.
+  function automatic int rank_position(int layers, int segs_per_link, int source, int forward_side,
+                                       int number);
+    int limit = edge_segs(layers);
+    if (source == SOURCE_LOWER) return number;
+    if (source == SOURCE_UPPER) return 3 * limit + 2 * segs_per_link + number;
+    if (forward_side == SIDE_LOWER) return limit + number;
+    if (forward_side == SIDE_UPPER) return 2 * limit + 2 * segs_per_link + number;
+    return 2 * limit + number;
   endfunction
 
   // OWNERSHIP
