@@ -94,12 +94,14 @@ registers, so the released register map is unchanged. The package has these part
   and the output counters. Each beat carries the last cycle in which it may leave.
 * ``tt_xchg_lane``, one receiver lane stepped cycle by cycle. It matches headers by event number,
   numbers and imports data beats through ``transform``, closes the awaited event at its marker, a
-  newer header, a header inside its open exchange event or the timeout, and keeps the eleven receive
-  counters.
+  newer header, a header inside its open exchange event, the first parity error or stray beat
+  outside a dropped exchange event or the timeout, and keeps the eleven receive counters.
 * ``side_status``, ``xchg_error`` and the two helpers that place them in the contribution word and
   the DAQ trailer.
 * ``keeps`` and ``cede``, the ownership rule over survivors given the source of each hit layer, with
   the count of ceded tracks.
+* ``rank_position``, the position of a candidate's reference in ring order, from its source and its
+  forwarding number, index or arrival count.
 
 The model does not track with imports. The streams, candidates and fit of the released model take
 local segments only.
@@ -338,16 +340,22 @@ deadline    160 cycles, pretriggers 400 cycles apart
 enables     sector 0 has no lower input, sector 2 has no upper input and no upper output
 ==========  ==========================================================================
 
-Four events carry planned cases. In the first, every sector has words on both band limits of layer
+Six of the seven events carry planned cases. In the first, every sector has words on both band limits of layer
 1, one step inside them and a band word with bad parity, and the upper link of layer 1 in sector 1
 sends two band words past ``SEGS_PER_LINK``. In the third, the upper band of layer 2 in sector 1
 holds more than ``EDGE_SEGS`` words, and a word on the half-chamber 0 link takes the last place in
 the cycle of a half-chamber 1 word, which is truncated. In the fourth, sector 0 does not process the
 event. In the fifth, the half-chamber 0 link of layer 3 in sector 1 sends its band words from the
-deadline cycle on. Six receiver lane cases follow the events, with beats placed by hand for stale,
-newer, missing and unawaited exchange events, header numbers 2^23 and 2^23 - 1 ahead of the awaited
-one, framing, count, parity and capacity errors, the timeout, beats in the timeout cycle, the
-``disabled`` and ``not_processed`` flags and transform saturation at both ends.
+deadline cycle on. In the sixth, the half-chamber 1 link of layer 3 in sector 1 sends its marker in
+the deadline cycle, so no marker has the ``deadline`` flag. In the seventh, the same link stays open
+30 cycles past the deadline with no word after it, so every marker of sector 1 leaves at the
+deadline with the flag and nothing left out. Six receiver lane cases follow the events, with beats
+placed by hand for stale, newer, missing and unawaited exchange events, header numbers 2^23 and
+2^23 - 1 ahead of the awaited one, framing, count, parity and capacity errors, a parity error on a
+data beat and a stray beat that close the awaited event at once, bit 12 flipped in a header and in a
+marker, a parity error inside a stale exchange event, the timeout, a marker, a data beat and a newer
+header in the timeout cycle, the ``disabled`` and ``not_processed`` flags and transform saturation
+at both ends.
 
 ``dv/gen/test_gen.py`` regenerates the case from its first line and checks it against the rules of
 the interface specification (section "Segment exchange"). Every edge word of an enabled output
@@ -357,7 +365,8 @@ computed again from the registers, and the owners of every truth track are deriv
 hits. A track in an event that meets the exactly-once conditions must have one owner. The check
 fails when the case no longer reaches a word on a band limit, an edge word with bad parity or past
 the capacity, truncation, a word cut in the deadline cycle, the same-cycle pair at the last place,
-both marker flags, both owners at both boundaries or a track with as many imported as local hits.
+a ``deadline`` flag with nothing left out after the deadline, a last link marker in the deadline
+cycle, both marker flags, both owners at both boundaries or a track with as many imported as local hits.
 
 The unit test ``xchg_model_ring`` (``dv/unit/xchg_model``) runs the model on the case and compares
 every output with the generator, which is the second implementation of the same rules. It sends each
@@ -389,14 +398,15 @@ The exchange part leaves these open. The model and the generator read them the s
 
 * A word at or after the deadline that would also be past ``EDGE_SEGS`` is left out for the
   deadline, the first of the sending conditions that it fails.
-* The ``truncated`` and ``deadline`` flags of a marker describe the words of its own layer.
+* The ``truncated`` flag of a marker describes the words of its own layer. The ``deadline`` flag is
+  the same on every lane of a side.
 * A not-processed event whose output is disabled sends both flags.
-* A beat at the port in the timeout cycle is handled before the timeout, which takes effect at the
-  end of that cycle. A data beat there is imported, and the event still closes with the timeout.
 * Every beat counts as received, and every beat with bad parity as a parity error, stray beats
   included. Bit 31 of a control beat is trusted like bit 12.
 * A data beat numbered ``EDGE_SEGS`` or more counts as a capacity drop, and also as a parity error
-  when its parity is bad. Stray beats do not mark the close of the awaited event.
+  when its parity is bad. With bad parity it closes the awaited event with both errors.
+* A stray beat with bad parity closes the awaited event with both the framing and the parity error.
+* A header with bad parity while the lane awaits no event is not counted as unawaited.
 * An import whose ``y'`` or ``defl'`` saturates counts once.
 * The receive bits of a side status are zero when its input is disabled, and the left-out bits
   when its output is disabled.

@@ -313,13 +313,18 @@ def check_ring_sending(case, event, number, sector, facts):
     deadline = event.pretrigger + registers[tt_ring.ADDR_XCHG_DEADLINE]
     limit = tt_ring.edge_segs(case.layers)
     bound = tt_ring.forward_bound(case.layers)
-    close = min(deadline, max(sector.markers.values()))
+    last_marker = max(sector.markers.values())
+    close = min(deadline, last_marker)
     seen_cut = set()
     for link, words in sector.words.items():
         low, high = ring_bands(registers, link // 2)
         facts["word_on_band_limit"] += sum(1 for _, word in words if tt_gen.signed_bits(word, 13) in (low, high))
     for side in (0, 1):
         active = sector.processed and bool(enable & tt_ring.OUTPUT_ENABLE[side])
+        # The marker leaves at the deadline with its flag while a link is open in the deadline cycle
+        open_at_deadline = int(active and last_marker > deadline)
+        if active and last_marker == deadline:
+            facts["last_marker_in_deadline_cycle"] += 1
         flags = {}
         lanes = {}
         for layer in range(case.layers):
@@ -367,10 +372,12 @@ def check_ring_sending(case, event, number, sector, facts):
                 assert 0 < beat[4] - cycle <= bound, "data beat outside the forwarding bound"
             expected = tt_ring.marker_word(len(data), int(not sector.processed),
                                            int(not enable & tt_ring.OUTPUT_ENABLE[side]), flags[layer]["t"],
-                                           flags[layer]["d"])
+                                           open_at_deadline)
             assert marker == expected, f"marker {marker:08x}, expected {expected:08x}"
             if active:
                 assert cycles[-1] <= close + bound
+                if open_at_deadline and not flags[layer]["d"]:
+                    facts["deadline_flag_without_cut"] += 1
             facts["not_processed_marker"] += marker >> 30 & 1
             facts["disabled_marker"] += marker >> 29 & 1
             facts["data_beats"] += len(data)
@@ -460,21 +467,23 @@ def ring_lane_expectations(case):
     """Hand-counted outcomes of the receiver lane cases."""
     limit = tt_ring.edge_segs(case.layers)
     order, loss = case.lanes["order"], case.lanes["loss"]
-    assert order[3] == [29, 2, 0, 1, 2, 1, 0, 0, 0, 0, 0], order[3]
-    assert [close[2] for close in order[1]] == [tt_ring.CLOSE_TRUNCATED,
-                                                tt_ring.CLOSE_PARITY | tt_ring.CLOSE_CAPACITY,
-                                                tt_ring.CLOSE_COUNT, tt_ring.CLOSE_PARITY,
-                                                tt_ring.CLOSE_NOT_PROCESSED]
-    assert [entry[1] for entry in order[2] if entry[0] == 11] == [0] + list(range(2, limit))
-    assert loss[3] == [29, 1, 3, 0, 0, 1, 1, 2, 1, 2, 0], loss[3]
+    assert order[3] == [36, 3, 0, 1, 2, 1, 0, 0, 0, 0, 0], order[3]
+    assert [close[1:3] for close in order[1]] == [
+        (110, tt_ring.CLOSE_TRUNCATED), (412 + limit + 2, tt_ring.CLOSE_CAPACITY), (710, tt_ring.CLOSE_COUNT),
+        (1010, tt_ring.CLOSE_PARITY), (1303, tt_ring.CLOSE_NOT_PROCESSED), (1605, tt_ring.CLOSE_PARITY)]
+    assert [entry[1] for entry in order[2] if entry[0] == 11] == list(range(limit))
+    assert [entry[1] for entry in order[2] if entry[0] == 15] == [0, 1]
+    assert loss[3] == [41, 3, 7, 0, 0, 1, 1, 4, 1, 2, 0], loss[3]
     timeout = int(loss[0][3]) + tt_ring.queue_bound(case.layers, case.events_per_build)
     assert [close[:3] for close in loss[1]] == [
-        (20, 100 + timeout, tt_ring.CLOSE_TIMEOUT), (21, 605, tt_ring.CLOSE_MISSING),
-        (23, 910, tt_ring.CLOSE_FRAMING), (25, 1200 + timeout, 0), (26, 1600 + timeout, tt_ring.CLOSE_TIMEOUT),
-        (2, 2207, tt_ring.CLOSE_DEADLINE)]
-    assert [entry[:2] for entry in loss[2]] == [(23, 0), (25, 0), (26, 0), (26, 1), (2, 0), (2, 1)]
+        (20, 102, tt_ring.CLOSE_PARITY), (21, 605, tt_ring.CLOSE_MISSING), (23, 910, tt_ring.CLOSE_FRAMING),
+        (25, 1200 + timeout, 0), (26, 1600 + timeout, tt_ring.CLOSE_TIMEOUT), (2, 2207, tt_ring.CLOSE_DEADLINE),
+        (28, 2600 + timeout, tt_ring.CLOSE_TIMEOUT), (30, 3201, tt_ring.CLOSE_FRAMING),
+        (31, 3602, tt_ring.CLOSE_FRAMING | tt_ring.CLOSE_PARITY), (32, 4004, tt_ring.CLOSE_PARITY)]
+    assert [entry[:2] for entry in loss[2]] == [(23, 0), (25, 0), (26, 0), (2, 0), (2, 1), (32, 0)]
     assert case.lanes["saturation"][3][10] == 3 and case.lanes["saturation_low"][3][10] == 5
-    assert case.lanes["disabled"][3][7] == 2 and not case.lanes["disabled"][1]
+    disabled = case.lanes["disabled"]
+    assert disabled[3] == [9, 1, 1, 0, 0, 0, 0, 2, 0, 0, 0] and not disabled[1], disabled[3]
     distance = case.lanes["distance"]
     assert distance[3] == [7, 0, 0, 0, 0, 1, 1, 0, 1, 0, 0], distance[3]
     assert [close[1:] for close in distance[1]] == [(105, tt_ring.CLOSE_MISSING, 1 << 1),
@@ -504,7 +513,9 @@ def check_ring():
     _, facts = check_ring_case(text.splitlines())
 
     # The committed case must reach every rule it was planned for
-    needed = ["word_on_band_limit", "edge_word_with_bad_parity", "edge_word_past_capacity", "cut_t", "cut_d", "cut_in_deadline_cycle", "tie_at_last_place", "not_processed_marker",
+    needed = ["word_on_band_limit", "edge_word_with_bad_parity", "edge_word_past_capacity", "cut_t", "cut_d",
+              "cut_in_deadline_cycle", "tie_at_last_place", "deadline_flag_without_cut",
+              "last_marker_in_deadline_cycle", "not_processed_marker",
               "disabled_marker", "crossing_01_kept_by_0", "crossing_01_kept_by_1", "crossing_12_kept_by_0",
               "crossing_12_kept_by_1", "crossing_tie"]
     missing = [name for name in needed if not facts[name]]

@@ -65,7 +65,8 @@ def forward_bound(layers):
 
 
 def queue_bound(layers, buffer_events):
-    return forward_bound(layers) + 2 * (2 * buffer_events)
+    """D_MAX, which holds the data of one earlier processed event still waiting on the lane."""
+    return forward_bound(layers) + 2 * (2 * buffer_events) + edge_segs(layers)
 
 
 def boundary_y(geometry, layer):
@@ -240,7 +241,9 @@ def send(settings, layers, segs_per_link, side, evnum, processed, pretrigger, wo
         if processed and enabled:
             reasons = {reason for word, reason in cut if word.layer == layer}
             end = min(close_cycle, pretrigger + settings.deadline) + BEAT_DELAY
-            marker = marker_word(len(forwarded[layer]), 0, 0, int("t" in reasons), int("d" in reasons))
+            # A link whose marker is at its port in the deadline cycle has closed by then
+            open_at_deadline = int(close_cycle > pretrigger + settings.deadline)
+            marker = marker_word(len(forwarded[layer]), 0, 0, int("t" in reasons), open_at_deadline)
         else:
             end = beats[-1].cycle + 1
             marker = marker_word(0, int(not processed), int(not enabled))
@@ -301,7 +304,7 @@ class Lane:
         while True:
             if self.awaited is not None:
                 if self.awaited.timeout < cycle:
-                    self.expire()
+                    self.expire(self.awaited.timeout)
                     continue
                 return
             if self.pending and self.pending[0].pretrigger <= cycle:
@@ -309,40 +312,48 @@ class Lane:
                 continue
             return
 
-    def expire(self):
+    def expire(self, cycle):
         status = CLOSE_TIMEOUT
         if self.open == "match":
             status |= self.errors
             self.open = "drop"
         self.counters[TIMEOUTS] += 1
-        self.close(self.awaited.timeout, status)
+        self.close(cycle, status)
 
     def receive(self, beat):
-        # A beat in the timeout cycle still belongs to the exchange event, and the timeout takes
-        # effect at the end of that cycle, so a marker there closes the event without it.
+        # The timeout of a cycle comes before its beat, except a marker of the matching exchange
+        # event, which closes the event without the timeout.
         self.advance(beat.cycle)
-        self.take(beat)
         if self.awaited is not None and self.awaited.timeout == beat.cycle:
-            self.expire()
+            if not (beat.kind == "m" and self.open == "match"):
+                self.expire(beat.cycle)
+        self.take(beat)
+
+    def error_close(self, cycle, status):
+        """First parity error or stray beat outside a dropped exchange event."""
+        if self.awaited is None:
+            return
+        if self.open == "match":
+            status |= self.errors
+        self.close(cycle, status)
 
     def take(self, beat):
         word = beat.word
-        control = bool(word & CONTROL_BIT)
         self.counters[RECEIVED] += 1
         bad = (bin(word).count("1") + beat.half + beat.parity) % 2 == 0
         if bad:
             self.counters[PARITY] += 1
+        parity = CLOSE_PARITY if bad else 0
 
-        if control and not word >> 31:
+        if beat.kind == "h":
             self.header(beat, word, bad)
-        elif control:
+        elif beat.kind == "m":
             if self.open is None:
                 self.counters[FRAMING] += 1
+                self.error_close(beat.cycle, CLOSE_FRAMING | parity)
             elif self.open == "match":
-                status = self.errors
-                if bad:
-                    status |= CLOSE_PARITY
-                else:
+                status = self.errors | parity
+                if not bad:
                     if (word & 0xFF) != self.numbered:
                         self.counters[COUNT] += 1
                         status |= CLOSE_COUNT
@@ -354,15 +365,17 @@ class Lane:
             self.open = None
         elif self.open is None:
             self.counters[FRAMING] += 1
+            self.error_close(beat.cycle, CLOSE_FRAMING | parity)
         elif self.open == "match":
             index = self.numbered
             self.numbered += 1
             if index >= self.limit:
                 self.counters[CAPACITY] += 1
-                self.errors |= CLOSE_CAPACITY | (CLOSE_PARITY if bad else 0)
-            elif bad:
-                self.errors |= CLOSE_PARITY
-            else:
+                self.errors |= CLOSE_CAPACITY
+            if bad:
+                self.error_close(beat.cycle, CLOSE_PARITY)
+                self.open = "drop"
+            elif index < self.limit:
                 restored, y, defl, saturated = transform(word, self.side, self.coefficients)
                 self.counters[SATURATIONS] += int(saturated)
                 self.imports.append(Import(self.awaited.evnum, index, restored, beat.half, y, defl, saturated,
@@ -372,9 +385,10 @@ class Lane:
         if self.open is not None:
             self.counters[FRAMING] += 1
             if self.open == "match":
-                self.close(beat.cycle, self.errors | CLOSE_FRAMING)
+                self.error_close(beat.cycle, CLOSE_FRAMING)
         self.open = "drop"
         if bad:
+            self.error_close(beat.cycle, CLOSE_PARITY)
             return
         if self.awaited is None:
             self.counters[UNAWAITED] += 1
@@ -525,7 +539,7 @@ class Crossed:
         return 2 * self.segment.layer + 1 - self.side
 
 
-def make_sector_links(rng, options, settings, segments, crossed, pretrigger, late_link, overfill):
+def make_sector_links(rng, options, settings, segments, crossed, pretrigger, late_link, overfill, marker_at):
     words = {}
     markers = {}
     for link, items in enumerate(segments):
@@ -563,6 +577,10 @@ def make_sector_links(rng, options, settings, segments, crossed, pretrigger, lat
         target.append(PortWord(item.target, 0, cycle, item.segment.word(), item.segment.track))
         target.sort(key=lambda word: word.cycle)
         markers[item.target] = max(markers[item.target], target[-1].cycle + 1)
+
+    for link, cycle in marker_at.items():
+        assert all(word.cycle < cycle for word in words[link]), f"link {link} has a word after its marker"
+        markers[link] = cycle
 
     ordered = []
     for link in range(len(segments)):
@@ -603,6 +621,7 @@ def make_event(rng, geometry, options, settings, number, evnum, next_tid):
     # Noise inside each chamber, crossed band words and the planned cases
     crossed = [[] for _ in range(SECTORS)]
     late_links = [None] * SECTORS
+    marker_at = [{} for _ in range(SECTORS)]
     overfill = [{} for _ in range(SECTORS)]
     for sector in range(SECTORS):
         for _ in range(options.noise):
@@ -645,11 +664,18 @@ def make_event(rng, geometry, options, settings, number, evnum, next_tid):
         for _ in range(3):
             segments[CENTRE][2 * layer].append(band_noise(rng, geometry, options, settings[CENTRE], layer, LOWER))
 
+    if number == options.open_event:
+        # One link stays open past the deadline with no word after it
+        marker_at[CENTRE][2 * options.late_layer + 1] = pretrigger + settings[CENTRE].deadline + 30
+    if number == options.closing_event:
+        # The last link marker is at its port in the deadline cycle
+        marker_at[CENTRE][2 * options.late_layer + 1] = pretrigger + settings[CENTRE].deadline
+
     sectors = []
     for sector in range(SECTORS):
         processed = not (number == options.busy_event and sector == 0)
         words, markers = make_sector_links(rng, options, settings[sector], segments[sector], crossed[sector],
-                                           pretrigger, late_links[sector], overfill[sector])
+                                           pretrigger, late_links[sector], overfill[sector], marker_at[sector])
         sectors.append(SectorEvent(processed, words, markers))
 
     hits = []
@@ -795,10 +821,16 @@ class LaneCase:
     def await_event(self, evnum, pretrigger):
         self.awaited.append((evnum, pretrigger))
 
-    def header(self, cycle, evnum, bad=False):
+    def header(self, cycle, evnum, bad=False, flip=False):
         self.beats.append(Beat(cycle, header_word(evnum & EVNUM_MASK)))
+        self.spoil(bad, flip)
+
+    def spoil(self, bad, flip):
+        """A wrong parity bit, or bit 12 flipped under the parity of the word as sent."""
         if bad:
             self.beats[-1].parity ^= 1
+        if flip:
+            self.beats[-1].word ^= CONTROL_BIT
 
     def data(self, cycle, count, bad=(), words=None):
         for number in range(count):
@@ -814,10 +846,9 @@ class LaneCase:
         defl = int(self.rng.integers(-40, 41))
         return pid << 24 | padrow << 20 | tt_gen.field_bits(defl, 7) << 13 | y
 
-    def marker(self, cycle, count, bad=False, **flags):
+    def marker(self, cycle, count, bad=False, flip=False, **flags):
         self.beats.append(Beat(cycle, marker_word(count, **flags)))
-        if bad:
-            self.beats[-1].parity ^= 1
+        self.spoil(bad, flip)
 
     def run(self, limit, d_max):
         awaited = [Awaited(evnum, pretrigger, pretrigger + self.deadline + d_max)
@@ -835,7 +866,7 @@ def lane_cases(rng, geometry, options, settings):
     centre = settings[CENTRE]
     cases = []
 
-    # Matching, stale, capacity, count and marker parity
+    # Matching, stale, capacity, count, marker parity and a data parity error that closes at once
     case = LaneCase(rng, "order", LOWER, 1, options.deadline, centre.transform[LOWER][1])
     case.await_event(10, 100)
     case.header(100, 10)
@@ -843,10 +874,10 @@ def lane_cases(rng, geometry, options, settings):
     case.marker(110, 3, truncated=1)
     case.await_event(11, 400)
     case.header(402, 10)
-    case.data(403, 1)
-    case.marker(405, 1)
+    case.data(403, 2, bad=(1,))
+    case.marker(406, 2)
     case.header(410, 11)
-    end = case.data(411, limit + 2, bad=(1,))
+    end = case.data(411, limit + 2)
     case.marker(end + 1, limit + 2)
     case.await_event(12, 700)
     case.header(702, 12)
@@ -859,9 +890,13 @@ def lane_cases(rng, geometry, options, settings):
     case.await_event(14, 1300)
     case.header(1302, 14)
     case.marker(1303, 0, not_processed=1)
+    case.await_event(15, 1600)
+    case.header(1602, 15)
+    case.data(1603, 4, bad=(2,))
+    case.marker(1608, 4)
     cases.append(case)
 
-    # Lost, newer, framing, stray, timeouts and a number that wraps
+    # Lost, newer, framing, stray, bit errors, timeouts and a number that wraps
     case = LaneCase(rng, "loss", UPPER, 0, options.deadline, centre.transform[UPPER][0])
     case.await_event(20, 100)
     case.header(102, 20, bad=True)
@@ -896,6 +931,22 @@ def lane_cases(rng, geometry, options, settings):
     case.header(2203, 2)
     case.data(2204, 2)
     case.marker(2207, 2, deadline=1)
+    case.await_event(28, 2600)
+    case.header(2600 + timeout, 29)
+    case.marker(2601 + timeout, 0)
+    case.await_event(30, 3200)
+    case.data(3201, 1)
+    case.header(3203, 30)
+    case.data(3204, 1)
+    case.marker(3205, 1)
+    case.await_event(31, 3600)
+    case.header(3602, 31, flip=True)
+    case.data(3603, 1)
+    case.marker(3604, 1)
+    case.await_event(32, 4000)
+    case.header(4002, 32)
+    case.data(4003, 1)
+    case.marker(4004, 1, flip=True)
     cases.append(case)
 
     # Numbers half the event number range away, and a marker of a disabled output
@@ -934,6 +985,9 @@ def lane_cases(rng, geometry, options, settings):
     case.marker(104, 2)
     case.header(300, 41)
     case.marker(301, 0)
+    case.data(302, 1)
+    case.header(400, 42, bad=True)
+    case.marker(401, 0)
     cases.append(case)
 
     for case in cases:
@@ -1030,6 +1084,11 @@ def parse_args(argv):
     parser.add_argument("--late-event", type=int, default=-1,
                         help="event whose half-chamber 0 link of the late layer in the centre runs past the deadline")
     parser.add_argument("--late-layer", type=int, default=3)
+    parser.add_argument("--open-event", type=int, default=-1,
+                        help="event whose upper link of the late layer in the centre closes after the deadline "
+                             "without a word after it")
+    parser.add_argument("--closing-event", type=int, default=-1,
+                        help="event whose upper link of the late layer in the centre closes in the deadline cycle")
     parser.add_argument("--busy-event", type=int, default=-1, help="event that sector 0 does not process")
     parser.add_argument("--limit-event", type=int, default=-1,
                         help="event with words on both band limits of the limit layer in every sector")
