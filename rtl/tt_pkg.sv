@@ -41,6 +41,8 @@ package tt_pkg;
   localparam int unsigned PID_W = 8;
   localparam int unsigned YPROJ_W = 14;
   localparam int unsigned ALPHA_W = 12;
+  localparam int unsigned PROJ_Y_W = 14;  // projection input, wide enough for imports
+  localparam int unsigned PROJ_DEFL_W = 8;
   localparam int unsigned WINDOW_W = 12;
   localparam int unsigned CONST_W = 12;  // projection constants
   localparam int unsigned PIDSUM_W = 11;
@@ -454,15 +456,16 @@ package tt_pkg;
   } tt_xchg_header_t;
 
   typedef struct packed {
-    logic        kind;           // 1
-    logic        not_processed;
-    logic        disabled;       // output disabled in the event's configuration
-    logic        truncated;      // edge words past the capacity left out
-    logic        deadline;       // sent at the deadline with a link open
-    logic [13:0] zero_hi;
-    logic        control;
-    logic [3:0]  zero_lo;
-    logic [7:0]  count;          // data beats of the exchange event
+    logic       kind;           // 1
+    logic       not_processed;
+    logic       disabled;       // output disabled in the event's configuration
+    logic       truncated;      // edge words past the capacity left out
+    logic       deadline;       // closed at the deadline
+    logic [5:0] zero_hi;
+    logic [7:0] cfg_id;         // CFG_ID of the sender's event
+    logic       control;
+    logic [3:0] zero_lo;
+    logic [7:0] count;          // data beats of the exchange event
   } tt_xchg_marker_t;
 
   // ARITHMETIC HELPERS
