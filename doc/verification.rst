@@ -95,7 +95,9 @@ registers, so the released register map is unchanged. The package has these part
 * ``tt_xchg_lane``, one receiver lane stepped cycle by cycle. It matches headers by event number,
   numbers and imports data beats through ``transform``, closes the awaited event at its marker, a
   newer header, a header inside its open exchange event, the first parity error or stray beat
-  outside a dropped exchange event or the timeout, and keeps the eleven receive counters.
+  outside a dropped exchange event or the timeout, compares the ``cfg_id`` of a matching marker with
+  the event's ``CFG_ID``, and keeps the twelve receive counters. A beat in the timeout cycle is
+  handled before the timeout.
 * ``side_status``, ``xchg_error`` and the two helpers that place them in the contribution word and
   the DAQ trailer.
 * ``keeps`` and ``cede``, the ownership rule over survivors given the source of each hit layer, with
@@ -354,8 +356,8 @@ placed by hand for stale, newer, missing and unawaited exchange events, header n
 2^23 - 1 ahead of the awaited one, framing, count, parity and capacity errors, a parity error on a
 data beat and a stray beat that close the awaited event at once, bit 12 flipped in a header and in a
 marker, a parity error inside a stale exchange event, the timeout, a marker, a data beat and a newer
-header in the timeout cycle, the ``disabled`` and ``not_processed`` flags and transform saturation
-at both ends.
+header in the timeout cycle, a marker of another configuration, the ``disabled`` and
+``not_processed`` flags and transform saturation at both ends.
 
 ``dv/gen/test_gen.py`` regenerates the case from its first line and checks it against the rules of
 the interface specification (section "Segment exchange"). Every edge word of an enabled output
@@ -372,7 +374,7 @@ The unit test ``xchg_model_ring`` (``dv/unit/xchg_model``) runs the model on the
 every output with the generator, which is the second implementation of the same rules. It sends each
 sector's events on both sides, checks the beats, the left-out words and that the generator's beat
 cycles are within the model's bounds, feeds each output lane to the neighbour's receiver at those
-cycles and checks imports, closes, side status and all fourteen counters. It then derives the owners
+cycles and checks imports, closes, side status and all fifteen counters. It then derives the owners
 of every truth track and the ceded count of every sector from the model's forwarding and imports,
 and runs the lane cases with their own closes, imports, counters and status bits.
 

@@ -321,7 +321,7 @@ def check_ring_sending(case, event, number, sector, facts):
         facts["word_on_band_limit"] += sum(1 for _, word in words if tt_gen.signed_bits(word, 13) in (low, high))
     for side in (0, 1):
         active = sector.processed and bool(enable & tt_ring.OUTPUT_ENABLE[side])
-        # The marker leaves at the deadline with its flag while a link is open in the deadline cycle
+        # The exchange event closes at the deadline, with the flag, while a link is open after the deadline cycle
         open_at_deadline = int(active and last_marker > deadline)
         if active and last_marker == deadline:
             facts["last_marker_in_deadline_cycle"] += 1
@@ -372,7 +372,7 @@ def check_ring_sending(case, event, number, sector, facts):
                 assert 0 < beat[4] - cycle <= bound, "data beat outside the forwarding bound"
             expected = tt_ring.marker_word(len(data), int(not sector.processed),
                                            int(not enable & tt_ring.OUTPUT_ENABLE[side]), flags[layer]["t"],
-                                           open_at_deadline)
+                                           open_at_deadline, registers[tt_gen.ADDR_CFG_ID])
             assert marker == expected, f"marker {marker:08x}, expected {expected:08x}"
             if active:
                 assert cycles[-1] <= close + bound
@@ -446,7 +446,7 @@ def check_ring_geometry():
     """Transform coefficients against the rotation, and the edge capacity of every layer count."""
     for layers in range(4, 9):
         geometry = tt_gen.Geometry(layers)
-        options = argparse.Namespace(band=800, deadline=160)
+        options = argparse.Namespace(band=800, deadline=160, cfg_id=0)
         assert tt_ring.forward_bound(layers) + 7 + tt_ring.edge_segs(layers) < 192
         for sector in range(tt_ring.SECTORS):
             settings = tt_ring.ring_settings(geometry, options, sector)
@@ -467,25 +467,26 @@ def ring_lane_expectations(case):
     """Hand-counted outcomes of the receiver lane cases."""
     limit = tt_ring.edge_segs(case.layers)
     order, loss = case.lanes["order"], case.lanes["loss"]
-    assert order[3] == [36, 3, 0, 1, 2, 1, 0, 0, 0, 0, 0], order[3]
+    assert order[3] == [39, 3, 0, 1, 2, 1, 0, 0, 0, 0, 0, 1], order[3]
     assert [close[1:3] for close in order[1]] == [
         (110, tt_ring.CLOSE_TRUNCATED), (412 + limit + 2, tt_ring.CLOSE_CAPACITY), (710, tt_ring.CLOSE_COUNT),
-        (1010, tt_ring.CLOSE_PARITY), (1303, tt_ring.CLOSE_NOT_PROCESSED), (1605, tt_ring.CLOSE_PARITY)]
+        (1010, tt_ring.CLOSE_PARITY), (1303, tt_ring.CLOSE_NOT_PROCESSED), (1605, tt_ring.CLOSE_PARITY),
+        (1904, tt_ring.CLOSE_MISMATCH)]
     assert [entry[1] for entry in order[2] if entry[0] == 11] == list(range(limit))
     assert [entry[1] for entry in order[2] if entry[0] == 15] == [0, 1]
-    assert loss[3] == [41, 3, 7, 0, 0, 1, 1, 4, 1, 2, 0], loss[3]
+    assert loss[3] == [41, 3, 7, 0, 0, 1, 2, 3, 2, 1, 0, 0], loss[3]
     timeout = int(loss[0][3]) + tt_ring.queue_bound(case.layers, case.events_per_build)
     assert [close[:3] for close in loss[1]] == [
         (20, 102, tt_ring.CLOSE_PARITY), (21, 605, tt_ring.CLOSE_MISSING), (23, 910, tt_ring.CLOSE_FRAMING),
         (25, 1200 + timeout, 0), (26, 1600 + timeout, tt_ring.CLOSE_TIMEOUT), (2, 2207, tt_ring.CLOSE_DEADLINE),
-        (28, 2600 + timeout, tt_ring.CLOSE_TIMEOUT), (30, 3201, tt_ring.CLOSE_FRAMING),
+        (28, 2600 + timeout, tt_ring.CLOSE_MISSING), (30, 3201, tt_ring.CLOSE_FRAMING),
         (31, 3602, tt_ring.CLOSE_FRAMING | tt_ring.CLOSE_PARITY), (32, 4004, tt_ring.CLOSE_PARITY)]
-    assert [entry[:2] for entry in loss[2]] == [(23, 0), (25, 0), (26, 0), (2, 0), (2, 1), (32, 0)]
+    assert [entry[:2] for entry in loss[2]] == [(23, 0), (25, 0), (26, 0), (26, 1), (2, 0), (2, 1), (32, 0)]
     assert case.lanes["saturation"][3][10] == 3 and case.lanes["saturation_low"][3][10] == 5
     disabled = case.lanes["disabled"]
-    assert disabled[3] == [9, 1, 1, 0, 0, 0, 0, 2, 0, 0, 0] and not disabled[1], disabled[3]
+    assert disabled[3] == [9, 1, 1, 0, 0, 0, 0, 2, 0, 0, 0, 0] and not disabled[1], disabled[3]
     distance = case.lanes["distance"]
-    assert distance[3] == [7, 0, 0, 0, 0, 1, 1, 0, 1, 0, 0], distance[3]
+    assert distance[3] == [7, 0, 0, 0, 0, 1, 1, 0, 1, 0, 0, 0], distance[3]
     assert [close[1:] for close in distance[1]] == [(105, tt_ring.CLOSE_MISSING, 1 << 1),
                                                     (605, tt_ring.CLOSE_DISABLED, 1 << 3)]
 

@@ -42,11 +42,13 @@ CLOSE_NOT_PROCESSED = 1 << 6
 CLOSE_DISABLED = 1 << 7
 CLOSE_TRUNCATED = 1 << 8
 CLOSE_DEADLINE = 1 << 9
+CLOSE_MISMATCH = 1 << 10
 
 # Exchange counters of a side
-COUNTERS = 14
+COUNTERS = 15
 (RECEIVED, PARITY, FRAMING, COUNT, CAPACITY, STALE, NEWER, UNAWAITED, MISSING, TIMEOUTS, SATURATIONS,
- SENT, LEFT_TRUNCATED, LEFT_DEADLINE) = range(COUNTERS)
+ SENT, LEFT_TRUNCATED, LEFT_DEADLINE, MISMATCHES) = range(COUNTERS)
+RECEIVE_COUNTERS = list(range(SENT)) + [MISMATCHES]
 
 # Sender schedule, inside the forwarding bound
 HEADER_DELAY = 2
@@ -79,8 +81,9 @@ def header_word(evnum):
     return (evnum >> 12 & 0xFFF) << 13 | CONTROL_BIT | (evnum & 0xFFF)
 
 
-def marker_word(count, not_processed=0, disabled=0, truncated=0, deadline=0):
-    return 1 << 31 | not_processed << 30 | disabled << 29 | truncated << 28 | deadline << 27 | CONTROL_BIT | count
+def marker_word(count, not_processed=0, disabled=0, truncated=0, deadline=0, cfg_id=0):
+    return (1 << 31 | not_processed << 30 | disabled << 29 | truncated << 28 | deadline << 27 | (cfg_id & 0xFF) << 13
+            | CONTROL_BIT | count)
 
 
 def beat_parity(word, half):
@@ -109,6 +112,7 @@ class Beat:
 # SETTINGS
 @dataclass
 class Settings:
+    cfg_id: int
     enable: int
     deadline: int
     bands: list  # per layer (EDGE_LO, EDGE_HI)
@@ -161,7 +165,7 @@ def ring_settings(geometry, options, sector):
         enable &= ~INPUT_ENABLE[LOWER]
     if sector == SECTORS - 1:
         enable &= ~(INPUT_ENABLE[UPPER] | OUTPUT_ENABLE[UPPER])
-    return Settings(enable, options.deadline, bands, transform_coefficients(geometry, options.band))
+    return Settings(options.cfg_id, enable, options.deadline, bands, transform_coefficients(geometry, options.band))
 
 
 def transform(word, side, coefficients):
@@ -212,6 +216,7 @@ class Sent:
     lanes: list  # per layer, beats of the exchange event
     cut: list  # (port word, "t" or "d")
     forwarded: list  # port words, in lane order
+    closed_at_deadline: int = 0
 
 
 def send(settings, layers, segs_per_link, side, evnum, processed, pretrigger, words, close_cycle):
@@ -232,6 +237,8 @@ def send(settings, layers, segs_per_link, side, evnum, processed, pretrigger, wo
             else:
                 forwarded[word.layer].append(word)
 
+    # A link whose marker is at its port in the deadline cycle has closed by then
+    closed_at_deadline = int(processed and enabled and close_cycle > pretrigger + settings.deadline)
     lanes = []
     for layer in range(layers):
         beats = [Beat(pretrigger + HEADER_DELAY, header_word(evnum))]
@@ -241,15 +248,14 @@ def send(settings, layers, segs_per_link, side, evnum, processed, pretrigger, wo
         if processed and enabled:
             reasons = {reason for word, reason in cut if word.layer == layer}
             end = min(close_cycle, pretrigger + settings.deadline) + BEAT_DELAY
-            # A link whose marker is at its port in the deadline cycle has closed by then
-            open_at_deadline = int(close_cycle > pretrigger + settings.deadline)
-            marker = marker_word(len(forwarded[layer]), 0, 0, int("t" in reasons), open_at_deadline)
+            marker = marker_word(len(forwarded[layer]), 0, 0, int("t" in reasons), closed_at_deadline,
+                                 settings.cfg_id)
         else:
             end = beats[-1].cycle + 1
-            marker = marker_word(0, int(not processed), int(not enabled))
+            marker = marker_word(0, int(not processed), int(not enabled), cfg_id=settings.cfg_id)
         beats.append(Beat(max(end, beats[-1].cycle + 1), marker))
         lanes.append(beats)
-    return Sent(lanes, cut, [word for lane in forwarded for word in lane])
+    return Sent(lanes, cut, [word for lane in forwarded for word in lane], closed_at_deadline)
 
 
 # RECEIVER
@@ -258,6 +264,7 @@ class Awaited:
     evnum: int
     pretrigger: int
     timeout: int
+    cfg_id: int = 0
 
 
 @dataclass
@@ -321,13 +328,12 @@ class Lane:
         self.close(cycle, status)
 
     def receive(self, beat):
-        # The timeout of a cycle comes before its beat, except a marker of the matching exchange
-        # event, which closes the event without the timeout.
+        # A beat in the timeout cycle is handled first, and the timeout closes the event after it
+        # when the event is still open
         self.advance(beat.cycle)
-        if self.awaited is not None and self.awaited.timeout == beat.cycle:
-            if not (beat.kind == "m" and self.open == "match"):
-                self.expire(beat.cycle)
         self.take(beat)
+        if self.awaited is not None and self.awaited.timeout == beat.cycle:
+            self.expire(beat.cycle)
 
     def error_close(self, cycle, status):
         """First parity error or stray beat outside a dropped exchange event."""
@@ -361,6 +367,9 @@ class Lane:
                                       (27, CLOSE_DEADLINE)):
                         if word >> bit & 1:
                             status |= flag
+                    if (word >> 13 & 0xFF) != self.awaited.cfg_id & 0xFF:
+                        self.counters[MISMATCHES] += 1
+                        status |= CLOSE_MISMATCH
                 self.close(beat.cycle, status)
             self.open = None
         elif self.open is None:
@@ -420,7 +429,7 @@ def input_status(closes):
             bits |= 1 << 1
         if status & CLOSE_TIMEOUT:
             bits |= 1 << 2
-        if status & (CLOSE_NOT_PROCESSED | CLOSE_DISABLED):
+        if status & (CLOSE_NOT_PROCESSED | CLOSE_DISABLED | CLOSE_MISMATCH):
             bits |= 1 << 3
         if status & (CLOSE_TRUNCATED | CLOSE_DEADLINE):
             bits |= 1 << 4
@@ -717,15 +726,15 @@ def run_exchange(geometry, options, settings, events):
             enabled = settings[sector].enable & INPUT_ENABLE[side]
             for layer in range(layers):
                 awaited = [Awaited(event.evnum, event.pretrigger,
-                                   event.pretrigger + settings[sector].deadline + d_max)
+                                   event.pretrigger + settings[sector].deadline + d_max, settings[sector].cfg_id)
                            for event in events if enabled and event.sectors[sector].processed]
                 lane = Lane(side, limit, settings[sector].transform[side][layer], awaited)
                 for event in events:
                     for beat in event.sectors[neighbour].sent[their_side].lanes[layer]:
                         lane.receive(beat)
                 lane.finish()
-                for index, value in enumerate(lane.counters[:SENT]):
-                    counters[sector][side][index] += value
+                for index in RECEIVE_COUNTERS:
+                    counters[sector][side][index] += lane.counters[index]
                 for close in lane.closes:
                     by_event[close.evnum].sectors[sector].closes[side].append((layer, close))
                 for item in lane.imports:
@@ -749,7 +758,7 @@ def event_outputs(settings, event):
             if settings[sector].enable & OUTPUT_ENABLE[side]:
                 cut = item.sent[side].cut
                 bits |= (1 << 5) * any(reason == "t" for _, reason in cut)
-                bits |= (1 << 6) * any(reason == "d" for _, reason in cut)
+                bits |= (1 << 6) * item.sent[side].closed_at_deadline
             item.status[side] = bits
         item.xchg_error = int(bool(item.status[LOWER] | item.status[UPPER]))
 
@@ -894,6 +903,10 @@ def lane_cases(rng, geometry, options, settings):
     case.header(1602, 15)
     case.data(1603, 4, bad=(2,))
     case.marker(1608, 4)
+    case.await_event(16, 1900)
+    case.header(1902, 16)
+    case.data(1903, 1)
+    case.marker(1904, 1, cfg_id=3)
     cases.append(case)
 
     # Lost, newer, framing, stray, bit errors, timeouts and a number that wraps
@@ -1013,8 +1026,9 @@ def lane_cases(rng, geometry, options, settings):
 #   hit TID SECTOR LINK INDEX
 # GUARANTEED is 1 when the event meets the conditions of exactly-once reporting that the truth can
 # show. Owners count only sectors that see at least four hits of the track.
-# and "end". After the events, "counters SECTOR SIDE" with the 14 exchange counters, and the lane
+# and "end". After the events, "counters SECTOR SIDE" with the 15 exchange counters, and the lane
 # cases, each "lane NAME SIDE LAYER DEADLINE A B K C" with await, b, close, import and counters lines
+# (receive counters 0 to 10 and 14)
 # and "endlane". A lane close adds the status bits that it alone gives its side. Sides are 0 (lower)
 # and 1 (upper), and every number is decimal except words.
 def event_lines(event, settings):
@@ -1062,7 +1076,7 @@ def lane_lines(case):
     for entry in case.lane.imports:
         lines.append(f"import {entry.evnum} {entry.index} {entry.word:08x} {entry.half} {entry.y} {entry.defl} "
                      f"{int(entry.saturated)}")
-    lines.append("counters " + " ".join(str(value) for value in case.lane.counters[:SENT]))
+    lines.append("counters " + " ".join(str(case.lane.counters[index]) for index in RECEIVE_COUNTERS))
     lines.append("endlane")
     return lines
 

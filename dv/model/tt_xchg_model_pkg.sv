@@ -17,7 +17,7 @@ package tt_xchg_model_pkg;
   localparam longint unsigned EVNUM_SPAN = 64'd1 << 24;
 
   // EXCHANGE COUNTERS OF A SIDE
-  localparam int XCHG_COUNTERS = 14;
+  localparam int XCHG_COUNTERS = 15;
   localparam int XCNT_RECEIVED = 0;
   localparam int XCNT_PARITY = 1;
   localparam int XCNT_FRAMING = 2;
@@ -32,9 +32,11 @@ package tt_xchg_model_pkg;
   localparam int XCNT_SENT = 11;
   localparam int XCNT_LEFT_TRUNCATED = 12;
   localparam int XCNT_LEFT_DEADLINE = 13;
+  localparam int XCNT_MISMATCH = 14;
 
   // How a lane closed its awaited event
   typedef struct packed {
+    bit mismatch;  // cfg_id of the marker differs from the event's CFG_ID
     bit deadline;
     bit truncated;
     bit disabled;
@@ -164,8 +166,9 @@ package tt_xchg_model_pkg;
   endfunction
 
   function automatic logic [31:0] marker_word(int count, bit not_processed, bit disabled,
-                                              bit truncated, bit deadline);
+                                              bit truncated, bit deadline, int cfg_id = 0);
     logic [31:0] word = '0;
+    word[20:13] = 8'(cfg_id);
     word[31]  = 1'b1;
     word[30]  = not_processed;
     word[29]  = disabled;
@@ -205,6 +208,7 @@ package tt_xchg_model_pkg;
     int sent;
     int left_truncated;
     int left_deadline;
+    bit closed_at_deadline;
   endclass
 
   // Cycle in which the last enabled link closed the event at its marker. A link that closes by
@@ -228,6 +232,7 @@ package tt_xchg_model_pkg;
     bit open_at_deadline = active && closed > deadline;
     tt_xchg_port_t words[MAX_LINKS][$];  // by segment index, markers left out
 
+    out.closed_at_deadline = open_at_deadline;
     foreach (port[n]) if (!is_marker(port[n].data)) words[port[n].link].push_back(port[n]);
 
     for (int layer = 0; layer < cfg.layers; layer++) begin
@@ -283,7 +288,7 @@ package tt_xchg_model_pkg;
 
       if (active)
         beat = '{
-            marker_word(forwarded, 0, 0, left_truncated, open_at_deadline),
+            marker_word(forwarded, 0, 0, left_truncated, open_at_deadline, cfg.cfg_id()),
             1'b0,
             1'b0,
             marker_latest,
@@ -292,7 +297,7 @@ package tt_xchg_model_pkg;
         };
       else
         beat = '{
-            marker_word(0, !processed, !cfg.output_enabled(side), 0, 0),
+            marker_word(0, !processed, !cfg.output_enabled(side), 0, 0, cfg.cfg_id()),
             1'b0,
             1'b0,
             pretrigger + 4,
@@ -334,9 +339,18 @@ package tt_xchg_model_pkg;
     moved.saturated = moved.y != y_full || moved.defl != defl_full;
   endfunction
 
+  // PROJECTION
+  // The shared projection with the wider inputs of an import
+  function automatic void project(longint y, longint defl, longint yproj_c, longint alpha_c,
+                                  output longint yproj, output longint alpha);
+    yproj = clamp(y + ((yproj_c * defl + 32) >>> 6), -8192, 8191);
+    alpha = sat12(defl + ((alpha_c * y + 2048) >>> 12));
+  endfunction
+
   // RECEIVER LANE
   typedef struct {
     int unsigned evnum;
+    int cfg_id;
     longint pretrigger;
     longint timeout;
   } tt_xchg_awaited_t;
@@ -381,9 +395,11 @@ package tt_xchg_model_pkg;
     endfunction
 
     // A processed event with this input enabled, awaited from its pretrigger.
-    function void await_event(int unsigned evnum, longint pretrigger, int events);
+    function void await_event(int unsigned evnum, longint pretrigger, int events,
+                              int cfg_id = -1);
       tt_xchg_awaited_t item;
       item.evnum = evnum;
+      item.cfg_id = cfg_id < 0 ? cfg.cfg_id() : cfg_id;
       item.pretrigger = pretrigger;
       item.timeout = pretrigger + cfg.deadline() + queue_bound(cfg.layers, events);
       upcoming.push_back(item);
@@ -454,6 +470,10 @@ package tt_xchg_model_pkg;
             status.disabled = data[29];
             status.truncated = data[28];
             status.deadline = data[27];
+            if (int'(data[20:13]) != (awaited.cfg_id & 'hFF)) begin
+              status.mismatch = 1;
+              counters[XCNT_MISMATCH]++;
+            end
           end
           close(cycle, status);
         end
@@ -499,19 +519,11 @@ package tt_xchg_model_pkg;
       if (open == XCHG_MATCHING) open = XCHG_DROPPED;
     endfunction
 
-    // One cycle of the lane: the pretrigger, then the beat at the port. The timeout of the cycle
-    // comes before every beat except a marker of the matching exchange event, which closes the
-    // event without it.
+    // One cycle of the lane: the pretrigger, then the beat at the port, then the timeout.
     function void step(longint cycle, bit valid, tt_xchg_beat_t beat);
-      bit expiring;
       if (!awaiting && upcoming.size() > 0 && upcoming[0].pretrigger <= cycle) begin
         awaited  = upcoming.pop_front();
         awaiting = 1;
-      end
-      expiring = awaiting && cycle == awaited.timeout;
-
-      if (expiring && !(valid && beat.data[12] && beat.data[31] && open == XCHG_MATCHING)) begin
-        time_out(cycle);
       end
 
       if (valid) begin
@@ -522,6 +534,8 @@ package tt_xchg_model_pkg;
         else if (!beat.data[31]) take_header(cycle, beat.data, good);
         else take_marker(cycle, beat.data, good);
       end
+
+      if (awaiting && cycle == awaited.timeout) time_out(cycle);
     endfunction
 
     // Runs the lane over beats in cycle order, each with its port cycle, until every awaited
@@ -555,12 +569,12 @@ package tt_xchg_model_pkg;
         bits[0] |= status.parity | status.framing | status.count | status.capacity;
         bits[1] |= status.missing;
         bits[2] |= status.timeout;
-        bits[3] |= status.not_processed | status.disabled;
+        bits[3] |= status.not_processed | status.disabled | status.mismatch;
         bits[4] |= status.truncated | status.deadline;
       end
     if (cfg.output_enabled(side)) begin
       bits[5] = out.left_truncated > 0;
-      bits[6] = out.left_deadline > 0;
+      bits[6] = out.closed_at_deadline;
     end
     return bits;
   endfunction

@@ -207,7 +207,7 @@ module tb_xchg_model;
           end else begin
             tt_xchg_closed_t item;
             void'($sscanf(line, "close %d %d %d %d", item.evnum, item.cycle, a, b));
-            item.status = 10'(a);
+            item.status = $bits(tt_xchg_close_t)'(a);
             lane.closes.push_back(item);
             lane.close_bits.push_back(b);
           end
@@ -237,7 +237,7 @@ module tb_xchg_model;
             int values[16];
             void'($sscanf(
                 line,
-                "counters %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+                "counters %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
                 a,
                 b,
                 values[0],
@@ -253,14 +253,15 @@ module tb_xchg_model;
                 values[10],
                 values[11],
                 values[12],
-                values[13]
+                values[13],
+                values[14]
             ));
             for (int n = 0; n < XCHG_COUNTERS; n++) expected_counters[a][b][n] = values[n];
           end else begin
             int values[16];
             void'($sscanf(
                 line,
-                "counters %d %d %d %d %d %d %d %d %d %d %d",
+                "counters %d %d %d %d %d %d %d %d %d %d %d %d",
                 values[0],
                 values[1],
                 values[2],
@@ -271,9 +272,11 @@ module tb_xchg_model;
                 values[7],
                 values[8],
                 values[9],
-                values[10]
+                values[10],
+                values[11]
             ));
             for (int n = 0; n < XCNT_SENT; n++) lane.counters.push_back(values[n]);
+            lane.counters.push_back(values[11]);
           end
         end
         "lane": begin
@@ -418,6 +421,7 @@ module tb_xchg_model;
         end
         lane.run(beats, cycles);
         for (int n = 0; n < XCNT_SENT; n++) expected_counters[s][side][n] -= lane.counters[n];
+        expected_counters[s][side][XCNT_MISMATCH] -= lane.counters[XCNT_MISMATCH];
 
         foreach (lane.closed[n]) closes[lane.closed[n].evnum][s][side].push_back(lane.closed[n]);
         foreach (events[e]) begin
@@ -697,15 +701,18 @@ module tb_xchg_model;
                      item.imports[n].defl
                      ));
         end
-      foreach (item.counters[n])
-      if (lane.counters[n] != item.counters[n])
-        mismatch($sformatf(
-                 "lane %s: counter %0d is %0d, the case has %0d",
-                 item.name,
-                 n,
-                 lane.counters[n],
-                 item.counters[n]
-                 ));
+      // The case lists receive counters 0 to 10, then 14
+      foreach (item.counters[n]) begin
+        int index = n < XCNT_SENT ? n : XCNT_MISMATCH;
+        if (lane.counters[index] != item.counters[n])
+          mismatch($sformatf(
+                   "lane %s: counter %0d is %0d, the case has %0d",
+                   item.name,
+                   index,
+                   lane.counters[index],
+                   item.counters[n]
+                   ));
+      end
     end
   endfunction
 
