@@ -169,12 +169,12 @@ package tt_xchg_model_pkg;
                                               bit truncated, bit deadline, int cfg_id = 0);
     logic [31:0] word = '0;
     word[20:13] = 8'(cfg_id);
-    word[31]  = 1'b1;
-    word[30]  = not_processed;
-    word[29]  = disabled;
-    word[28]  = truncated;
-    word[27]  = deadline;
-    word[12]  = 1'b1;
+    word[31] = 1'b1;
+    word[30] = not_processed;
+    word[29] = disabled;
+    word[28] = truncated;
+    word[27] = deadline;
+    word[12] = 1'b1;
     word[7:0] = 8'(count);
     return word;
   endfunction
@@ -395,8 +395,7 @@ package tt_xchg_model_pkg;
     endfunction
 
     // A processed event with this input enabled, awaited from its pretrigger.
-    function void await_event(int unsigned evnum, longint pretrigger, int events,
-                              int cfg_id = -1);
+    function void await_event(int unsigned evnum, longint pretrigger, int events, int cfg_id = -1);
       tt_xchg_awaited_t item;
       item.evnum = evnum;
       item.cfg_id = cfg_id < 0 ? cfg.cfg_id() : cfg_id;
