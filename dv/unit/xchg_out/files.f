@@ -1,0 +1,5 @@
+rtl/tt_pkg.sv
+rtl/common/tt_fifo.sv
+rtl/tt_xchg_out.sv
+dv/model/tt_model_pkg.sv
+dv/model/tt_xchg_model_pkg.sv
