@@ -714,8 +714,11 @@ module tb_xchg_in;
             errors++;
           else
             fail($sformatf(
-                 {"seed %s cycle %0d side %0d layer %0d event %0d: import src %0d idx %0d row %0d",
-                  " yproj %0d alpha %0d, expected %0d %0d %0d %0d %0d (word %08h, y' %0d defl' %0d)"},
+                 {
+                   "seed %s cycle %0d side %0d layer %0d event %0d: import src %0d idx %0d row %0d",
+                   " yproj %0d alpha %0d, expected %0d %0d %0d %0d %0d",
+                   " (word %08h, y' %0d defl' %0d)"
+                 },
                  seed_name,
                  cycle,
                  s,
@@ -751,7 +754,10 @@ module tb_xchg_in;
         want = closes_due[s].pop_front();
         if (int'(close_info[s].qidx) != want.qidx || close_info[s].status != want.status)
           fail($sformatf(
-               "seed %s cycle %0d side %0d event %0d: close entry %0d status %05b, expected entry %0d status %05b (model closed in cycle %0d)",
+               {
+                 "seed %s cycle %0d side %0d event %0d: close entry %0d status %05b,",
+                 " expected entry %0d status %05b (model closed in cycle %0d)"
+               },
                seed_name,
                cycle,
                s,
@@ -791,7 +797,10 @@ module tb_xchg_in;
         foreach (lanes[s][layer].counters[n]) model_counters[s][n] += lanes[s][layer].counters[n];
         if (imports_due[s][layer].size() != 0)
           fail($sformatf(
-               "seed %s side %0d layer %0d: %0d imports of the model never came, first index %0d event %0d",
+               {
+                 "seed %s side %0d layer %0d: %0d imports of the model never came,",
+                 " first index %0d event %0d"
+               },
                seed_name,
                s,
                layer,

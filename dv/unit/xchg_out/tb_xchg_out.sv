@@ -424,7 +424,8 @@ module tb_xchg_out;
       end
       // Every link closes every event, a disabled one in the cycle after the pretrigger
       foreach (plan[n].marker_at[link]) begin
-        longint closing = plan[n].link_enable[link] ? plan[n].marker_at[link] : plan[n].pretrigger + 1;
+        longint closing = plan[n].pretrigger + 1;
+        if (plan[n].link_enable[link]) closing = plan[n].marker_at[link];
         if (closing + EdgeDelay == cycle) begin
           close_valid[link]  = 1;
           close_ontime[link] = closing <= plan[n].pretrigger + plan[n].deadline;
@@ -464,7 +465,10 @@ module tb_xchg_out;
             fwd_valid[s][link] !== (fate >= 0 && fate < 16) ||
             (fate >= 0 && fate < 16 && int'(fwd_number[s][link]) != fate))
           fail($sformatf(
-               "seed %s cycle %0d side %0d link %0d: withhold %0b forward %0b number %0d, expected %s",
+               {
+                 "seed %s cycle %0d side %0d link %0d: withhold %0b forward %0b number %0d,",
+                 " expected %s"
+               },
                seed_name,
                cycle,
                s,
@@ -498,7 +502,10 @@ module tb_xchg_out;
         if (xout_data[s][layer] !== want.beat.data || xout_half[s][layer] !== want.beat.half ||
             xout_parity[s][layer] !== want.beat.parity)
           fail($sformatf(
-               "seed %s cycle %0d side %0d lane %0d event %0d: beat %08h half %0b parity %0b, expected %08h %0b %0b",
+               {
+                 "seed %s cycle %0d side %0d lane %0d event %0d: beat %08h half %0b parity %0b,",
+                 " expected %08h %0b %0b"
+               },
                seed_name,
                cycle,
                s,
@@ -609,7 +616,8 @@ module tb_xchg_out;
             foreach (plan[n])
             if (plan[n].pretrigger < cycle) begin
               for (int layer = 0; layer < Layers; layer++)
-              while (lanes_due[s][layer].size() > 0 && lanes_due[s][layer][0].evnum == plan[n].evnum)
+              while (lanes_due[s][layer].size() > 0 &&
+                     lanes_due[s][layer][0].evnum == plan[n].evnum)
               void'(lanes_due[s][layer].pop_front());
               while (done_due[s].size() > 0 && done_due[s][0].evnum == plan[n].evnum)
               void'(done_due[s].pop_front());
@@ -634,7 +642,10 @@ module tb_xchg_out;
       for (int layer = 0; layer < Layers; layer++)
       if (lanes_due[s][layer].size() != 0)
         fail($sformatf(
-             "seed %s side %0d lane %0d: %0d beats of the model never came, first %08h of event %0d",
+             {
+               "seed %s side %0d lane %0d: %0d beats of the model never came,",
+               " first %08h of event %0d"
+             },
              seed_name,
              s,
              layer,
