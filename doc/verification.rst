@@ -378,6 +378,63 @@ cycles and checks imports, closes, side status and all fifteen counters. It then
 of every truth track and the ceded count of every sector from the model's forwarding and imports,
 and runs the lane cases with their own closes, imports, counters and status bits.
 
+Exchange units
+~~~~~~~~~~~~~~
+
+``tt_xchg_in`` and ``tt_xchg_out`` are tested alone at the default build, each side by its own
+instance on the same stimulus. Expected values come from the exchange model, and the testbenches
+never read the designs' internals. A test lists the cover points it must reach, such as a close with
+each receive error or a truncated word, and fails when one is missing.
+
+The receiver testbench (``dv/unit/xchg_in``) steps one ``tt_xchg_lane`` per lane and side through
+the beats of a plan. It checks every import (source, index, pad row, yproj and alpha through the
+shared projection), every ``xin_close`` with its queue entry and status eight cycles after the
+closing beat or timeout cycle and after the event's last import, and the totals of exchange
+counters 0 to 10 and 14. The collector testbench (``dv/unit/xchg_out``) drives link words and
+closes three cycles after their port cycles, with the deadline pulse, and checks every lane beat
+and its bound, ``withhold`` and the forwarding number of each edge word, ``xout_done`` with the
+output status, and counters 11 to 13. The bound of a beat is ``D_FWD`` from the model, widened to
+``D_MAX`` in the backlog test.
+
+==================================  ====================================================================  ======
+test                                what it does                                                          review
+==================================  ====================================================================  ======
+xchg_in_clean, xchg_in_full_bands   well-formed exchange events, up to ``EDGE_SEGS`` beats per lane
+xchg_in_parity_header               bad parity on a header, and bit 12 flipped in another                 XR-10
+xchg_in_parity_data                 a data beat with bad parity closes the lane at once                  XR-10
+xchg_in_parity_marker               bad marker parity, and bit 12 flipped in a marker                     XR-10
+xchg_in_framing                     a header inside an open event, a stray data beat and a stray marker
+xchg_in_count, xchg_in_capacity     marker counts off by one, beats past ``EDGE_SEGS``
+xchg_in_stale_newer                 stale events (one with a parity error), newer headers, 2^23 - 1 ahead  XR-3
+xchg_in_missing                     an event the neighbour never opens, closed by a newer header and by   XR-3
+                                    the timeout
+xchg_in_xm4_timeout_cycle           a marker, a data beat and a newer header in the timeout cycle         XM-4
+xchg_in_xm2_cfg_id                  markers of another configuration                                      XM-2
+xchg_in_xm3_header_at_pretrigger    headers in the cycle of their own pretrigger                          XM-3
+xchg_in_xm5_close_behind_import     the marker right behind the last data beat, a data beat at timeout    XM-5
+xchg_in_late_legal                  markers and data as late as the timeout allows                        XR-5
+xchg_in_disabled                    a disabled input, not-processed events, flagged markers
+xchg_in_neighbour_reset             the neighbour stops in mid-event, by timeout and by the next header   XR-3
+xchg_in_babbling                    the neighbour sends data beats past the timeout                       XR-5
+xchg_in_saturation                  transforms that saturate y' and defl'
+xchg_in_reset_mid_traffic           reset in mid-event, a beat in the first cycle after it
+xchg_in_random_*                    24 events with every error at a low rate
+xchg_out_clean                      edge words in both bands on every link
+xchg_out_full_bands                 both links of every layer past ``EDGE_SEGS`` in the same cycles       XR-1
+xchg_out_xm1_deadline_word          words before, in and after the deadline cycle, past ``EDGE_SEGS`` and  XM-1, XR-9
+                                    after the deadline, a link open with no later word, a last marker in
+                                    the deadline cycle
+xchg_out_not_processed              not-processed events three cycles apart between processed ones
+xchg_out_disabled                   every combination of the two output enables
+xchg_out_xr11_backlog               30 not-processed events between two processed ones                    XR-11
+xchg_out_reset_mid_traffic          reset in mid-event, ``ev_open`` in the first cycle after it
+xchg_out_xm2_cfg_id                 markers carry a ``CFG_ID`` other than zero                            XM-2
+xchg_out_random_*                   20 events with random enables, deadlines and disabled links
+==================================  ====================================================================  ======
+
+After a reset both testbenches drop what the model expected of the events opened before it and
+compare the counters from the reset on, because the counters are reset with the block. The import store read ports of the receiver are not checked.
+
 Choices where the specification is open
 ---------------------------------------
 
