@@ -45,7 +45,7 @@ module tb_xchg_in;
   int import_errors = 0;
   int covered[string];
   string required[string][$] = '{
-      "clean": '{"close_clean"},
+      "clean": '{"close_clean", "store_read"},
       "full_bands": '{"close_clean"},
       "parity_header": '{"close_parity", "close_framing"},
       "parity_data": '{"close_parity"},
@@ -125,6 +125,7 @@ module tb_xchg_in;
   typedef struct {
     tt_xchg_import_t item;
     bit be_bank;
+    int layer;
   } expected_import_t;
 
   tt_xchg_config cfg;
@@ -135,6 +136,9 @@ module tb_xchg_in;
   expected_import_t imports_due[2][Layers][$];
   longint model_counters[2][XCHG_COUNTERS];
   longint last_import[2][int unsigned];
+  expected_import_t reads_due[2][Layers][$];  // store reads after the close, port s for side s
+  expected_import_t reads_out[2][Layers][$];  // read in the last cycle, data due now
+  expected_import_t imported[2][int unsigned][$];  // imports of an event as they came
   longint dut_counters[2][XCHG_COUNTERS];
   plan_event_t awaited_plan[2][$];  // events each side awaits, in order
 
@@ -577,6 +581,17 @@ module tb_xchg_in;
     ev_open = 0;
     ev_tag = '0;
     ev_evnum = '0;
+    imp_rd = '0;
+    for (int s = 0; s < 2; s++)
+    for (int layer = 0; layer < Layers; layer++)
+    if (rst_n && reads_due[s][layer].size() > 0) begin
+      expected_import_t item = reads_due[s][layer].pop_front();
+      imp_rd[s][layer].valid   = 1;
+      imp_rd[s][layer].be_bank = item.be_bank;
+      imp_rd[s][layer].index   = XIDX_W'(item.item.index);
+      reads_out[s][layer].push_back(item);
+      cover_point("store_read");
+    end
     for (int layer = 0; layer < Layers; layer++)
     if (beats[layer].exists(cycle)) begin
       xin_valid[layer]  = 1;
@@ -682,6 +697,33 @@ module tb_xchg_in;
   // Outputs after the edge that ended the cycle
   function automatic void check_outputs(longint cycle);
     for (int s = 0; s < 2; s++) begin
+      for (int layer = 0; layer < Layers; layer++)
+      if (reads_out[s][layer].size() > 0) begin
+        expected_import_t  want = reads_out[s][layer].pop_front();
+        tt_stored_import_t got = imp_rd_data[s][s][layer];
+        if (longint'(got.y) != want.item.y || got.padrow != want.item.data[23:20] ||
+            got.pid != want.item.data[31:24])
+          if (++import_errors > 4) errors++;
+          else
+            fail($sformatf(
+                 {
+                   "seed %s cycle %0d side %0d layer %0d event %0d: store index %0d holds",
+                   " y' %0d row %0d pid %0d, expected %0d %0d %0d"
+                 },
+                 seed_name,
+                 cycle,
+                 s,
+                 layer,
+                 want.item.evnum,
+                 want.item.index,
+                 longint'(got.y),
+                 got.padrow,
+                 got.pid,
+                 want.item.y,
+                 want.item.data[23:20],
+                 want.item.data[31:24]
+                 ));
+      end
       add_counts(s, count[s]);
       for (int layer = 0; layer < Layers; layer++)
       if (imp_valid[s][layer]) begin
@@ -702,6 +744,8 @@ module tb_xchg_in;
         end
         want = imports_due[s][layer].pop_front();
         last_import[s][want.item.evnum] = cycle;
+        want.layer = layer;
+        imported[s][want.item.evnum].push_back(want);
         project(want.item.y, want.item.defl, sext(evcfg[0].yproj_c[layer], CONST_W), sext(
                 evcfg[0].alpha_c[layer], CONST_W), yproj, alpha);
         if (int'(got.source) != SOURCE_LOWER + s || int'(got.index) != want.item.index ||
@@ -752,6 +796,13 @@ module tb_xchg_in;
           continue;
         end
         want = closes_due[s].pop_front();
+        if (imported[s].exists(want.evnum)) begin
+          foreach (imported[s][want.evnum][n]) begin
+            expected_import_t item = imported[s][want.evnum][n];
+            reads_due[s][item.layer].push_back(item);
+          end
+          imported[s].delete(want.evnum);
+        end
         if (int'(close_info[s].qidx) != want.qidx || close_info[s].status != want.status)
           fail($sformatf(
                {
