@@ -433,9 +433,9 @@ xchg_out_random_*                   20 events with random enables, deadlines and
 ==================================  ====================================================================  ======
 
 After a reset both testbenches drop what the model expected of the events opened before it and
-compare the counters from the reset on, because the counters are reset with the block. The receiver testbench
-reads every import back from the import store after its event's close, on read port 0 for the lower
-side and 1 for the upper side, and checks y', pad row and PID.
+compare the counters from the reset on, because the counters are reset with the block. The
+receiver testbench reads every import back from the import store after its event's close, on read
+port 0 for the lower side and 1 for the upper side, and checks y', pad row and PID.
 
 Choices where the specification is open
 ---------------------------------------
