@@ -42,11 +42,13 @@ CLOSE_NOT_PROCESSED = 1 << 6
 CLOSE_DISABLED = 1 << 7
 CLOSE_TRUNCATED = 1 << 8
 CLOSE_DEADLINE = 1 << 9
+CLOSE_MISMATCH = 1 << 10
 
 # Exchange counters of a side
-COUNTERS = 14
+COUNTERS = 15
 (RECEIVED, PARITY, FRAMING, COUNT, CAPACITY, STALE, NEWER, UNAWAITED, MISSING, TIMEOUTS, SATURATIONS,
- SENT, LEFT_TRUNCATED, LEFT_DEADLINE) = range(COUNTERS)
+ SENT, LEFT_TRUNCATED, LEFT_DEADLINE, MISMATCHES) = range(COUNTERS)
+RECEIVE_COUNTERS = list(range(SENT)) + [MISMATCHES]
 
 # Sender schedule, inside the forwarding bound
 HEADER_DELAY = 2
@@ -65,7 +67,8 @@ def forward_bound(layers):
 
 
 def queue_bound(layers, buffer_events):
-    return forward_bound(layers) + 2 * (2 * buffer_events)
+    """D_MAX, which holds the data of one earlier processed event still waiting on the lane."""
+    return forward_bound(layers) + 2 * (2 * buffer_events) + edge_segs(layers)
 
 
 def boundary_y(geometry, layer):
@@ -78,8 +81,9 @@ def header_word(evnum):
     return (evnum >> 12 & 0xFFF) << 13 | CONTROL_BIT | (evnum & 0xFFF)
 
 
-def marker_word(count, not_processed=0, disabled=0, truncated=0, deadline=0):
-    return 1 << 31 | not_processed << 30 | disabled << 29 | truncated << 28 | deadline << 27 | CONTROL_BIT | count
+def marker_word(count, not_processed=0, disabled=0, truncated=0, deadline=0, cfg_id=0):
+    return (1 << 31 | not_processed << 30 | disabled << 29 | truncated << 28 | deadline << 27 | (cfg_id & 0xFF) << 13
+            | CONTROL_BIT | count)
 
 
 def beat_parity(word, half):
@@ -108,6 +112,7 @@ class Beat:
 # SETTINGS
 @dataclass
 class Settings:
+    cfg_id: int
     enable: int
     deadline: int
     bands: list  # per layer (EDGE_LO, EDGE_HI)
@@ -160,7 +165,7 @@ def ring_settings(geometry, options, sector):
         enable &= ~INPUT_ENABLE[LOWER]
     if sector == SECTORS - 1:
         enable &= ~(INPUT_ENABLE[UPPER] | OUTPUT_ENABLE[UPPER])
-    return Settings(enable, options.deadline, bands, transform_coefficients(geometry, options.band))
+    return Settings(options.cfg_id, enable, options.deadline, bands, transform_coefficients(geometry, options.band))
 
 
 def transform(word, side, coefficients):
@@ -211,6 +216,7 @@ class Sent:
     lanes: list  # per layer, beats of the exchange event
     cut: list  # (port word, "t" or "d")
     forwarded: list  # port words, in lane order
+    closed_at_deadline: int = 0
 
 
 def send(settings, layers, segs_per_link, side, evnum, processed, pretrigger, words, close_cycle):
@@ -231,6 +237,8 @@ def send(settings, layers, segs_per_link, side, evnum, processed, pretrigger, wo
             else:
                 forwarded[word.layer].append(word)
 
+    # A link whose marker is at its port in the deadline cycle has closed by then
+    closed_at_deadline = int(processed and enabled and close_cycle > pretrigger + settings.deadline)
     lanes = []
     for layer in range(layers):
         beats = [Beat(pretrigger + HEADER_DELAY, header_word(evnum))]
@@ -240,13 +248,14 @@ def send(settings, layers, segs_per_link, side, evnum, processed, pretrigger, wo
         if processed and enabled:
             reasons = {reason for word, reason in cut if word.layer == layer}
             end = min(close_cycle, pretrigger + settings.deadline) + BEAT_DELAY
-            marker = marker_word(len(forwarded[layer]), 0, 0, int("t" in reasons), int("d" in reasons))
+            marker = marker_word(len(forwarded[layer]), 0, 0, int("t" in reasons), closed_at_deadline,
+                                 settings.cfg_id)
         else:
             end = beats[-1].cycle + 1
-            marker = marker_word(0, int(not processed), int(not enabled))
+            marker = marker_word(0, int(not processed), int(not enabled), cfg_id=settings.cfg_id)
         beats.append(Beat(max(end, beats[-1].cycle + 1), marker))
         lanes.append(beats)
-    return Sent(lanes, cut, [word for lane in forwarded for word in lane])
+    return Sent(lanes, cut, [word for lane in forwarded for word in lane], closed_at_deadline)
 
 
 # RECEIVER
@@ -255,6 +264,7 @@ class Awaited:
     evnum: int
     pretrigger: int
     timeout: int
+    cfg_id: int = 0
 
 
 @dataclass
@@ -301,7 +311,7 @@ class Lane:
         while True:
             if self.awaited is not None:
                 if self.awaited.timeout < cycle:
-                    self.expire()
+                    self.expire(self.awaited.timeout)
                     continue
                 return
             if self.pending and self.pending[0].pretrigger <= cycle:
@@ -309,40 +319,47 @@ class Lane:
                 continue
             return
 
-    def expire(self):
+    def expire(self, cycle):
         status = CLOSE_TIMEOUT
         if self.open == "match":
             status |= self.errors
             self.open = "drop"
         self.counters[TIMEOUTS] += 1
-        self.close(self.awaited.timeout, status)
+        self.close(cycle, status)
 
     def receive(self, beat):
-        # A beat in the timeout cycle still belongs to the exchange event, and the timeout takes
-        # effect at the end of that cycle, so a marker there closes the event without it.
+        # A beat in the timeout cycle is handled first, and the timeout closes the event after it
+        # when the event is still open
         self.advance(beat.cycle)
         self.take(beat)
         if self.awaited is not None and self.awaited.timeout == beat.cycle:
-            self.expire()
+            self.expire(beat.cycle)
+
+    def error_close(self, cycle, status):
+        """First parity error or stray beat outside a dropped exchange event."""
+        if self.awaited is None:
+            return
+        if self.open == "match":
+            status |= self.errors
+        self.close(cycle, status)
 
     def take(self, beat):
         word = beat.word
-        control = bool(word & CONTROL_BIT)
         self.counters[RECEIVED] += 1
         bad = (bin(word).count("1") + beat.half + beat.parity) % 2 == 0
         if bad:
             self.counters[PARITY] += 1
+        parity = CLOSE_PARITY if bad else 0
 
-        if control and not word >> 31:
+        if beat.kind == "h":
             self.header(beat, word, bad)
-        elif control:
+        elif beat.kind == "m":
             if self.open is None:
                 self.counters[FRAMING] += 1
+                self.error_close(beat.cycle, CLOSE_FRAMING | parity)
             elif self.open == "match":
-                status = self.errors
-                if bad:
-                    status |= CLOSE_PARITY
-                else:
+                status = self.errors | parity
+                if not bad:
                     if (word & 0xFF) != self.numbered:
                         self.counters[COUNT] += 1
                         status |= CLOSE_COUNT
@@ -350,19 +367,24 @@ class Lane:
                                       (27, CLOSE_DEADLINE)):
                         if word >> bit & 1:
                             status |= flag
+                    if (word >> 13 & 0xFF) != self.awaited.cfg_id & 0xFF:
+                        self.counters[MISMATCHES] += 1
+                        status |= CLOSE_MISMATCH
                 self.close(beat.cycle, status)
             self.open = None
         elif self.open is None:
             self.counters[FRAMING] += 1
+            self.error_close(beat.cycle, CLOSE_FRAMING | parity)
         elif self.open == "match":
             index = self.numbered
             self.numbered += 1
             if index >= self.limit:
                 self.counters[CAPACITY] += 1
-                self.errors |= CLOSE_CAPACITY | (CLOSE_PARITY if bad else 0)
-            elif bad:
-                self.errors |= CLOSE_PARITY
-            else:
+                self.errors |= CLOSE_CAPACITY
+            if bad:
+                self.error_close(beat.cycle, CLOSE_PARITY)
+                self.open = "drop"
+            elif index < self.limit:
                 restored, y, defl, saturated = transform(word, self.side, self.coefficients)
                 self.counters[SATURATIONS] += int(saturated)
                 self.imports.append(Import(self.awaited.evnum, index, restored, beat.half, y, defl, saturated,
@@ -372,9 +394,10 @@ class Lane:
         if self.open is not None:
             self.counters[FRAMING] += 1
             if self.open == "match":
-                self.close(beat.cycle, self.errors | CLOSE_FRAMING)
+                self.error_close(beat.cycle, CLOSE_FRAMING)
         self.open = "drop"
         if bad:
+            self.error_close(beat.cycle, CLOSE_PARITY)
             return
         if self.awaited is None:
             self.counters[UNAWAITED] += 1
@@ -406,7 +429,7 @@ def input_status(closes):
             bits |= 1 << 1
         if status & CLOSE_TIMEOUT:
             bits |= 1 << 2
-        if status & (CLOSE_NOT_PROCESSED | CLOSE_DISABLED):
+        if status & (CLOSE_NOT_PROCESSED | CLOSE_DISABLED | CLOSE_MISMATCH):
             bits |= 1 << 3
         if status & (CLOSE_TRUNCATED | CLOSE_DEADLINE):
             bits |= 1 << 4
@@ -525,7 +548,7 @@ class Crossed:
         return 2 * self.segment.layer + 1 - self.side
 
 
-def make_sector_links(rng, options, settings, segments, crossed, pretrigger, late_link, overfill):
+def make_sector_links(rng, options, settings, segments, crossed, pretrigger, late_link, overfill, marker_at):
     words = {}
     markers = {}
     for link, items in enumerate(segments):
@@ -563,6 +586,10 @@ def make_sector_links(rng, options, settings, segments, crossed, pretrigger, lat
         target.append(PortWord(item.target, 0, cycle, item.segment.word(), item.segment.track))
         target.sort(key=lambda word: word.cycle)
         markers[item.target] = max(markers[item.target], target[-1].cycle + 1)
+
+    for link, cycle in marker_at.items():
+        assert all(word.cycle < cycle for word in words[link]), f"link {link} has a word after its marker"
+        markers[link] = cycle
 
     ordered = []
     for link in range(len(segments)):
@@ -603,6 +630,7 @@ def make_event(rng, geometry, options, settings, number, evnum, next_tid):
     # Noise inside each chamber, crossed band words and the planned cases
     crossed = [[] for _ in range(SECTORS)]
     late_links = [None] * SECTORS
+    marker_at = [{} for _ in range(SECTORS)]
     overfill = [{} for _ in range(SECTORS)]
     for sector in range(SECTORS):
         for _ in range(options.noise):
@@ -645,11 +673,18 @@ def make_event(rng, geometry, options, settings, number, evnum, next_tid):
         for _ in range(3):
             segments[CENTRE][2 * layer].append(band_noise(rng, geometry, options, settings[CENTRE], layer, LOWER))
 
+    if number == options.open_event:
+        # One link stays open past the deadline with no word after it
+        marker_at[CENTRE][2 * options.late_layer + 1] = pretrigger + settings[CENTRE].deadline + 30
+    if number == options.closing_event:
+        # The last link marker is at its port in the deadline cycle
+        marker_at[CENTRE][2 * options.late_layer + 1] = pretrigger + settings[CENTRE].deadline
+
     sectors = []
     for sector in range(SECTORS):
         processed = not (number == options.busy_event and sector == 0)
         words, markers = make_sector_links(rng, options, settings[sector], segments[sector], crossed[sector],
-                                           pretrigger, late_links[sector], overfill[sector])
+                                           pretrigger, late_links[sector], overfill[sector], marker_at[sector])
         sectors.append(SectorEvent(processed, words, markers))
 
     hits = []
@@ -691,15 +726,15 @@ def run_exchange(geometry, options, settings, events):
             enabled = settings[sector].enable & INPUT_ENABLE[side]
             for layer in range(layers):
                 awaited = [Awaited(event.evnum, event.pretrigger,
-                                   event.pretrigger + settings[sector].deadline + d_max)
+                                   event.pretrigger + settings[sector].deadline + d_max, settings[sector].cfg_id)
                            for event in events if enabled and event.sectors[sector].processed]
                 lane = Lane(side, limit, settings[sector].transform[side][layer], awaited)
                 for event in events:
                     for beat in event.sectors[neighbour].sent[their_side].lanes[layer]:
                         lane.receive(beat)
                 lane.finish()
-                for index, value in enumerate(lane.counters[:SENT]):
-                    counters[sector][side][index] += value
+                for index in RECEIVE_COUNTERS:
+                    counters[sector][side][index] += lane.counters[index]
                 for close in lane.closes:
                     by_event[close.evnum].sectors[sector].closes[side].append((layer, close))
                 for item in lane.imports:
@@ -723,7 +758,7 @@ def event_outputs(settings, event):
             if settings[sector].enable & OUTPUT_ENABLE[side]:
                 cut = item.sent[side].cut
                 bits |= (1 << 5) * any(reason == "t" for _, reason in cut)
-                bits |= (1 << 6) * any(reason == "d" for _, reason in cut)
+                bits |= (1 << 6) * item.sent[side].closed_at_deadline
             item.status[side] = bits
         item.xchg_error = int(bool(item.status[LOWER] | item.status[UPPER]))
 
@@ -795,10 +830,16 @@ class LaneCase:
     def await_event(self, evnum, pretrigger):
         self.awaited.append((evnum, pretrigger))
 
-    def header(self, cycle, evnum, bad=False):
+    def header(self, cycle, evnum, bad=False, flip=False):
         self.beats.append(Beat(cycle, header_word(evnum & EVNUM_MASK)))
+        self.spoil(bad, flip)
+
+    def spoil(self, bad, flip):
+        """A wrong parity bit, or bit 12 flipped under the parity of the word as sent."""
         if bad:
             self.beats[-1].parity ^= 1
+        if flip:
+            self.beats[-1].word ^= CONTROL_BIT
 
     def data(self, cycle, count, bad=(), words=None):
         for number in range(count):
@@ -814,10 +855,9 @@ class LaneCase:
         defl = int(self.rng.integers(-40, 41))
         return pid << 24 | padrow << 20 | tt_gen.field_bits(defl, 7) << 13 | y
 
-    def marker(self, cycle, count, bad=False, **flags):
+    def marker(self, cycle, count, bad=False, flip=False, **flags):
         self.beats.append(Beat(cycle, marker_word(count, **flags)))
-        if bad:
-            self.beats[-1].parity ^= 1
+        self.spoil(bad, flip)
 
     def run(self, limit, d_max):
         awaited = [Awaited(evnum, pretrigger, pretrigger + self.deadline + d_max)
@@ -835,7 +875,7 @@ def lane_cases(rng, geometry, options, settings):
     centre = settings[CENTRE]
     cases = []
 
-    # Matching, stale, capacity, count and marker parity
+    # Matching, stale, capacity, count, marker parity and a data parity error that closes at once
     case = LaneCase(rng, "order", LOWER, 1, options.deadline, centre.transform[LOWER][1])
     case.await_event(10, 100)
     case.header(100, 10)
@@ -843,10 +883,10 @@ def lane_cases(rng, geometry, options, settings):
     case.marker(110, 3, truncated=1)
     case.await_event(11, 400)
     case.header(402, 10)
-    case.data(403, 1)
-    case.marker(405, 1)
+    case.data(403, 2, bad=(1,))
+    case.marker(406, 2)
     case.header(410, 11)
-    end = case.data(411, limit + 2, bad=(1,))
+    end = case.data(411, limit + 2)
     case.marker(end + 1, limit + 2)
     case.await_event(12, 700)
     case.header(702, 12)
@@ -859,9 +899,17 @@ def lane_cases(rng, geometry, options, settings):
     case.await_event(14, 1300)
     case.header(1302, 14)
     case.marker(1303, 0, not_processed=1)
+    case.await_event(15, 1600)
+    case.header(1602, 15)
+    case.data(1603, 4, bad=(2,))
+    case.marker(1608, 4)
+    case.await_event(16, 1900)
+    case.header(1902, 16)
+    case.data(1903, 1)
+    case.marker(1904, 1, cfg_id=3)
     cases.append(case)
 
-    # Lost, newer, framing, stray, timeouts and a number that wraps
+    # Lost, newer, framing, stray, bit errors, timeouts and a number that wraps
     case = LaneCase(rng, "loss", UPPER, 0, options.deadline, centre.transform[UPPER][0])
     case.await_event(20, 100)
     case.header(102, 20, bad=True)
@@ -896,6 +944,22 @@ def lane_cases(rng, geometry, options, settings):
     case.header(2203, 2)
     case.data(2204, 2)
     case.marker(2207, 2, deadline=1)
+    case.await_event(28, 2600)
+    case.header(2600 + timeout, 29)
+    case.marker(2601 + timeout, 0)
+    case.await_event(30, 3200)
+    case.data(3201, 1)
+    case.header(3203, 30)
+    case.data(3204, 1)
+    case.marker(3205, 1)
+    case.await_event(31, 3600)
+    case.header(3602, 31, flip=True)
+    case.data(3603, 1)
+    case.marker(3604, 1)
+    case.await_event(32, 4000)
+    case.header(4002, 32)
+    case.data(4003, 1)
+    case.marker(4004, 1, flip=True)
     cases.append(case)
 
     # Numbers half the event number range away, and a marker of a disabled output
@@ -934,6 +998,9 @@ def lane_cases(rng, geometry, options, settings):
     case.marker(104, 2)
     case.header(300, 41)
     case.marker(301, 0)
+    case.data(302, 1)
+    case.header(400, 42, bad=True)
+    case.marker(401, 0)
     cases.append(case)
 
     for case in cases:
@@ -959,8 +1026,9 @@ def lane_cases(rng, geometry, options, settings):
 #   hit TID SECTOR LINK INDEX
 # GUARANTEED is 1 when the event meets the conditions of exactly-once reporting that the truth can
 # show. Owners count only sectors that see at least four hits of the track.
-# and "end". After the events, "counters SECTOR SIDE" with the 14 exchange counters, and the lane
+# and "end". After the events, "counters SECTOR SIDE" with the 15 exchange counters, and the lane
 # cases, each "lane NAME SIDE LAYER DEADLINE A B K C" with await, b, close, import and counters lines
+# (receive counters 0 to 10 and 14)
 # and "endlane". A lane close adds the status bits that it alone gives its side. Sides are 0 (lower)
 # and 1 (upper), and every number is decimal except words.
 def event_lines(event, settings):
@@ -1008,7 +1076,7 @@ def lane_lines(case):
     for entry in case.lane.imports:
         lines.append(f"import {entry.evnum} {entry.index} {entry.word:08x} {entry.half} {entry.y} {entry.defl} "
                      f"{int(entry.saturated)}")
-    lines.append("counters " + " ".join(str(value) for value in case.lane.counters[:SENT]))
+    lines.append("counters " + " ".join(str(case.lane.counters[index]) for index in RECEIVE_COUNTERS))
     lines.append("endlane")
     return lines
 
@@ -1030,6 +1098,11 @@ def parse_args(argv):
     parser.add_argument("--late-event", type=int, default=-1,
                         help="event whose half-chamber 0 link of the late layer in the centre runs past the deadline")
     parser.add_argument("--late-layer", type=int, default=3)
+    parser.add_argument("--open-event", type=int, default=-1,
+                        help="event whose upper link of the late layer in the centre closes after the deadline "
+                             "without a word after it")
+    parser.add_argument("--closing-event", type=int, default=-1,
+                        help="event whose upper link of the late layer in the centre closes in the deadline cycle")
     parser.add_argument("--busy-event", type=int, default=-1, help="event that sector 0 does not process")
     parser.add_argument("--limit-event", type=int, default=-1,
                         help="event with words on both band limits of the limit layer in every sector")

@@ -17,7 +17,7 @@ package tt_xchg_model_pkg;
   localparam longint unsigned EVNUM_SPAN = 64'd1 << 24;
 
   // EXCHANGE COUNTERS OF A SIDE
-  localparam int XCHG_COUNTERS = 14;
+  localparam int XCHG_COUNTERS = 15;
   localparam int XCNT_RECEIVED = 0;
   localparam int XCNT_PARITY = 1;
   localparam int XCNT_FRAMING = 2;
@@ -32,9 +32,11 @@ package tt_xchg_model_pkg;
   localparam int XCNT_SENT = 11;
   localparam int XCNT_LEFT_TRUNCATED = 12;
   localparam int XCNT_LEFT_DEADLINE = 13;
+  localparam int XCNT_MISMATCH = 14;
 
   // How a lane closed its awaited event
   typedef struct packed {
+    bit mismatch;  // cfg_id of the marker differs from the event's CFG_ID
     bit deadline;
     bit truncated;
     bit disabled;
@@ -56,8 +58,14 @@ package tt_xchg_model_pkg;
     return 5 + edge_segs(layers);
   endfunction
 
+  // D_MAX, with one earlier processed event whose data still waits on the lane
   function automatic int queue_bound(int layers, int events);
-    return forward_bound(layers) + 2 * (2 * events);
+    return forward_bound(layers) + 2 * (2 * events) + edge_segs(layers);
+  endfunction
+
+  // Beats that the lane FIFO of a collector holds
+  function automatic int lane_fifo_depth(int layers);
+    return 2 * edge_segs(layers) + 2;
   endfunction
 
   // CONFIGURATION WITH THE EXCHANGE REGISTERS
@@ -158,14 +166,15 @@ package tt_xchg_model_pkg;
   endfunction
 
   function automatic logic [31:0] marker_word(int count, bit not_processed, bit disabled,
-                                              bit truncated, bit deadline);
+                                              bit truncated, bit deadline, int cfg_id = 0);
     logic [31:0] word = '0;
-    word[31]  = 1'b1;
-    word[30]  = not_processed;
-    word[29]  = disabled;
-    word[28]  = truncated;
-    word[27]  = deadline;
-    word[12]  = 1'b1;
+    word[20:13] = 8'(cfg_id);
+    word[31] = 1'b1;
+    word[30] = not_processed;
+    word[29] = disabled;
+    word[28] = truncated;
+    word[27] = deadline;
+    word[12] = 1'b1;
     word[7:0] = 8'(count);
     return word;
   endfunction
@@ -199,9 +208,11 @@ package tt_xchg_model_pkg;
     int sent;
     int left_truncated;
     int left_deadline;
+    bit closed_at_deadline;
   endclass
 
-  // Cycle in which the last enabled link closed the event at its marker.
+  // Cycle in which the last enabled link closed the event at its marker. A link that closes by
+  // its timer counts as closed one cycle after the expiry, so callers pass expiry + 1 for it.
   function automatic longint last_close(tt_xchg_config cfg, tt_xchg_port_t port[$]);
     longint last = 0;
     foreach (port[n])
@@ -218,8 +229,10 @@ package tt_xchg_model_pkg;
     bit active = processed && cfg.output_enabled(side);
     longint deadline = pretrigger + cfg.deadline();
     longint marker_latest = (closed < deadline ? closed : deadline) + forward_bound(cfg.layers);
+    bit open_at_deadline = active && closed > deadline;
     tt_xchg_port_t words[MAX_LINKS][$];  // by segment index, markers left out
 
+    out.closed_at_deadline = open_at_deadline;
     foreach (port[n]) if (!is_marker(port[n].data)) words[port[n].link].push_back(port[n]);
 
     for (int layer = 0; layer < cfg.layers; layer++) begin
@@ -227,7 +240,6 @@ package tt_xchg_model_pkg;
       int forwarded = 0;
       tt_xchg_beat_t beat;
       bit left_truncated = 0;
-      bit left_deadline = 0;
 
       beat = '{header_word(evnum), 1'b0, 1'b0, pretrigger + 3, -1, -1};
       beat.parity = beat_parity(beat.data, beat.half);
@@ -256,7 +268,6 @@ package tt_xchg_model_pkg;
         if (word.cycle >= deadline) begin
           out.cut.push_back('{link, index, 1'b1});
           out.left_deadline++;
-          left_deadline = 1;
         end else if (forwarded >= limit) begin
           out.cut.push_back('{link, index, 1'b0});
           out.left_truncated++;
@@ -277,7 +288,7 @@ package tt_xchg_model_pkg;
 
       if (active)
         beat = '{
-            marker_word(forwarded, 0, 0, left_truncated, left_deadline),
+            marker_word(forwarded, 0, 0, left_truncated, open_at_deadline, cfg.cfg_id()),
             1'b0,
             1'b0,
             marker_latest,
@@ -286,7 +297,7 @@ package tt_xchg_model_pkg;
         };
       else
         beat = '{
-            marker_word(0, !processed, !cfg.output_enabled(side), 0, 0),
+            marker_word(0, !processed, !cfg.output_enabled(side), 0, 0, cfg.cfg_id()),
             1'b0,
             1'b0,
             pretrigger + 4,
@@ -328,9 +339,18 @@ package tt_xchg_model_pkg;
     moved.saturated = moved.y != y_full || moved.defl != defl_full;
   endfunction
 
+  // PROJECTION
+  // The shared projection with the wider inputs of an import
+  function automatic void project(longint y, longint defl, longint yproj_c, longint alpha_c,
+                                  output longint yproj, output longint alpha);
+    yproj = clamp(y + ((yproj_c * defl + 32) >>> 6), -8192, 8191);
+    alpha = sat12(defl + ((alpha_c * y + 2048) >>> 12));
+  endfunction
+
   // RECEIVER LANE
   typedef struct {
     int unsigned evnum;
+    int cfg_id;
     longint pretrigger;
     longint timeout;
   } tt_xchg_awaited_t;
@@ -375,9 +395,10 @@ package tt_xchg_model_pkg;
     endfunction
 
     // A processed event with this input enabled, awaited from its pretrigger.
-    function void await_event(int unsigned evnum, longint pretrigger, int events);
+    function void await_event(int unsigned evnum, longint pretrigger, int events, int cfg_id = -1);
       tt_xchg_awaited_t item;
       item.evnum = evnum;
+      item.cfg_id = cfg_id < 0 ? cfg.cfg_id() : cfg_id;
       item.pretrigger = pretrigger;
       item.timeout = pretrigger + cfg.deadline() + queue_bound(cfg.layers, events);
       upcoming.push_back(item);
@@ -388,19 +409,27 @@ package tt_xchg_model_pkg;
       awaiting = 0;
     endfunction
 
+    // First parity error or stray beat outside a dropped exchange event
+    function void close_on_error(longint cycle, bit parity, bit framing);
+      tt_xchg_close_t status = open == XCHG_MATCHING ? errors : '0;
+      if (!awaiting) return;
+      status.parity  = status.parity | parity;
+      status.framing = status.framing | framing;
+      close(cycle, status);
+    endfunction
+
     function void take_header(longint cycle, logic [31:0] data, bit good);
       longint unsigned number;
       longint unsigned distance;
       if (open != XCHG_BETWEEN) begin
         counters[XCNT_FRAMING]++;
-        if (open == XCHG_MATCHING) begin
-          tt_xchg_close_t status = errors;
-          status.framing = 1;
-          close(cycle, status);
-        end
+        if (open == XCHG_MATCHING) close_on_error(cycle, 0, 1);
       end
       open = XCHG_DROPPED;
-      if (!good) return;
+      if (!good) begin
+        close_on_error(cycle, 1, 0);
+        return;
+      end
       if (!awaiting) begin
         counters[XCNT_UNAWAITED]++;
         return;
@@ -425,7 +454,10 @@ package tt_xchg_model_pkg;
     function void take_marker(longint cycle, logic [31:0] data, bit good);
       tt_xchg_close_t status = errors;
       case (open)
-        XCHG_BETWEEN: counters[XCNT_FRAMING]++;
+        XCHG_BETWEEN: begin
+          counters[XCNT_FRAMING]++;
+          close_on_error(cycle, !good, 1);
+        end
         XCHG_MATCHING: begin
           if (!good) status.parity = 1;
           else begin
@@ -437,6 +469,10 @@ package tt_xchg_model_pkg;
             status.disabled = data[29];
             status.truncated = data[28];
             status.deadline = data[27];
+            if (int'(data[20:13]) != (awaited.cfg_id & 'hFF)) begin
+              status.mismatch = 1;
+              counters[XCNT_MISMATCH]++;
+            end
           end
           close(cycle, status);
         end
@@ -445,29 +481,41 @@ package tt_xchg_model_pkg;
       open = XCHG_BETWEEN;
     endfunction
 
-    function void take_data(logic [31:0] data, logic half, bit good);
+    function void take_data(longint cycle, logic [31:0] data, logic half, bit good);
       int number;
       tt_xchg_import_t item;
       if (open == XCHG_BETWEEN) begin
         counters[XCNT_FRAMING]++;
+        close_on_error(cycle, !good, 1);
         return;
       end
       if (open == XCHG_DROPPED) return;
       number = numbered;
       numbered++;
-      if (!good) errors.parity = 1;
       if (number >= limit) begin
         errors.capacity = 1;
         counters[XCNT_CAPACITY]++;
+      end
+      if (!good) begin
+        close_on_error(cycle, 1, 0);
+        open = XCHG_DROPPED;
         return;
       end
-      if (!good) return;
+      if (number >= limit) return;
       transform(cfg, side, layer, data, item);
       item.evnum = awaited.evnum;
       item.index = number;
       item.half  = half;
       imports.push_back(item);
       if (item.saturated) counters[XCNT_SATURATED]++;
+    endfunction
+
+    function void time_out(longint cycle);
+      tt_xchg_close_t status = open == XCHG_MATCHING ? errors : '0;
+      status.timeout = 1;
+      counters[XCNT_TIMEOUT]++;
+      close(cycle, status);
+      if (open == XCHG_MATCHING) open = XCHG_DROPPED;
     endfunction
 
     // One cycle of the lane: the pretrigger, then the beat at the port, then the timeout.
@@ -481,18 +529,12 @@ package tt_xchg_model_pkg;
         bit good = beat_good(beat.data, beat.half, beat.parity);
         counters[XCNT_RECEIVED]++;
         if (!good) counters[XCNT_PARITY]++;
-        if (!beat.data[12]) take_data(beat.data, beat.half, good);
+        if (!beat.data[12]) take_data(cycle, beat.data, beat.half, good);
         else if (!beat.data[31]) take_header(cycle, beat.data, good);
         else take_marker(cycle, beat.data, good);
       end
 
-      if (awaiting && cycle == awaited.timeout) begin
-        tt_xchg_close_t status = open == XCHG_MATCHING ? errors : '0;
-        status.timeout = 1;
-        counters[XCNT_TIMEOUT]++;
-        close(cycle, status);
-        if (open == XCHG_MATCHING) open = XCHG_DROPPED;
-      end
+      if (awaiting && cycle == awaited.timeout) time_out(cycle);
     endfunction
 
     // Runs the lane over beats in cycle order, each with its port cycle, until every awaited
@@ -526,12 +568,12 @@ package tt_xchg_model_pkg;
         bits[0] |= status.parity | status.framing | status.count | status.capacity;
         bits[1] |= status.missing;
         bits[2] |= status.timeout;
-        bits[3] |= status.not_processed | status.disabled;
+        bits[3] |= status.not_processed | status.disabled | status.mismatch;
         bits[4] |= status.truncated | status.deadline;
       end
     if (cfg.output_enabled(side)) begin
       bits[5] = out.left_truncated > 0;
-      bits[6] = out.left_deadline > 0;
+      bits[6] = out.closed_at_deadline;
     end
     return bits;
   endfunction
@@ -551,6 +593,20 @@ package tt_xchg_model_pkg;
     trailer[54:48] = lower;
     trailer[61:55] = upper;
     return trailer;
+  endfunction
+
+  // RANK POSITION
+  // Position of a candidate's reference within its lane, in ring order. A local reference gives
+  // its forwarding side (-1 when it was not forwarded) and number, or its arrival count among the
+  // references that were not forwarded.
+  function automatic int rank_position(int layers, int segs_per_link, int source, int forward_side,
+                                       int number);
+    int limit = edge_segs(layers);
+    if (source == SOURCE_LOWER) return number;
+    if (source == SOURCE_UPPER) return 3 * limit + 2 * segs_per_link + number;
+    if (forward_side == SIDE_LOWER) return limit + number;
+    if (forward_side == SIDE_UPPER) return 2 * limit + 2 * segs_per_link + number;
+    return 2 * limit + number;
   endfunction
 
   // OWNERSHIP
