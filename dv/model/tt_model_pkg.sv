@@ -374,6 +374,11 @@ package tt_model_pkg;
       qpt = sat16((p * cfg.fit(c.mask, FIT_K)) >>> 14);
     endfunction
 
+    // Summary field of one link, {timeout, framing or capacity, parity}
+    static function logic [2:0] summary_bits(logic [3:0] errors);
+      return {errors[3], errors[2] | errors[0], errors[1]};
+    endfunction
+
     // A disabled link still closes the event, but none of its words is accepted, so it has no
     // capacity error and stores nothing.
     function void close_links(tt_event_input ev, tt_event_result r);
@@ -406,13 +411,18 @@ package tt_model_pkg;
       end
     endfunction
 
-    // DAQ packet. The link blocks and the trailer carry the close errors of every link, so the
-    // testbench calls this again once the disabled links have closed the event.
+    // Close errors and DAQ packet. The testbench calls this again once the disabled links have
+    // closed the event, as the link blocks and the trailer carry the close errors of every link.
     function void readout(tt_event_input ev, tt_event_result r);
+      close_links(ev, r);
+      daq_packet(ev, r);
+    endfunction
+
+    // DAQ packet from the close errors and stored words already in the result
+    function void daq_packet(tt_event_input ev, tt_event_result r);
       tt_config cfg = ev.cfg;
       logic [47:0] closes = '0;
       logic [63:0] h = '0;
-      close_links(ev, r);
       r.daq_prefix.delete();
       h[63:62] = 2'b10;
       h[61] = !ev.slotted;
@@ -431,9 +441,7 @@ package tt_model_pkg;
         for (int n = 0; n < r.stored[j].size(); n += 2)
         r.daq_prefix.push_back(
             {n + 1 < r.stored[j].size() ? r.stored[j][n+1] : 32'd0, r.stored[j][n]});
-        closes[3*j+:3] = {
-          r.link_errors[j][3], r.link_errors[j][2] | r.link_errors[j][0], r.link_errors[j][1]
-        };
+        closes[3*j+:3] = summary_bits(r.link_errors[j]);
       end
       h = '0;
       h[63:62] = 2'b01;
@@ -469,9 +477,7 @@ package tt_model_pkg;
       for (int j = 0; j < links; j++) begin
         if (!cfg.link_enabled(j)) continue;
         if (r.received[j] > r.max_segments) r.max_segments = r.received[j];
-        r.summary[3*j+:3] = {
-          r.link_errors[j][3], r.link_errors[j][2] | r.link_errors[j][0], r.link_errors[j][1]
-        };
+        r.summary[3*j+:3] = summary_bits(r.link_errors[j]);
         if (|r.link_errors[j][2:0]) link_error = 1;
         if (r.link_errors[j][3]) timeout = 1;
       end
@@ -638,7 +644,7 @@ package tt_model_pkg;
 
       r.merger_summary = {2'b11, 14'd0, r.summary};
 
-      readout(ev, r);
+      daq_packet(ev, r);
       return r;
     endfunction
   endclass
