@@ -303,29 +303,36 @@ def bench_recipe(bench, build_root, commands):
     return lines
 
 
-def write_build_makefile(benches, build_root, coverage, cxx_opt):
-    """One make file for every testbench, the largest first so their long builds start early."""
-    path = build_root / "benches.mk"
+def bench_rule(bench, build_root, coverage, cxx_opt):
+    """Make target and rule of one testbench, or None when its sources cannot be listed."""
+    output = build_root / bench.build_name
+    output.mkdir(parents=True, exist_ok=True)
+    for stamp in ("built", "started", "verilated"):
+        (output / stamp).unlink(missing_ok=True)
+    bench.build_log = output / "build.log"
+    try:
+        commands = bench_commands(bench, build_root, coverage, cxx_opt)
+    except ConfigError as error:
+        bench.build_log.write_text(f"{error}\n")
+        bench.build_done = True
+        return None
+    bench.build_log.write_text("".join(f"$ {shlex.join(verilate)}\n$ make {shlex.join(words)}\n"
+                                       for _, verilate, words in commands))
+    target = f"bench-{bench.build_name}"
+    recipe = bench_recipe(bench, build_root, commands)
+    return target, f"{target}:\n" + "".join(f"\t{line}\n" for line in recipe)
+
+
+def write_build_makefile(benches, build_root, coverage, cxx_opt, path):
+    """One make file for the given testbenches, the largest first so their long builds start early."""
     rules = []
     targets = []
     for bench in sorted(benches, key=bench_weight, reverse=True):
-        output = build_root / bench.build_name
-        output.mkdir(parents=True, exist_ok=True)
-        for stamp in ("built", "started", "verilated"):
-            (output / stamp).unlink(missing_ok=True)
-        bench.build_log = output / "build.log"
-        try:
-            commands = bench_commands(bench, build_root, coverage, cxx_opt)
-        except ConfigError as error:
-            bench.build_log.write_text(f"{error}\n")
-            bench.build_done = True
+        rule = bench_rule(bench, build_root, coverage, cxx_opt)
+        if rule is None:
             continue
-        bench.build_log.write_text("".join(f"$ {shlex.join(verilate)}\n$ make {shlex.join(words)}\n"
-                                           for _, verilate, words in commands))
-        recipe = bench_recipe(bench, build_root, commands)
-        target = f"bench-{bench.build_name}"
-        targets.append(target)
-        rules.append(f"{target}:\n" + "".join(f"\t{line}\n" for line in recipe))
+        targets.append(rule[0])
+        rules.append(rule[1])
     path.write_text(f".PHONY: all {' '.join(targets)}\nall: {' '.join(targets)}\n\n" + "\n".join(rules))
     return path
 
@@ -351,34 +358,24 @@ def build_times(bench, build_root):
 
 
 def build_one(bench, build_root, coverage, jobs, cxx_opt=CXX_OPT):
-    """Build one testbench alone with the suite's flags, for runners that build their own copies."""
-    output = build_root / bench.build_name
-    output.mkdir(parents=True, exist_ok=True)
-    bench.build_log = output / "build.log"
+    """Build one testbench alone with the suite's recipe, for runners that build their own copies."""
     bench.build_ok = False
-    try:
-        commands = bench_commands(bench, build_root, coverage, cxx_opt)
-    except ConfigError as error:
-        bench.build_log.write_text(f"{error}\n")
-        bench.build_done = True
+    bench.build_done = False
+    makefile = write_build_makefile([bench], build_root, coverage, cxx_opt,
+                                    build_root / bench.build_name / "bench.mk")
+    if bench.build_done:
         return
     environment = dict(os.environ)
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
         environment.pop(name, None)
-    with bench.build_log.open("w") as log:
-        for top, verilate, compile_words in commands:
-            for command in (verilate, ["make", "--no-print-directory", f"-j{jobs}", *compile_words]):
-                if command is not verilate:
-                    log.write(f"coroutine files compiled at {CXX_OPT_COLD}: "
-                              f"{' '.join(write_coroutine_rules(output, top)) or 'none'}\n")
-                log.write("$ " + shlex.join(command) + "\n")
-                log.flush()
-                status = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                        env=environment)
-                if status.returncode != 0:
-                    bench.build_done = True
-                    return
-    bench.build_ok = all((output / f"V{top}").exists() for top in bench.tops)
+    status = subprocess.run(["make", "--no-print-directory", f"-j{jobs}", "-f", relative(makefile), "all"],
+                            cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            errors="replace", env=environment)
+    if status.stdout:
+        with bench.build_log.open("a") as log:
+            log.write(status.stdout)
+    output = build_root / bench.build_name
+    bench.build_ok = status.returncode == 0 and all((output / f"V{top}").exists() for top in bench.tops)
     bench.build_done = True
 
 
@@ -388,7 +385,8 @@ class Builder:
     def __init__(self, benches, build_root, coverage, cxx_opt, slots):
         self.benches = benches
         self.build_root = build_root
-        self.makefile = write_build_makefile(benches, build_root, coverage, cxx_opt)
+        self.makefile = write_build_makefile(benches, build_root, coverage, cxx_opt,
+                                             build_root / "benches.mk")
         self.slots = slots
         self.process = None
         self.token = None
