@@ -129,7 +129,10 @@ cover points                31 of 31
 The clean-clone run of ``.ci/run`` just before it failed this step on two exclusions whose lines
 the ``VERSION`` register had moved and on the access-cycle bin of
 ``commit_cg.commit_meets_pretrigger``, which no test reached. The exclusions now name the moved
-lines, and ``top_reconfig_pinned`` reaches the bin through its seed.
+lines. ``top_reconfig_pinned`` reached the bin through its seed, which lands two of its randomly
+pinned pretriggers in the access cycle. ``top_commit_at_pretrigger`` now pins a pretrigger to every
+commit it makes, five in the access cycle and five in the cycle after, so both bins of
+``commit_cg.commit_meets_pretrigger`` no longer depend on a seed.
 
 The two saturation points of the link input (``tt_link_input.sv:178`` and ``:181``, the idle timer
 and the event age held at their maximum) are taken by ``link_input_timer_saturation``. The test

@@ -86,7 +86,7 @@ found four more cases, which are listed there with their rule changes.
      - medium
      - Shadow writes between the commit write and the next pretrigger change the committed configuration.
      - The swap happens in the first cycle after the commit write in which the shadow is unlocked. Banked writes wait while a commit is pending.
-     - cfg tests, top_reconfig_quick, top_reconfig_acceptance
+     - cfg tests, top_reconfig_quick, top_reconfig_acceptance, top_commit_at_pretrigger
    * - R2-5
      - medium
      - Three lanes each reporting every track of a dense channel give 192 candidates, and one candidate per channel per cycle takes 192 cycles of intake alone.

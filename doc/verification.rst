@@ -180,6 +180,9 @@ top_r2_dense_lanes          64 clusters in one subchannel, each found by every l
 top_busy_ignored            pretriggers that ignore busy (not-processed events)
 top_pt_saturation           fit tables that saturate q/pt at both charges
 top_commit_at_marker        ``COMMIT`` in the same cycle as the end-of-event markers      R2-4
+top_commit_at_pretrigger    ten commits between bursts of random events, each with a      R2-4
+                            pretrigger pinned to the access cycle of the ``COMMIT``
+                            write (even commits) or the cycle after it (odd commits)
 top_reset_mid_traffic       three resets in the middle of traffic
 top_reset_first_cycle       pretrigger, link word and APB write in the first cycle after
                             reset, APB read started during reset
@@ -227,6 +230,13 @@ is its deflection, so every distance in a pattern is exact.
   the link resumes after 200 cycles with two words and its marker. In odd rounds the old timeout
   is 100 and the timer closes the link, while the next event's words arrive before 300 cycles. An
   event that took the new timeout would move words between events in either case.
+* ``commit_at_pretrigger`` sends one to three random events, writes a random subset of the
+  windows, projections, conditions, fit tables and link mask with a new ID, and waits until
+  ``busy_o`` is low and the pretrigger gap has passed. It then places the setup cycle of the
+  ``COMMIT`` write two cycles ahead and sends the pinned event in the access cycle of the write in
+  even rounds and in the cycle after it in odd rounds, whatever ``busy_o`` does by then. A round
+  fails when the pretrigger or the access lands in another cycle, and the test fails unless every
+  pinned event carried the old ID (access cycle) or the new ID (cycle after) and matched the model.
 
 Cover points
 ------------
@@ -248,8 +258,8 @@ covergroup and coverpoint               where sampled and bins                  
                                         with hits on both half-chambers                   top_broken_links
 ``commit_cg.commit_on_marker``          APB and link ports, a marker in the access cycle  top_commit_at_marker
                                         of a ``COMMIT`` write
-``commit_cg.commit_meets_pretrigger``   APB and pretrigger ports, a pretrigger in the     top_reconfig_pinned
-                                        access cycle of a ``COMMIT`` write
+``commit_cg.commit_meets_pretrigger``   APB and pretrigger ports, a pretrigger in the     top_commit_at_pretrigger,
+                                        access cycle of a ``COMMIT`` write                top_reconfig_pinned
                                         (``access_cycle``) or the cycle after it
                                         (``cycle_after``)
 ``saturation_cg.qpt_saturated``         merger port, q/pt of a track record at 32767      top_pt_saturation
@@ -338,6 +348,14 @@ four-state simulator, two jobs                  130 of 130 in 2,123 s     ``make
 
 The four-state run came before ``top_reconfig_pinned`` was added. The coverage figures of the
 Verilator run are in ``doc/coverage.rst``.
+
+Pinned commits
+~~~~~~~~~~~~~~
+
+``top_commit_at_pretrigger`` passed with ``python3 dv/run_tests.py --coverage -j 2``. Every one of
+its ten pinned pretriggers landed in its planned cycle, five in the access cycle of the ``COMMIT``
+write and five in the cycle after, and both bins of ``commit_cg.commit_meets_pretrigger`` were hit
+five times. Run by hand with the seeds ``cypress`` and ``hemlock``, it passed with the same counts.
 
 Close errors of disabled links
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -24,8 +24,8 @@ task automatic set_timers(int timeout, int limit);
   apb_write(ADDR_COMMIT, 1);
 endtask
 
-// Writes a random subset of windows, coefficients, conditions and link masks, then commits.
-task automatic rewrite(bit on_pretrigger);
+// Writes a random subset of windows, coefficients, conditions and link masks with a new ID.
+task automatic write_random_changes();
   tt_apb_write_t writes[$];
   tt_apb_write_t all[$];
   generator.make_config(all, 0, 0, knobs.saturate_pt);
@@ -53,20 +53,29 @@ task automatic rewrite(bit on_pretrigger);
     writes.push_back(w);
   end
   foreach (writes[n]) apb_write(writes[n].addr, writes[n].data);
+endtask
+
+// Commits with the next pretrigger pinned to the access cycle of the write (offset 0) or the
+// cycle after it (offset 1). A banked write must have completed since the last commit, so that the
+// shadow is unlocked and an event pretriggered after the access takes the new bank.
+task automatic pinned_commit(int offset);
+  tt_tb_pin pin;
+  longint setup = cycle + 2;
+  pin.cycle = setup + 1 + longint'(offset);
+  pin.done = -1;
+  pin.old_id = commits[commits.size()-1].cfg.cfg_id();
+  pin.new_id = shadow.cfg_id();
+  pinned_pretrigger_cycle = pin.cycle;
+  apb_write(ADDR_COMMIT, 1, setup);
+  pin.done = commits[commits.size()-1].done;
+  pins.push_back(pin);
+endtask
+
+task automatic rewrite(bit on_pretrigger);
+  write_random_changes();
   if (on_pretrigger) begin
-    tt_tb_pin pin;
-    longint setup;
     do @(negedge clk_i); while (busy || cycle + 3 < next_pretrigger_cycle);
-    // The pretrigger lands in the access cycle of the commit or in the cycle after it.
-    setup = cycle + 2;
-    pin.cycle = setup + 1 + longint'(urange(0, 1));
-    pin.done = -1;
-    pin.old_id = commits[commits.size()-1].cfg.cfg_id();
-    pin.new_id = shadow.cfg_id();
-    pinned_pretrigger_cycle = pin.cycle;
-    apb_write(ADDR_COMMIT, 1, setup);
-    pin.done = commits[commits.size()-1].done;
-    pins.push_back(pin);
+    pinned_commit(int'(urange(0, 1)));
   end else apb_write(ADDR_COMMIT, 1);
 endtask
 
@@ -430,6 +439,48 @@ task automatic test_commit_at_marker();
     wait_cycles(300);
   end
   expect_some(commit_on_marker > 0, "markers in the commit cycle");
+endtask
+
+// PRETRIGGER in the access cycle of every even commit and in the cycle after every odd one
+task automatic test_commit_at_pretrigger();
+  int rounds = plusarg_int("rounds", 10);
+  tt_tb_event pinned[$];
+  knobs.max_segments = 16;
+  knobs.tracks_max = 3;
+  knobs.merger_ready_percent = 80;
+  knobs.daq_ready_percent = 70;
+  knobs.l2_accept_percent = 60;
+  knobs.pretrigger_gap_min = 2;
+  knobs.pretrigger_gap_max = 60;
+  generated_config();
+  for (int round = 0; round < rounds; round++) begin
+    tt_tb_event ev;
+    tt_tb_pin pin;
+    int offset = round % 2;
+    traffic(int'(urange(1, 3)), 1);
+    write_random_changes();
+
+    // Busy may rise after the wait, and the pinned event is sent all the same
+    ev = new_event();
+    generator.make_event(ev, commits[commits.size()-1].cfg, knobs);
+    ev.force_pretrigger = 1;
+    do @(negedge clk_i); while (busy || cycle < next_pretrigger_cycle);
+    fork
+      send_event(ev, 1);
+      pinned_commit(offset);
+    join
+    pin = pins[pins.size()-1];
+    pinned.push_back(ev);
+    if (ev.pre_cycle != pin.cycle || pin.done != pin.cycle - offset)
+      fail($sformatf("%s: pretrigger in cycle %0d, commit access in cycle %0d, offset %0d planned",
+                     event_name(ev), ev.pre_cycle, pin.done, offset));
+  end
+  foreach (pinned[n]) wait_for_contribution(pinned[n], 20000);
+  $display("pinned commits: %0d rounds, %0d pretriggers in the access cycle and %0d after it",
+           rounds, pins_old_bank, pins_new_bank);
+  expect_some(pins_old_bank == (rounds + 1) / 2,
+              "a pretrigger in the access cycle of every even commit");
+  expect_some(pins_new_bank == rounds / 2, "a pretrigger in the cycle after every odd commit");
 endtask
 
 task automatic test_reset_mid_traffic();
@@ -979,6 +1030,7 @@ task automatic run_test();
     "pt_saturation": test_pt_saturation();
     "late_budget": test_late_budget();
     "commit_at_marker": test_commit_at_marker();
+    "commit_at_pretrigger": test_commit_at_pretrigger();
     "reset_mid_traffic": test_reset_mid_traffic();
     "reset_first_cycle": test_reset_first_cycle();
     "case": test_case();

@@ -186,11 +186,6 @@ Each figure names the target that measured it. Targets of the requirements are g
   depth 9, which reaches one event per bank and no slot reused across events. Slot reuse is
   checked in simulation only. The final flag bound is proved. The readout order proof of the
   buffer is bounded at depth 12, which is not shown to be enough.
-- The cover point of a pretrigger in the access cycle of a commit is hit only through the seed of
-  `top_reconfig_pinned`, which lands two pinned pretriggers in that cycle. The reconfiguration
-  test pins pretriggers at random and lands few of them, so a change of the testbench's random
-  streams can move the point again. A test that pins every commit in both cycles would not depend
-  on the seed.
 - Event queue entries are freed in event order. An event held at L2 keeps `busy_o` high once
   `2 * EVENTS` later events have arrived, even with free buffer slots, until its L2 strobe (or a
   later one that marks it lost) arrives.
