@@ -349,13 +349,19 @@ four-state simulator, two jobs                  130 of 130 in 2,123 s     ``make
 The four-state run came before ``top_reconfig_pinned`` was added. The coverage figures of the
 Verilator run are in ``doc/coverage.rst``.
 
-Pinned commits
-~~~~~~~~~~~~~~
+Pinned commits and the model helpers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``top_commit_at_pretrigger`` passed with ``python3 dv/run_tests.py --coverage -j 2``. Every one of
-its ten pinned pretriggers landed in its planned cycle, five in the access cycle of the ``COMMIT``
-write and five in the cycle after, and both bins of ``commit_cg.commit_meets_pretrigger`` were hit
-five times. Run by hand with the seeds ``cypress`` and ``hemlock``, it passed with the same counts.
+After the model got one helper for the summary bits of a link and one for the DAQ packet, we ran
+``top_smoke``, ``top_random_bp``, ``top_broken_links``, ``top_disabled_link_errors``, both
+reconfiguration tests with 300 events, ``top_commit_at_marker`` and the two physics cases with
+``python3 dv/run_tests.py --coverage -j 2``. All passed, and their summary lines were the same as
+before the change.
+
+``top_commit_at_pretrigger`` passed in the same run. Every one of its ten pinned pretriggers landed
+in its planned cycle, five in the access cycle of the ``COMMIT`` write and five in the cycle after,
+and both bins of ``commit_cg.commit_meets_pretrigger`` were hit five times. Run by hand with the
+seeds ``cypress`` and ``hemlock``, it passed with the same counts.
 
 Close errors of disabled links
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
