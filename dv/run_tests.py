@@ -33,9 +33,9 @@ VERILATOR_FLAGS = [
     "--timescale", "1ns/1ps",
     "--quiet",
 ]
-# Large models and class files are cut into many small C++ files, so that every build compiles in
-# parallel and no single file holds up the end of the run.
-SPLIT_FLAGS = ["--output-split", "3000", "--output-split-cfuncs", "300"]
+# Files are split at 20000 statements and functions at 300. Every file loads the model's precompiled
+# header (about 120 MB at the default build), which cost more CPU time than the code at 3000.
+SPLIT_FLAGS = ["--output-split", "20000", "--output-split-cfuncs", "300"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 # The model's evaluation code and the runtime library are compiled at CXX_OPT (OPT_FAST and
 # OPT_GLOBAL of Verilator's make file). Constructors and initial values run once and are compiled at

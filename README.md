@@ -100,11 +100,11 @@ The synthesis and layout flow is described in `syn/README.rst`.
 ### CI
 
 The test runner builds every testbench in one make run whose job slots (one per core by default,
-`-j N` to change) are shared with the tests. Verilator's C++ output is split into small files
-(`--output-split 3000 --output-split-cfuncs 300`), so the C++ of all testbenches compiles side by
-side, and the tests of a testbench start as soon as it is built. Each testbench is built once, with
-coverage counters, and shared by all its tests. The coverage step reads the counters of that run,
-so the suite runs once per CI run.
+`-j N` to change) are shared with the tests. Verilator's C++ output is split into files of about
+20,000 statements and functions of 300 (`--output-split 20000 --output-split-cfuncs 300`), so the
+C++ of all testbenches compiles side by side, and the tests of a testbench start as soon as it is
+built. Each testbench is built once, with coverage counters, and shared by all its tests. The
+coverage step reads the counters of that run, so the suite runs once per CI run.
 
 The evaluation code is compiled at `-O1`. Constructors and initial values run once and are
 compiled at `-O0`, as are C++ files above 1 MB that hold a coroutine. Verilator cannot split a
@@ -120,6 +120,41 @@ built `dv/tb/l4s16e4` both ways at `-j2` on a loaded machine, so only the CPU ti
 Both builds wrote the same coverage data for `top_l4_smoke` and `top_l4_random_bp`, and the slower
 test ran about 8% longer on the second. The six top-level builds differ in their parameters, so
 they cannot share one testbench.
+
+The builds take most of the test step, not the tests. We built five testbenches alone at `-j2`
+with coverage counters, each with one short test, and then ran all their tests on that build.
+The 34 tests of `dv/tb` took 423 s of CPU time against 1,037 s for its build, and 151 s of the 423
+went to `top_reconfig_acceptance`. The six tests of `dv/tb/l8s128e32` took 304 s against 2,394 s,
+the 21 tests of `dv/unit/dedup` 52 s against 528 s, and the three tests of `dv/tb/l4s16e4` 4 s
+against 404 s.
+
+Every C++ file of a model is compiled with the model's precompiled header, which is 119 MB for
+`dv/tb` and 150 MB for `dv/tb/l8s128e32`. A file of `dv/tb` that held only the include took 0.6 s
+of CPU time to compile, and a file of 200 kB split at 3,000 statements took 0.66 s, so the header
+load took more CPU time than the code. The files are now split at 20,000 statements, and the
+functions still at 300. A split at 100,000 statements gave `dv/tb` 130 files and saved another
+5 s, but larger files hold up the end of a build, so we kept 20,000.
+The model ran at the same speed (`top_reconfig_quick` took 26 s of CPU time on both builds of
+`dv/tb`).
+
+| testbench, with the short test | C++ files | CPU time at 3,000 | CPU time at 20,000 | measured by |
+|---|---|---|---|---|
+| `dv/tb` (`top_smoke`) | 1,266, then 284 | 1,037 s | 506 s | `/usr/bin/time python3 dv/run_tests.py --coverage -j 2 --filter '^top_smoke$'` |
+| `dv/tb/l8s128e32` (`top_l8_smoke`) | 2,642, then 511 | 2,394 s | 1,036 s | the same with `'^top_l8_smoke$'` |
+| `dv/tb/l4s16e4` (`top_l4_smoke`) | 394, then 139 | 404 s | 225 s | the same with `'^top_l4_smoke$'` |
+| `dv/unit/dedup` (`dedup_chain`) | 487, then 110 | 528 s | 337 s | the same with `'^dedup_chain$'` |
+| `dv/unit/common` (`common_fifo`) | 16, then 8 | 41 s | 35 s | the same with `'^common_fifo$'` |
+| all five | | 4,404 s | 2,139 s | |
+
+The CPU time is the user and system time of the runner and of everything it started. Both columns
+were built from the same sources. Other jobs shared the machine (load average 3 to 15), so the wall
+times do not compare and are left out. The build of `dv/tb/l4s16e4` at 3,000 statements took 404 s
+here against the 720 s of the table above, so CPU times of separate runs compare only roughly.
+
+No test was shortened. Apart from `top_reconfig_acceptance`, whose 2,000 events and 50 rewrites
+are the acceptance target of the requirements, every test of these testbenches took at most 67 s,
+so shorter tests would have saved little next to the builds. The whole suite and `.ci/run` were
+not run after the change, so the new time of the test step is not measured.
 
 The mutant step builds the unit testbenches of the table without counters, runs every named test
 on the unchanged RTL, then rebuilds one testbench per mutant through `ccache`, one mutant per core.
