@@ -346,8 +346,8 @@ Verilator with coverage counters, clean clone   131 of 131 in 1,853 s     ``make
 four-state simulator, two jobs                  130 of 130 in 2,123 s     ``make sim-alt``
 ==============================================  ========================  ==========================
 
-The four-state run came before ``top_reconfig_pinned`` was added. The coverage figures of the
-Verilator run are in ``doc/coverage.rst``.
+The four-state run came before ``top_reconfig_pinned`` and ``top_commit_at_pretrigger`` were
+added. The coverage figures of the Verilator run are in ``doc/coverage.rst``.
 
 Pinned commits and the model helpers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -361,7 +361,9 @@ before the change.
 ``top_commit_at_pretrigger`` passed in the same run. Every one of its ten pinned pretriggers landed
 in its planned cycle, five in the access cycle of the ``COMMIT`` write and five in the cycle after,
 and both bins of ``commit_cg.commit_meets_pretrigger`` were hit five times. Run by hand with the
-seeds ``cypress`` and ``hemlock``, it passed with the same counts.
+seeds ``cypress`` and ``hemlock``, it passed with the same counts. In the four-state simulator
+(``make sim-alt`` with a filter) it passed with the same counts as well, and so did
+``top_disabled_link_errors``, which calls the model's readout again for each DAQ packet.
 
 Close errors of disabled links
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
