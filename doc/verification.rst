@@ -94,12 +94,16 @@ registers, so the released register map is unchanged. The package has these part
   and the output counters. Each beat carries the last cycle in which it may leave.
 * ``tt_xchg_lane``, one receiver lane stepped cycle by cycle. It matches headers by event number,
   numbers and imports data beats through ``transform``, closes the awaited event at its marker, a
-  newer header, a header inside its open exchange event or the timeout, and keeps the eleven receive
-  counters.
+  newer header, a header inside its open exchange event, the first parity error or stray beat
+  outside a dropped exchange event or the timeout, compares the ``cfg_id`` of a matching marker with
+  the event's ``CFG_ID``, and keeps the twelve receive counters. A beat in the timeout cycle is
+  handled before the timeout.
 * ``side_status``, ``xchg_error`` and the two helpers that place them in the contribution word and
   the DAQ trailer.
 * ``keeps`` and ``cede``, the ownership rule over survivors given the source of each hit layer, with
   the count of ceded tracks.
+* ``rank_position``, the position of a candidate's reference in ring order, from its source and its
+  forwarding number, index or arrival count.
 
 The model does not track with imports. The streams, candidates and fit of the released model take
 local segments only.
@@ -203,6 +207,9 @@ top_r2_dense_lanes          64 clusters in one subchannel, each found by every l
 top_busy_ignored            pretriggers that ignore busy (not-processed events)
 top_pt_saturation           fit tables that saturate q/pt at both charges
 top_commit_at_marker        ``COMMIT`` in the same cycle as the end-of-event markers      R2-4
+top_commit_at_pretrigger    ten commits between bursts of random events, each with a      R2-4
+                            pretrigger pinned to the access cycle of the ``COMMIT``
+                            write (even commits) or the cycle after it (odd commits)
 top_reset_mid_traffic       three resets in the middle of traffic
 top_reset_first_cycle       pretrigger, link word and APB write in the first cycle after
                             reset, APB read started during reset
@@ -250,6 +257,13 @@ is its deflection, so every distance in a pattern is exact.
   the link resumes after 200 cycles with two words and its marker. In odd rounds the old timeout
   is 100 and the timer closes the link, while the next event's words arrive before 300 cycles. An
   event that took the new timeout would move words between events in either case.
+* ``commit_at_pretrigger`` sends one to three random events, writes a random subset of the
+  windows, projections, conditions, fit tables and link mask with a new ID, and waits until
+  ``busy_o`` is low and the pretrigger gap has passed. It then places the setup cycle of the
+  ``COMMIT`` write two cycles ahead and sends the pinned event in the access cycle of the write in
+  even rounds and in the cycle after it in odd rounds, whatever ``busy_o`` does by then. A round
+  fails when the pretrigger or the access lands in another cycle, and the test fails unless every
+  pinned event carried the old ID (access cycle) or the new ID (cycle after) and matched the model.
 
 Cover points
 ------------
@@ -271,8 +285,8 @@ covergroup and coverpoint               where sampled and bins                  
                                         with hits on both half-chambers                   top_broken_links
 ``commit_cg.commit_on_marker``          APB and link ports, a marker in the access cycle  top_commit_at_marker
                                         of a ``COMMIT`` write
-``commit_cg.commit_meets_pretrigger``   APB and pretrigger ports, a pretrigger in the     top_reconfig_pinned
-                                        access cycle of a ``COMMIT`` write
+``commit_cg.commit_meets_pretrigger``   APB and pretrigger ports, a pretrigger in the     top_commit_at_pretrigger,
+                                        access cycle of a ``COMMIT`` write                top_reconfig_pinned
                                         (``access_cycle``) or the cycle after it
                                         (``cycle_after``)
 ``saturation_cg.qpt_saturated``         merger port, q/pt of a track record at 32767      top_pt_saturation
@@ -338,16 +352,22 @@ deadline    160 cycles, pretriggers 400 cycles apart
 enables     sector 0 has no lower input, sector 2 has no upper input and no upper output
 ==========  ==========================================================================
 
-Four events carry planned cases. In the first, every sector has words on both band limits of layer
+Six of the seven events carry planned cases. In the first, every sector has words on both band limits of layer
 1, one step inside them and a band word with bad parity, and the upper link of layer 1 in sector 1
 sends two band words past ``SEGS_PER_LINK``. In the third, the upper band of layer 2 in sector 1
 holds more than ``EDGE_SEGS`` words, and a word on the half-chamber 0 link takes the last place in
 the cycle of a half-chamber 1 word, which is truncated. In the fourth, sector 0 does not process the
 event. In the fifth, the half-chamber 0 link of layer 3 in sector 1 sends its band words from the
-deadline cycle on. Six receiver lane cases follow the events, with beats placed by hand for stale,
-newer, missing and unawaited exchange events, header numbers 2^23 and 2^23 - 1 ahead of the awaited
-one, framing, count, parity and capacity errors, the timeout, beats in the timeout cycle, the
-``disabled`` and ``not_processed`` flags and transform saturation at both ends.
+deadline cycle on. In the sixth, the half-chamber 1 link of layer 3 in sector 1 sends its marker in
+the deadline cycle, so no marker has the ``deadline`` flag. In the seventh, the same link stays open
+30 cycles past the deadline with no word after it, so every marker of sector 1 leaves at the
+deadline with the flag and nothing left out. Six receiver lane cases follow the events, with beats
+placed by hand for stale, newer, missing and unawaited exchange events, header numbers 2^23 and
+2^23 - 1 ahead of the awaited one, framing, count, parity and capacity errors, a parity error on a
+data beat and a stray beat that close the awaited event at once, bit 12 flipped in a header and in a
+marker, a parity error inside a stale exchange event, the timeout, a marker, a data beat and a newer
+header in the timeout cycle, a marker of another configuration, the ``disabled`` and
+``not_processed`` flags and transform saturation at both ends.
 
 ``dv/gen/test_gen.py`` regenerates the case from its first line and checks it against the rules of
 the interface specification (section "Segment exchange"). Every edge word of an enabled output
@@ -357,15 +377,103 @@ computed again from the registers, and the owners of every truth track are deriv
 hits. A track in an event that meets the exactly-once conditions must have one owner. The check
 fails when the case no longer reaches a word on a band limit, an edge word with bad parity or past
 the capacity, truncation, a word cut in the deadline cycle, the same-cycle pair at the last place,
-both marker flags, both owners at both boundaries or a track with as many imported as local hits.
+a ``deadline`` flag with nothing left out after the deadline, a last link marker in the deadline
+cycle, both marker flags, both owners at both boundaries or a track with as many imported as local hits.
 
 The unit test ``xchg_model_ring`` (``dv/unit/xchg_model``) runs the model on the case and compares
 every output with the generator, which is the second implementation of the same rules. It sends each
 sector's events on both sides, checks the beats, the left-out words and that the generator's beat
 cycles are within the model's bounds, feeds each output lane to the neighbour's receiver at those
-cycles and checks imports, closes, side status and all fourteen counters. It then derives the owners
+cycles and checks imports, closes, side status and all fifteen counters. It then derives the owners
 of every truth track and the ceded count of every sector from the model's forwarding and imports,
 and runs the lane cases with their own closes, imports, counters and status bits.
+
+The collector ``tt_xchg_out`` is built as a unit and not yet instantiated by the top. Its directed
+test ``xchg_out_smoke`` (``dv/unit/xchg_out_smoke``) drives the sequencer and link side of one
+collector and compares every lane beat with a list written by hand from section "Sending" of the
+interface specification. The events are:
+
+* a not-processed event, which sends a header and a marker on every lane;
+* a processed event with more than ``EDGE_SEGS`` band words of layer 0 from both half-chambers in
+  the same cycles, and words of layer 1 inside and outside the band;
+* a processed event closed at the deadline with two links open, with a word from the cycle before
+  the deadline, which leaves ahead of the marker, and one from the deadline cycle, which is left out;
+* a processed event whose last links close in the deadline cycle, so the marker has no flag;
+* a word that arrives together with the close of its link and leaves ahead of the marker;
+* 25 not-processed events ahead of two processed events, whose data then wait in the lane FIFO
+  together and fill all of its ``2 * EDGE_SEGS + 2`` places;
+* a processed event whose output is disabled, where no word is withheld.
+
+It also checks the parity of every beat, the cycle of the two markers at the deadline, the withhold
+and forwarding replies to the links, the output status of every event and the counter increments.
+
+The random test ``xchg_out_random`` (``dv/unit/xchg_out_random``, seeds ``pebble`` and ``slate``)
+opens 400 events, processed or not at random, with random link enables, output enables,
+deadlines up to 60 cycles and up to ten edge words per link. Each link closes its events in order
+at random times, and a processed event opens only after the deadline pulse of the one before. The
+testbench derives every lane from the rules of section "Sending" (half-chamber 0 first, at most
+``EDGE_SEGS`` words per layer, none after the deadline, the marker when every enabled link has
+closed or at the deadline pulse) and checks the beats, the markers, the output status of every
+event and the three counters.
+
+Exchange units
+~~~~~~~~~~~~~~
+
+``tt_xchg_in`` and ``tt_xchg_out`` are tested alone at the default build, each side by its own
+instance on the same stimulus. Expected values come from the exchange model, and the testbenches
+never read the designs' internals. A test lists the cover points it must reach, such as a close with
+each receive error or a truncated word, and fails when one is missing.
+
+The receiver testbench (``dv/unit/xchg_in``) steps one ``tt_xchg_lane`` per lane and side through
+the beats of a plan. It checks every import (source, index, pad row, yproj and alpha through the
+shared projection), every ``xin_close`` with its queue entry and status eight cycles after the
+closing beat or timeout cycle and after the event's last import, and the totals of exchange
+counters 0 to 10 and 14. The collector testbench (``dv/unit/xchg_out``) drives link words and
+closes three cycles after their port cycles, with the deadline pulse, and checks every lane beat
+and its bound, ``withhold`` and the forwarding number of each edge word, ``xout_done`` with the
+output status, and counters 11 to 13. The bound of a beat is ``D_FWD`` from the model, widened to
+``D_MAX`` in the backlog test.
+
+==================================  ====================================================================  ======
+test                                what it does                                                          review
+==================================  ====================================================================  ======
+xchg_in_clean, xchg_in_full_bands   well-formed exchange events, up to ``EDGE_SEGS`` beats per lane
+xchg_in_parity_header               bad parity on a header, and bit 12 flipped in another                 XR-10
+xchg_in_parity_data                 a data beat with bad parity closes the lane at once                  XR-10
+xchg_in_parity_marker               bad marker parity, and bit 12 flipped in a marker                     XR-10
+xchg_in_framing                     a header inside an open event, a stray data beat and a stray marker
+xchg_in_count, xchg_in_capacity     marker counts off by one, beats past ``EDGE_SEGS``
+xchg_in_stale_newer                 stale events (one with a parity error), newer headers, 2^23 - 1 ahead  XR-3
+xchg_in_missing                     an event the neighbour never opens, closed by a newer header and by   XR-3
+                                    the timeout
+xchg_in_xm4_timeout_cycle           a marker, a data beat and a newer header in the timeout cycle         XM-4
+xchg_in_xm2_cfg_id                  markers of another configuration                                      XM-2
+xchg_in_xm3_header_at_pretrigger    headers in the cycle of their own pretrigger                          XM-3
+xchg_in_xm5_close_behind_import     the marker right behind the last data beat, a data beat at timeout    XM-5
+xchg_in_late_legal                  markers and data as late as the timeout allows                        XR-5
+xchg_in_disabled                    a disabled input, not-processed events, flagged markers
+xchg_in_neighbour_reset             the neighbour stops in mid-event, by timeout and by the next header   XR-3
+xchg_in_babbling                    the neighbour sends data beats past the timeout                       XR-5
+xchg_in_saturation                  transforms that saturate y' and defl'
+xchg_in_reset_mid_traffic           reset in mid-event, a beat in the first cycle after it
+xchg_in_random_*                    24 events with every error at a low rate
+xchg_out_clean                      edge words in both bands on every link
+xchg_out_full_bands                 both links of every layer past ``EDGE_SEGS`` in the same cycles       XR-1
+xchg_out_xm1_deadline_word          words before, in and after the deadline cycle, past ``EDGE_SEGS`` and  XM-1, XR-9
+                                    after the deadline, a link open with no later word, a last marker in
+                                    the deadline cycle
+xchg_out_not_processed              not-processed events three cycles apart between processed ones
+xchg_out_disabled                   every combination of the two output enables
+xchg_out_xr11_backlog               30 not-processed events between two processed ones                    XR-11
+xchg_out_reset_mid_traffic          reset in mid-event, ``ev_open`` in the first cycle after it
+xchg_out_xm2_cfg_id                 markers carry a ``CFG_ID`` other than zero                            XM-2
+xchg_out_random_*                   20 events with random enables, deadlines and disabled links
+==================================  ====================================================================  ======
+
+After a reset both testbenches drop what the model expected of the events opened before it and
+compare the counters from the reset on, because the counters are reset with the block. The
+receiver testbench reads every import back from the import store after its event's close, on read
+port 0 for the lower side and 1 for the upper side, and checks y', pad row and PID.
 
 Choices where the specification is open
 ---------------------------------------
@@ -389,14 +497,15 @@ The exchange part leaves these open. The model and the generator read them the s
 
 * A word at or after the deadline that would also be past ``EDGE_SEGS`` is left out for the
   deadline, the first of the sending conditions that it fails.
-* The ``truncated`` and ``deadline`` flags of a marker describe the words of its own layer.
+* The ``truncated`` flag of a marker describes the words of its own layer. The ``deadline`` flag is
+  the same on every lane of a side.
 * A not-processed event whose output is disabled sends both flags.
-* A beat at the port in the timeout cycle is handled before the timeout, which takes effect at the
-  end of that cycle. A data beat there is imported, and the event still closes with the timeout.
 * Every beat counts as received, and every beat with bad parity as a parity error, stray beats
   included. Bit 31 of a control beat is trusted like bit 12.
 * A data beat numbered ``EDGE_SEGS`` or more counts as a capacity drop, and also as a parity error
-  when its parity is bad. Stray beats do not mark the close of the awaited event.
+  when its parity is bad. With bad parity it closes the awaited event with both errors.
+* A stray beat with bad parity closes the awaited event with both the framing and the parity error.
+* A header with bad parity while the lane awaits no event is not counted as unawaited.
 * An import whose ``y'`` or ``defl'`` saturates counts once.
 * The receive bits of a side status are zero when its input is disabled, and the left-out bits
   when its output is disabled.
@@ -430,8 +539,24 @@ Verilator with coverage counters, clean clone   131 of 131 in 1,853 s     ``make
 four-state simulator, two jobs                  130 of 130 in 2,123 s     ``make sim-alt``
 ==============================================  ========================  ==========================
 
-The four-state run came before ``top_reconfig_pinned`` was added. The coverage figures of the
-Verilator run are in ``doc/coverage.rst``.
+The four-state run came before ``top_reconfig_pinned`` and ``top_commit_at_pretrigger`` were
+added. The coverage figures of the Verilator run are in ``doc/coverage.rst``.
+
+Pinned commits and the model helpers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the model got one helper for the summary bits of a link and one for the DAQ packet, we ran
+``top_smoke``, ``top_random_bp``, ``top_broken_links``, ``top_disabled_link_errors``, both
+reconfiguration tests with 300 events, ``top_commit_at_marker`` and the two physics cases with
+``python3 dv/run_tests.py --coverage -j 2``. All passed, and their summary lines were the same as
+before the change.
+
+``top_commit_at_pretrigger`` passed in the same run. Every one of its ten pinned pretriggers landed
+in its planned cycle, five in the access cycle of the ``COMMIT`` write and five in the cycle after,
+and both bins of ``commit_cg.commit_meets_pretrigger`` were hit five times. Run by hand with the
+seeds ``cypress`` and ``hemlock``, it passed with the same counts. In the four-state simulator
+(``make sim-alt`` with a filter) it passed with the same counts as well, and so did
+``top_disabled_link_errors``, which calls the model's readout again for each DAQ packet.
 
 Close errors of disabled links
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
