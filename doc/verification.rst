@@ -457,6 +457,8 @@ xchg_in_babbling                    the neighbour sends data beats past the time
 xchg_in_saturation                  transforms that saturate y' and defl'
 xchg_in_reset_mid_traffic           reset in mid-event, a beat in the first cycle after it
 xchg_in_random_*                    24 events with every error at a low rate
+xchg_in_smoke                       one event with another outcome per lane, a marker in the timeout
+                                    cycle and a saturating transform, against hand-worked values
 xchg_out_clean                      edge words in both bands on every link
 xchg_out_full_bands                 both links of every layer past ``EDGE_SEGS`` in the same cycles       XR-1
 xchg_out_xm1_deadline_word          words before, in and after the deadline cycle, past ``EDGE_SEGS`` and  XM-1, XR-9
