@@ -32,7 +32,7 @@ HAVE_TOP := $(wildcard rtl/$(TOP).sv)
 MODULES := $(basename $(notdir $(filter-out %_pkg.sv,$(filter %.sv,$(RTL_FILES)))))
 
 # Units in the file list that the top does not instantiate yet, checked alone by lint and elab
-UNITS := tt_xchg_out
+UNITS := tt_xchg_out tt_xchg_in
 
 comma := ,
 build_name = $(word 1,$(subst :, ,$(1)))
