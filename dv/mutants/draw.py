@@ -381,6 +381,8 @@ def main():
     parser.add_argument("--total", type=int, default=TOTAL, help="rows the table holds, half of them control")
     parser.add_argument("--no-lint", action="store_true", help="skip the build check of each fault")
     parser.add_argument("--table", type=Path, default=TABLE, help="table to write")
+    parser.add_argument("--files", default="",
+                        help="comma-separated RTL file names that a later draw for new units takes its lines from")
     args = parser.parse_args()
     table = args.table.resolve()
 
@@ -408,7 +410,10 @@ def main():
 
         # Candidate lines, shuffled per file and kind
         pools = {}
+        only = {name.strip() for name in args.files.split(",") if name.strip()}
         for path in rtl_files():
+            if only and path.name not in only:
+                continue
             relative = str(path.relative_to(ROOT))
             for number, raw, kind, in_reset in candidate_lines(path):
                 if (relative, str(number)) in taken:
