@@ -205,19 +205,81 @@ cycle into its slot table. Its survivor counts run on the live set after ``final
 Slot allocation
 ~~~~~~~~~~~~~~~
 
-Every port holds one reserved slot per bank. A consumed reservation is refilled in the same cycle
-from the free slots of the bank. The k-th port that needs a slot takes the k-th lowest free slot,
-which is found by a prefix count over the free vector. The pool has ``SLOTS = LINKS * SEGS_PER_LINK / 4 + 5P``
-slots per bank (237 at the default build). Live candidates hold disjoint claims on at least four
-layers, so at most ``LINKS * SEGS_PER_LINK / 4`` are live. In the cycle of a refill at most ``P``
-slots are taken in S0 and ``2P`` are in S1 and S2, and ``P`` are reserved, because the slots given
-back or dropped in S2 join the free vector only in the next cycle. That leaves ``P`` slots of
-margin. A refill therefore always finds a free slot, and an intake port never waits.
+Each bank has its own pool of ``SLOTS`` candidate slots and its own allocator. Every port keeps a
+reservation queue of up to three slots per bank. The port is ready for a bank when its queue for
+that bank is not empty, and an accepted candidate takes the head entry. Nothing else of the intake
+reaches the allocator: what a port asks for is decided from registered state alone.
 
-The pool cannot run short within these counts, which an assertion checks. A refill that finds no
-slot would leave its port without a reservation, so the port would hold its lane queue until a
-slot is given back or dropped. That branch is kept so that a fault in the counts stalls a lane
-instead of losing a candidate. No test can reach it, and its line is excluded from coverage.
+The allocator works in two stages, each one cycle long, on groups of 16 consecutive slots (the last
+group may be shorter). It keeps these registers per bank:
+
+=========================  ====================================================================
+register                   meaning
+=========================  ====================================================================
+free vector                one bit per slot, set while the slot is free: not live, not in S1 or
+                           S2, not in a reservation queue and not yet picked by the slot stage
+group counts               per group, the free slots that the group stage has not yet handed out
+queue count, per port      entries in the port's reservation queue (0 to 3)
+pending, per port          the port has a pick in the slot stage
+pick, per port             the group and the rank within the group handed to the slot stage
+=========================  ====================================================================
+
+Group stage (cycle t). A port requests a slot when its queue count plus its pending bit is below
+three. The requesters are numbered in port order, and with R requests the k-th requester gets the
+k-th free slot in group order. Prefix sums ``C[g]`` of the registered group counts give its group g
+(``C[g-1] <= k < C[g]``) and its rank ``k - C[g-1]`` in that group. Each group count drops by the
+number of picks it handed out, ``min(count[g], max(0, R - C[g-1]))``, and rises by the slots of
+the group that S2 released in the cycle.
+
+Slot stage (cycle t+1). Each pending pick takes the slot of its rank among the set bits of its
+group in the free vector. The slot is written to the tail of the port's queue, and its free bit is
+cleared. Slots that S2 gives back or drops in cycle t set their free bit at the end of t.
+
+The two stages read registers only. The loop through the group counts holds a prefix sum over the
+groups (15 at the default build). The loop through the free vector holds a rank select within one
+group of 16 slots, and no search over the pool.
+
+Why the picks are distinct. At the start of cycle t+1 the free vector of group g holds the slots
+counted in ``count[g]`` at cycle t, plus the slots released in cycle t. The group stage handed out
+at most ``count[g]`` ranks of g, each once, so every rank exists in the free vector when the slot
+stage reads it, and two picks of one group have two ranks and get two slots. This holds because the
+group count and the free vector see the same releases in the same cycle, and a group count is
+lowered in the cycle of the hand-out, one cycle before the free bit is cleared.
+
+Rate. A port that accepts in every cycle requests in every cycle and gets its slot two cycles
+later, so its queue holds one entry at the start of each cycle and the port never waits. After a
+pause its queue refills to three. ``rsv_valid`` of a port is the non-empty flag of its queue.
+
+Pool size. At the group stage of cycle t the slots of one bank that are not counted free are:
+
+* the live slots, at most ``LINKS * SEGS_PER_LINK / 4``, because live candidates hold disjoint
+  claims on at least four layers;
+* the slots in S1 and S2, at most ``2P`` (a slot given back or dropped in S2 is free from the next
+  cycle, and counted here until then);
+* per port, the queue entries, the pending pick and the request of the cycle, at most three
+  together by the request rule, so at most ``3P``. The slot that S0 takes in cycle t is still a
+  queue entry in that cycle.
+
+Every request of the cycle therefore finds a counted free slot when
+
+``SLOTS = LINKS * SEGS_PER_LINK / 4 + 5P``
+
+which is 237 at the default build (``P = 9``), 113 at ``l4s32e8`` (``P = 3``) and 587 at the
+``large`` build (``P = 15``). The pool size of the earlier allocator was the same, so the
+decision's record files and owner indices keep their sizes.
+
+Bank clear. The clear comes with the bank's next ``ev_open``. No candidate of the bank is then in S0,
+S1 or S2, and none can arrive for many cycles, because the event's words have not yet been sorted
+or walked. The free vector becomes every slot that is neither in a reservation queue nor picked by
+the slot stage in the clear cycle, so the reserved slots and picks in flight stay valid. The group
+stage of the bank hands out nothing in the clear cycle and in the next, and the group counts are
+loaded from the free vector in the next cycle. The queues are full at the clear, because no
+candidate of the bank has been accepted since its last event ended, so the pause costs nothing.
+
+Faults. An assertion checks in every cycle that the group counts cover the requests. A request
+that is not served stays pending for the next cycle and raises ``short``, so a fault in the counts
+stalls a lane instead of losing a candidate. No test can reach it, and the line is excluded from
+coverage.
 
 Latency bound
 ~~~~~~~~~~~~~
