@@ -183,7 +183,8 @@ A stale claim (its writer was dropped on another segment, or was not live on arr
 later occupant of the slot. A claim carries the writer's generation, and a slot's generation is
 raised whenever the slot returns to the pool, on a drop and on a give-back alike. A drop request
 is applied only when the slot is live and its generation still matches. The generation counts past
-the largest number of candidates of one event and does not wrap within an event. A taker drops a
+the largest number of candidates of one event and does not wrap within an event. It has 11 bits at
+the default build and 12 at the ``large`` build, whose events have up to 3,840 candidates. A taker drops a
 writer in the same cycle as the taker is made live, so the live set is disjoint at every clock
 edge. The claim needs no held flag, which keeps the live decision of a writer (an AND over its
 layers) out of the claim data and of the forward path.
@@ -210,41 +211,54 @@ reservation queue of up to three slots per bank. The port is ready for a bank wh
 that bank is not empty, and an accepted candidate takes the head entry. Nothing else of the intake
 reaches the allocator: what a port asks for is decided from registered state alone.
 
-The allocator works in two stages, each one cycle long, on groups of 16 consecutive slots (the last
-group may be shorter). It keeps these registers per bank:
+The allocator works in two stages, each one cycle long, on groups of 16 consecutive slots. The last
+group may be shorter (13 slots at the default build, 11 at the ``large`` build). It keeps these
+registers per bank:
 
-=========================  ====================================================================
-register                   meaning
-=========================  ====================================================================
-free vector                one bit per slot, set while the slot is free: not live, not in S1 or
-                           S2, not in a reservation queue and not yet picked by the slot stage
-group counts               per group, the free slots that the group stage has not yet handed out
-queue count, per port      entries in the port's reservation queue (0 to 3)
-pending, per port          the port has a pick in the slot stage
-pick, per port             the group and the rank within the group handed to the slot stage
-=========================  ====================================================================
+=================  ===================  ==========================================================
+register           reset value          meaning
+=================  ===================  ==========================================================
+free vector        all ones             one bit per slot, set while the slot is free: not live,
+                                        not in S1 or S2, not in a reservation queue and not yet
+                                        picked by the slot stage
+group counts       the size of the      per group, the free slots that the group stage has not
+                   group                yet handed out
+queue, per port    empty                up to three reserved slots, head first
+pending, per port  0                    the port has a pick in the slot stage
+pick, per port     not reset            the group and the rank within the group handed to the
+                                        slot stage, valid while pending is set
+clear mark         0                    the bank was cleared in the previous cycle
+=================  ===================  ==========================================================
+
+Release vector. In one cycle S2 can give back the slot of every port and request several drops of
+one live holder, for example when five candidates each take a claim of the same holder. All
+give-backs and drops of a bank in a cycle are ORed into one release vector. The free bits, the
+generation raise (by one) and the group-count increments are all derived from that vector, so a
+slot is returned once however many requests named it.
 
 Group stage (cycle t). A port requests a slot when its queue count plus its pending bit is below
 three. The requesters are numbered in port order, and with R requests the k-th requester gets the
 k-th free slot in group order. Prefix sums ``C[g]`` of the registered group counts give its group g
 (``C[g-1] <= k < C[g]``) and its rank ``k - C[g-1]`` in that group. Each group count drops by the
-number of picks it handed out, ``min(count[g], max(0, R - C[g-1]))``, and rises by the slots of
-the group that S2 released in the cycle.
+number of picks it handed out, ``min(count[g], max(0, R - C[g-1]))``, and rises by the number of
+its slots in the release vector of the cycle.
 
 Slot stage (cycle t+1). Each pending pick takes the slot of its rank among the set bits of its
 group in the free vector. The slot is written to the tail of the port's queue, and its free bit is
-cleared. Slots that S2 gives back or drops in cycle t set their free bit at the end of t.
+cleared. The slots of the release vector of cycle t set their free bits at the end of t.
 
 The two stages read registers only. The loop through the group counts holds a prefix sum over the
 groups (15 at the default build). The loop through the free vector holds a rank select within one
 group of 16 slots, and no search over the pool.
 
-Why the picks are distinct. At the start of cycle t+1 the free vector of group g holds the slots
-counted in ``count[g]`` at cycle t, plus the slots released in cycle t. The group stage handed out
-at most ``count[g]`` ranks of g, each once, so every rank exists in the free vector when the slot
-stage reads it, and two picks of one group have two ranks and get two slots. This holds because the
-group count and the free vector see the same releases in the same cycle, and a group count is
-lowered in the cycle of the hand-out, one cycle before the free bit is cleared.
+Why the picks are distinct. Outside the cycle after a bank clear, the free bits of group g always
+number ``count[g]`` plus the picks of g in the slot stage, and an assertion checks this in every
+cycle. So at the start of cycle t+1 the free vector of group g holds the slots counted in
+``count[g]`` at cycle t, plus the slots released in cycle t. The group stage handed out at most
+``count[g]`` ranks of g, each once, so every rank exists in the free vector when the slot stage
+reads it, and two picks of one group have two ranks and get two slots. This holds because the
+group count and the free vector take the same release vector in the same cycle, and a group count
+is lowered in the cycle of the hand-out, one cycle before the free bit is cleared.
 
 Rate. A port that accepts in every cycle requests in every cycle and gets its slot two cycles
 later, so its queue holds one entry at the start of each cycle and the port never waits. After a
@@ -264,22 +278,45 @@ Every request of the cycle therefore finds a counted free slot when
 
 ``SLOTS = LINKS * SEGS_PER_LINK / 4 + 5P``
 
-which is 237 at the default build (``P = 9``), 113 at ``l4s32e8`` (``P = 3``) and 587 at the
+which is 237 at the default build (``P = 9``), 79 at ``l4s32e8`` (``P = 3``) and 587 at the
 ``large`` build (``P = 15``). The pool size of the earlier allocator was the same, so the
 decision's record files and owner indices keep their sizes.
 
-Bank clear. The clear comes with the bank's next ``ev_open``. No candidate of the bank is then in S0,
-S1 or S2, and none can arrive for many cycles, because the event's words have not yet been sorted
-or walked. The free vector becomes every slot that is neither in a reservation queue nor picked by
-the slot stage in the clear cycle, so the reserved slots and picks in flight stay valid. The group
-stage of the bank hands out nothing in the clear cycle and in the next, and the group counts are
-loaded from the free vector in the next cycle. The queues are full at the clear, because no
-candidate of the bank has been accepted since its last event ended, so the pause costs nothing.
+Bank clear. The clear comes with the bank's next processed ``ev_open``. No candidate of the bank is
+then in S0, S1 or S2, and no slot of the bank is released, which an assertion checks. In the clear
+cycle:
 
-Faults. An assertion checks in every cycle that the group counts cover the requests. A request
-that is not served stays pending for the next cycle and raises ``short``, so a fault in the counts
-stalls a lane instead of losing a candidate. No test can reach it, and the line is excluded from
-coverage.
+* the live set of the bank is emptied and every claim of the bank is made invalid;
+* the free vector becomes every slot that is neither in a reservation queue nor picked by the slot
+  stage in that cycle, so the reserved slots and the picks in flight stay valid and the live slots
+  of the previous event return to the pool;
+* the generations are kept.
+
+The group stage of the bank takes no request in the clear cycle and in the next: it hands out
+nothing, sets no pending pick and raises no ``short``. The slot stage of the next cycle therefore
+has no pick, and the group counts are loaded from the free vector at the end of that cycle.
+
+A live slot returns to the pool at the clear without a generation raise. This is safe because
+nothing that names a slot and generation of the previous event outlives the clear. The claims of
+the bank are invalid, and the decision drops the result flags of the bank on the same
+``ev_open``. No fit of the bank is in flight either, because the bank is released only after the
+decision has the result of every live candidate, and every other fit of the event was issued no
+later than the last live one. An assertion checks that no slot is both free and live.
+
+First candidate after a clear. A port whose queue is empty at the clear (in the first cycles after
+reset) requests in the second cycle after the clear and holds a reservation from the fourth. A
+port whose queue is not empty is ready throughout. The first candidate of an event can reach the
+remover in the eighth cycle after its ``ev_open`` at the earliest. A link closes the event no
+sooner than the cycle after ``ev_open``, and its close leaves the link input three cycles later.
+The sequencer registers the close and then ``fe_start``, and the finder's lane and lane queue add
+two more cycles. An assertion in ``tt_top`` checks that no candidate of a bank is offered in the
+clear cycle or the seven cycles after it, so the pause of the clear never stalls a lane.
+
+Faults. An assertion checks in every cycle that the group counts cover the requests. A request that
+finds no counted slot is not served. It sets no pending pick and raises ``short``, and the port
+requests again in the next cycle because its queue count and pending bit are unchanged. A fault in
+the counts then stalls a lane instead of losing a candidate. The pool size rules this out, no test
+can reach it, and its line is excluded from coverage.
 
 Latency bound
 ~~~~~~~~~~~~~

@@ -4,7 +4,8 @@ Design review
 We reviewed the architecture plan before design work, with reviewers who had only the requirements
 and the plan. Each finding below was worked as a concrete case through the plan, and we fixed the
 plan before the RTL was written. A second reading of the plan added the R2 rows. Later readings of
-the remover at the lane rate and of its slot allocation added the R3 and R4 rows. The last column
+the remover at the lane rate and of its slot allocation added the R3 and R4 rows, and a reading of
+the two-stage slot allocator added the R5 rows. The last column
 names the test or run that covers the case. The lifecycle models (``doc/lifecycle_model.rst``)
 found four more cases, which are listed there with their rule changes.
 
@@ -132,3 +133,23 @@ found four more cases, which are listed there with their rule changes.
      - The exhausted-pool paragraph described a stall and resume that the slot count rules out, so no test can reach it, and the stall would hold a lane queue against the rule that lanes never wait on the remover.
      - The section says the pool cannot run short within its counts, which an assertion checks, and that the refill-miss branch stays only so that a fault stalls a lane instead of losing a candidate. Its line is excluded from coverage with that reason.
      - the pool assertion of the remover, ``dv/coverage_exclusions.txt``
+   * - R5-1
+     - medium
+     - P = 9 and a pretrigger in the first cycle after reset, with the reset values that the section left out taken as all slots free, 16 per group count (13 in the last) and empty queues. In cycle t0 every port requests bank 0 and gets ranks 0 to 8 of group 0, so count[0] drops to 7. In t1, the clear cycle, the slot stage puts slots 0 to 8 into the queues and the free vector becomes slots 9 to 236. Every port then holds one slot and requests again in t1 and t2, and the group stage refuses both, so the queues are not full at the clear and the ``short`` branch, called unreachable, is taken. Had a refused request kept its pick, the slot stage in t2 would have looked for ranks 0 to 8 of group 0 among its 7 free slots, and the counts loaded in t2 would have given count[0] = 7 while those picks were emptying the group.
+     - The group stage takes no request in the clear cycle and the next, so it hands out nothing, sets no pending pick and raises no ``short``, and a refused request keeps no pick. The section gives the reset values. The premise of full queues is replaced by the real bound: a port with an empty queue holds a slot from the fourth cycle after the clear, and the first candidate of an event comes in the eighth cycle after its ``ev_open`` at the earliest, which an assertion in ``tt_top`` checks.
+     - dedup_reset_open at four, six and eight layers (``ev_open`` in each of the first four cycles after reset on one bank and one cycle later on the other, then every port busy from the earliest cycle), with the count and ``short`` assertions of the allocator; top_reset_first_cycle at the top
+   * - R5-2
+     - medium
+     - The section said that the bank clear rebuilds the free vector, but not that it empties the live set or what becomes of the generations. A live slot that the clear returns gets no generation raise, so a survivor of event A in slot 50 at generation 7 could be counted again in the next event of the bank, or a stale result of it could match a new candidate in slot 50 at generation 7.
+     - The section now states what the clear does. The remover empties the live set and makes every claim of the bank invalid, the decision drops the bank's result flags on the same ``ev_open``, and no fit of the bank is in flight then, because the bank is released only after the decision had every live result. The RTL already did this, so only the text changed. An assertion checks that no slot is both free and live.
+     - dedup_back_to_back at four, six and eight layers (slots reused across at least three events per bank, checked by the survivors, fits, live set and generations at every final), dedup_reuse, the free-and-live assertion of the remover
+   * - R5-3
+     - low
+     - One live slot can get several drop requests in one cycle, for example when a taker shares five segments with the holder W. The section did not say that they are merged, and if the group counts added requests instead of slots, count[2] would rise by five against one free bit.
+     - Every give-back and drop of a bank in a cycle is ORed into one release vector, and the free bits, the generation raise (by one) and the group-count increments are all derived from it. An assertion checks in every cycle that the free bits of each group number its count plus its picks in the slot stage.
+     - the count assertion of the allocator in every remover test, with takers that share several segments with their holder in dedup_chain, dedup_dense and dedup_back_to_back
+   * - R5-4
+     - low
+     - The pool at ``l4s32e8`` was given as 113, while ``8 x 32 / 4 + 5 x 3`` is 79.
+     - The section gives 79. The RTL takes the size from the formula.
+     - none needed
