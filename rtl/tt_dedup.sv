@@ -605,6 +605,10 @@ module tt_dedup
         live_q[bank])) == '0)
     else $error("slot of bank %0d made live while free or live", bank);
 
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ((drop[bank] | give_back[bank]) &
+        avail[bank]) == '0)
+    else $error("slot of bank %0d dropped or given back while free", bank);
+
     assert property (@(posedge clk_i) disable iff (!rst_ni) clear[bank] |-> !in_flight[bank] &&
         consume[bank] == '0)
     else $error("bank %0d cleared with candidates in flight", bank);

@@ -513,4 +513,32 @@ module tt_top
     event_count.readout     = readout;
   end
 
+  // ASSERTIONS
+  // The remover's allocator serves no request of a bank in its clear cycle and the next, so a port
+  // with an empty queue holds a slot from the fourth cycle after the clear. The first candidate of
+  // an event comes no sooner than the eighth cycle, behind the close, the front-end start and the
+  // lane queue.
+`ifndef SYNTHESIS
+  localparam int unsigned FIRST_CAND_GAP = 8;
+
+  logic [1:0] bank_open;
+  logic [1:0] bank_cand;
+
+  always_comb begin
+    bank_cand = '0;
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      bank_open[bank] = ev_open && ev_tag.processed && ev_tag.be_bank == 1'(bank);
+    end
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (cand_valid[port]) bank_cand[cand[port].be_bank] = 1'b1;
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_first_cand
+    assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+        bank_open[bank] |-> !bank_cand[bank] [* FIRST_CAND_GAP])
+    else $error("candidate of bank %0d within %0d cycles of its ev_open", bank, FIRST_CAND_GAP);
+  end
+`endif
+
 endmodule
