@@ -100,10 +100,9 @@ point                        arm    reason
                                     counted by the simulator
 ``tt_fit.sv:43``             if     ``sat16`` saturating low, taken by ``fit_extreme`` but not
                                     counted by the simulator
-``tt_dedup_alloc.sv:111``    if     unreachable, a consumed reservation is refilled in the same
-                                    cycle because the pool holds
-                                    ``LINKS * SEGS_PER_LINK / 4 + 5P`` slots, and the assertion
-                                    on ``short`` checks it
+``tt_dedup_alloc.sv:153``    else   unreachable, the group counts cover every request because the
+                                    pool holds ``LINKS * SEGS_PER_LINK / 4 + 5P`` slots, and the
+                                    assertion on ``short`` checks it
 ===========================  =====  ===========================================================
 
 The two points of ``sat16`` are a measurement error. Verilator 5.052 never counts the then arm of

@@ -228,6 +228,44 @@ is its deflection, so every distance in a pattern is exact.
   is 100 and the timer closes the link, while the next event's words arrive before 300 cycles. An
   event that took the new timeout would move words between events in either case.
 
+Remover unit tests
+------------------
+
+``dv/unit/dedup`` drives ``tt_dedup`` alone at four, six and eight layers (3, 9 and 15 ports), one
+build per run, and checks every event against the testbench's own model of the survivor rule. Every
+candidate must be taken once, a fit request must leave for exactly the candidates that are live on
+arrival, and at ``final`` the live set must equal the survivor set, with each survivor in the slot
+and generation of its fit. Each test runs at the three layer counts (``dedup_l4_*``, ``dedup_*``
+and ``dedup_l8_*``).
+
+=================  ===========================================================  ===========
+test               what it does                                                 review
+=================  ===========================================================  ===========
+``ports``          two candidates on one segment, on every pair of ports, up    R2-1
+                   to four cycles apart
+``chain``          three candidates in a chain of shared segments, every        R2-1, R3-2
+                   assignment of ranks to ports and every mix of start delays
+``random``         60 random events with random gaps on small segment pools,    R2-1, R4-1
+                   the next bank opened while the ports still deliver
+``banks``          two events interleaved on every port of both banks
+``dense``          every port busy in every cycle of a full event               R2-5
+``reuse``          a stale claim taken after its slot holds a new survivor      R2-1, R3-2
+``exhaust``        the live bound filled, then every port in every cycle        R3-1
+``back_to_back``   eight events on alternating banks, each queued behind the    R5-2, R5-3
+                   one before, so it starts while that one drains. Every port
+                   is busy in every cycle of the first six and the last two
+                   have random gaps. Each bank must have a slot live in three
+                   of its events, and no port may wait
+``reset_open``     a reset, then bank 0 opened in cycle 0, 1, 2 or 3 after it   R5-1
+                   and bank 1 in the next cycle, with every port busy from
+                   the earliest cycle. No port may wait, and the first
+                   candidate must be taken in the cycle it is offered
+=================  ===========================================================  ===========
+
+The last two tests offer the first candidate of an event no sooner than the eighth cycle after
+its ``ev_open``, as the front end does (microarchitecture, section "Slot allocation"). The other
+tests offer it from the second cycle, and a port whose queue is still empty then waits.
+
 Cover points
 ------------
 

@@ -17,6 +17,9 @@ module tb_dedup_env
   localparam int unsigned CHANNELS = MAX_CHANNELS;
   localparam int unsigned LIVE_BOUND = tt_links(BUILD) * SEGS / 4;
   localparam longint unsigned FinalTimeout = 50_000;
+  // The first candidate of an event reaches the remover in this cycle after its ev_open at the
+  // earliest (microarchitecture, section "Slot allocation").
+  localparam longint unsigned FirstCandidate = 8;
 
   logic clk;
   logic rst_n;
@@ -169,10 +172,11 @@ module tb_dedup_env
 
   // PORT AND CHANNEL DRIVERS
   typedef struct {
-    bit       is_end;
-    bit       bank;
-    int       gap;
-    tt_cand_t cand;
+    bit              is_end;
+    bit              bank;
+    int              gap;
+    longint unsigned not_before;
+    tt_cand_t        cand;
   } item_t;
 
   item_t port_queue[PORTS][$];
@@ -187,6 +191,7 @@ module tb_dedup_env
       if (port_queue[port].size() == 0) continue;
       item = port_queue[port].pop_front();
       repeat (item.gap) @(negedge clk);
+      while (cycle < item.not_before) @(negedge clk);
       if (item.is_end) begin
         port_ended[item.bank][port] = 1;
         continue;
@@ -244,16 +249,11 @@ module tb_dedup_env
 
   // EVENT CONTROL
   int next_yproj[2][PORTS];
-  int next_sub  [2][PORTS];
+  int next_sub[2][PORTS];
+  // Candidates of a bank wait for this cycle when the test keeps the front end's timing.
+  longint unsigned bank_start[2];
 
-  task automatic open_event(bit bank);
-    @(negedge clk);
-    ev_open = 1'b1;
-    ev_tag = tt_tag_t'(rnd(1 << 30));
-    ev_tag.processed = 1'b1;
-    ev_tag.be_bank = bank;
-    @(negedge clk);
-    ev_open = 1'b0;
+  function automatic void new_records(bit bank);
     event_cands[bank].delete();
     accept_cycle[bank].delete();
     fits[bank].delete();
@@ -261,6 +261,32 @@ module tb_dedup_env
       next_yproj[bank][port] = -8000;
       next_sub[bank][port]   = 0;
     end
+  endfunction
+
+  function automatic void drive_open(bit bank);
+    ev_open = 1'b1;
+    ev_tag = tt_tag_t'(rnd(1 << 30));
+    ev_tag.processed = 1'b1;
+    ev_tag.be_bank = bank;
+  endfunction
+
+  task automatic open_event(bit bank);
+    @(negedge clk);
+    drive_open(bank);
+    bank_start[bank] = 0;
+    @(negedge clk);
+    ev_open = 1'b0;
+    new_records(bank);
+  endtask
+
+  // The same with the earliest first candidate of the front end
+  task automatic open_event_timed(bit bank);
+    @(negedge clk);
+    drive_open(bank);
+    bank_start[bank] = cycle + FirstCandidate;
+    @(negedge clk);
+    ev_open = 1'b0;
+    new_records(bank);
   endtask
 
   // An event that is not processed leaves both banks alone.
@@ -311,6 +337,7 @@ module tb_dedup_env
     item.is_end = 0;
     item.bank = c.be_bank;
     item.gap = gap;
+    item.not_before = bank_start[c.be_bank];
     item.cand = c;
     port_queue[cand_port(c)].push_back(item);
     event_cands[c.be_bank].push_back(c);
@@ -322,6 +349,7 @@ module tb_dedup_env
       item.is_end = 1;
       item.bank = bank;
       item.gap = gap;
+      item.not_before = 0;
       item.cand = '0;
       port_queue[port].push_back(item);
     end
@@ -873,6 +901,133 @@ module tb_dedup_env
              stall_cycles);
   endtask
 
+  // Every port draws per_port candidates on a pool of segment indices, and the ports take turns,
+  // so with no gaps every port offers a candidate in every cycle.
+  function automatic cand_list_t busy_event(bit bank, int per_port, int pool);
+    cand_list_t lists [PORTS];
+    cand_list_t cands;
+    for (int port = 0; port < int'(PORTS); port++) begin
+      for (int n = 0; n < per_port; n++) begin
+        tt_cand_t c;
+        c = new_cand(bank, port, draw_mask(port, int'(BUILD.min_layers)));
+        for (int layer = 0; layer < int'(LAYERS); layer++) begin
+          c.segid[layer].index = INDEX_W'(rnd(pool));
+        end
+        lists[port].push_back(c);
+      end
+    end
+    for (int n = 0; n < per_port; n++) begin
+      for (int port = 0; port < int'(PORTS); port++) cands.push_back(lists[port][n]);
+    end
+    return cands;
+  endfunction
+
+  // Intake of the busy events: every candidate in consecutive cycles on every port
+  function automatic void check_busy(bit bank, int per_port, string label);
+    longint unsigned span;
+    span = last_accept[bank] - first_accept[bank] + 1;
+    checks++;
+    if (accept_cycle[bank].num() != int'(PORTS) * per_port || span != longint'(per_port)) begin
+      fail(label, $sformatf(
+           "%0d candidates in %0d cycles, expected %0d per cycle",
+           accept_cycle[bank].num(),
+           span,
+           PORTS
+           ));
+    end
+  endfunction
+
+  // Events alternate between the banks. Each is queued behind the one before on the same ports,
+  // so it starts while the one before drains, and its bank opens while the one before is still
+  // being taken. Every port is busy in every cycle of the first six events, and the last two have
+  // random gaps. Slots are counted per event to show their reuse over the events of a bank.
+  int slot_events[2][int];
+
+  task automatic test_back_to_back();
+    int per_port[8];
+    int reused  [2];
+    for (int round = 0; round < 8; round++) begin
+      bit bank;
+      int pool;
+      cand_list_t cands;
+      bank = 1'(round % 2);
+      pool = round % 3 == 0 ? int'(SEGS) : int'(SEGS) / 4;
+      open_event_timed(bank);
+      per_port[round] = round < 6 ? int'(DEPTH) : rnd_between(1, int'(DEPTH));
+      cands = busy_event(bank, per_port[round], pool);
+      if (round == 0) stall_cycles = 0;
+      queue_event(cands, round < 6 ? 0 : 3, 0);
+      if (round > 0) begin
+        int earlier;
+        earlier = round - 1;
+        wait_final(!bank, "back to back");
+        check_event(!bank, $sformatf("back to back %0d", earlier));
+        if (earlier < 6) check_busy(!bank, per_port[earlier], "back to back");
+        count_slots(!bank);
+      end
+    end
+    wait_final(1, "back to back");
+    check_event(1, "back to back 7");
+    count_slots(1);
+    for (int bank = 0; bank < 2; bank++) begin
+      reused[bank] = 0;
+      foreach (slot_events[bank][slot]) if (slot_events[bank][slot] >= 3) reused[bank]++;
+    end
+    $display("back to back: slots live in three or more events: %0d and %0d, %0d stall cycles",
+             reused[0], reused[1], stall_cycles);
+    checks++;
+    if (reused[0] == 0 || reused[1] == 0 || stall_cycles != 0) begin
+      fail("back to back", "a bank reused no slot over three events, or a port waited");
+    end
+  endtask
+
+  // Events of the bank in which each slot was live on arrival
+  function automatic void count_slots(bit bank);
+    bit seen[int];
+    foreach (fits[bank][index]) seen[int'(fits[bank][index].req.cslot)] = 1;
+    foreach (seen[slot]) begin
+      slot_events[bank][slot] = slot_events[bank].exists(slot) ? slot_events[bank][slot] + 1 : 1;
+    end
+  endfunction
+
+  // A reset, then bank 0 opens in cycle 0, 1, 2 or 3 after it and bank 1 in the cycle after that.
+  // Every port offers from the earliest cycle of the front end, and none may wait.
+  task automatic test_reset_open();
+    for (int offset = 0; offset < 4; offset++) begin
+      int per_port;
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      repeat (offset) @(negedge clk);
+      drive_open(0);
+      bank_start[0] = cycle + FirstCandidate;
+      @(negedge clk);
+      drive_open(1);
+      bank_start[1] = cycle + FirstCandidate;
+      @(negedge clk);
+      ev_open = 1'b0;
+      new_records(0);
+      new_records(1);
+      per_port = int'(DEPTH) / 2;
+      stall_cycles = 0;
+      queue_event(busy_event(0, per_port, int'(SEGS) / 4), 0, 0);
+      queue_event(busy_event(1, per_port, int'(SEGS) / 4), 0, 0);
+      wait_final(0, "reset open");
+      wait_final(1, "reset open");
+      for (int bank = 0; bank < 2; bank++) begin
+        check_event(1'(bank), $sformatf("reset open %0d bank %0d", offset, bank));
+        check_busy(1'(bank), per_port, $sformatf("reset open %0d bank %0d", offset, bank));
+      end
+      checks++;
+      if (first_accept[0] != bank_start[0]) begin
+        fail("reset open", $sformatf(
+             "first candidate taken in cycle %0d, offered in %0d", first_accept[0], bank_start[0]));
+      end
+      if (stall_cycles != 0) fail("reset open", $sformatf("%0d stall cycles", stall_cycles));
+    end
+  endtask
+
   // MAIN
   string test_name;
   string seed;
@@ -882,7 +1037,7 @@ module tb_dedup_env
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("seed=%s", seed)) seed = "oak";
     if (!(test_name inside {"all", "ports", "chain", "random", "banks", "dense", "reuse",
-                            "exhaust"})) begin
+                            "exhaust", "back_to_back", "reset_open"})) begin
       $fatal(1, "unknown test %s", test_name);
     end
     rng_state = seed_hash(seed) ^ 64'(LAYERS);
@@ -892,6 +1047,7 @@ module tb_dedup_env
     events_checked = 0;
     stall_cycles = 0;
     for (int bank = 0; bank < 2; bank++) begin
+      bank_start[bank] = 0;
       for (int port = 0; port < int'(PORTS); port++) begin
         port_ended[bank][port] = 0;
         next_yproj[bank][port] = -8000;
@@ -912,6 +1068,8 @@ module tb_dedup_env
     if (test_name inside {"all", "dense"}) test_dense();
     if (test_name inside {"all", "reuse"}) test_reuse();
     if (test_name inside {"all", "exhaust"}) test_exhaust();
+    if (test_name inside {"all", "back_to_back"}) test_back_to_back();
+    if (test_name inside {"all", "reset_open"}) test_reset_open();
 
     $display("%0d layers: %0d events, %0d checks, %0d errors", LAYERS, events_checked, checks,
              errors);
