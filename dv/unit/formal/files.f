@@ -18,3 +18,4 @@ formal/tt_cfg_formal.sv
 formal/tt_event_seq_formal.sv
 formal/tt_link_input_formal.sv
 formal/tt_dedup_formal.sv
+formal/tt_dedup_alloc_formal.sv

@@ -285,6 +285,69 @@ module tb_formal;
       .store_rd_i   ('0)
   );
 
+  // SLOT ALLOCATOR OF THE REMOVER
+  // The proof's size. Long phases with few releases keep the remover's share at its bound.
+  localparam int unsigned ALLOC_PORTS = 3;
+  localparam int unsigned ALLOC_SLOTS = 20;
+  localparam int unsigned ALLOC_HELD = ALLOC_SLOTS - 3 * ALLOC_PORTS;
+
+  logic [1:0]                  alloc_clear = '0;
+  logic [1:0][ALLOC_PORTS-1:0] alloc_consume = '0;
+  logic [1:0][ALLOC_SLOTS-1:0] alloc_release = '0;
+
+  tt_dedup_alloc_formal #(
+      .PORTS      (ALLOC_PORTS),
+      .SLOTS      (ALLOC_SLOTS),
+      .GROUP_SLOTS(8)
+  ) u_alloc (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .clear_i  (alloc_clear),
+      .consume_i(alloc_consume),
+      .release_i(alloc_release)
+  );
+
+  // Clears, takes, cycles at the bound and slots taken again in a later event of their bank, so
+  // a run that reaches none of them fails
+  int unsigned alloc_clears;
+  int unsigned alloc_takes;
+  int unsigned alloc_full;
+  int unsigned alloc_reuses;
+  logic [1:0][ALLOC_SLOTS-1:0] alloc_earlier_q;  // taken in an earlier event of the bank
+  logic [1:0][ALLOC_SLOTS-1:0] alloc_current_q;  // taken since the last clear
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_clears    <= 0;
+      alloc_takes     <= 0;
+      alloc_full      <= 0;
+      alloc_reuses    <= 0;
+      alloc_earlier_q <= '0;
+      alloc_current_q <= '0;
+    end else begin
+      automatic int unsigned clears = 0;
+      automatic int unsigned takes = 0;
+      automatic int unsigned full = 0;
+      automatic int unsigned reuses = 0;
+      for (int bank = 0; bank < 2; bank++) begin
+        if (alloc_clear[bank]) begin
+          clears++;
+          alloc_earlier_q[bank] <= alloc_earlier_q[bank] | alloc_current_q[bank];
+          alloc_current_q[bank] <= '0;
+        end else begin
+          alloc_current_q[bank] <= alloc_current_q[bank] | u_alloc.taken[bank];
+        end
+        takes += $countones(alloc_consume[bank]);
+        reuses += $countones(u_alloc.taken[bank] & alloc_earlier_q[bank]);
+        if ($countones(u_alloc.held_q[bank]) == ALLOC_HELD) full++;
+      end
+      alloc_clears <= alloc_clears + clears;
+      alloc_takes  <= alloc_takes + takes;
+      alloc_full   <= alloc_full + full;
+      alloc_reuses <= alloc_reuses + reuses;
+    end
+  end
+
   // DUPLICATE REMOVER
   // Two sizes: the proof's two segments per link and four, which gives eight candidates per port
   // and event.
@@ -528,6 +591,33 @@ module tb_formal;
     link_now = link_now + 1'b1;
   endtask
 
+  // A port takes the head of one bank's queue, and the held slots stay within the bound.
+  task automatic drive_alloc();
+    int unsigned release_percent;
+    release_percent = (alloc_takes / 500) % 2 == 0 ? 30 : 3;
+    for (int bank = 0; bank < 2; bank++) begin
+      int unsigned held;
+      alloc_clear[bank]   = int'(u_alloc.clear_age_q[bank]) >= 3 && chance(2);
+      alloc_release[bank] = '0;
+      if (!alloc_clear[bank]) begin
+        for (int slot = 0; slot < int'(ALLOC_SLOTS); slot++) begin
+          alloc_release[bank][slot] = u_alloc.held_q[bank][slot] && chance(release_percent);
+        end
+      end
+      held = $countones(u_alloc.held_q[bank] & ~alloc_release[bank]);
+      for (int port = 0; port < int'(ALLOC_PORTS); port++) alloc_consume[bank][port] = 1'b0;
+      for (int port = 0; port < int'(ALLOC_PORTS); port++) begin
+        if (!alloc_clear[bank] && u_alloc.rsv_valid[bank][port] && held < ALLOC_HELD
+            && alloc_consume[1-bank][port] == 1'b0 && chance(
+                60
+            )) begin
+          alloc_consume[bank][port] = 1'b1;
+          held++;
+        end
+      end
+    end
+  endtask
+
   task automatic drive_dedup();
     logic bank;
 
@@ -543,13 +633,14 @@ module tb_formal;
   always @(negedge clk) begin
     if (rst_n) begin
       unique case (test)
-        "fifo":  drive_fifo();
+        "fifo": drive_fifo();
         "slice": drive_slice();
-        "meb":   drive_meb();
-        "cfg":   drive_cfg();
-        "seq":   drive_seq();
-        "link":  drive_link();
+        "meb": drive_meb();
+        "cfg": drive_cfg();
+        "seq": drive_seq();
+        "link": drive_link();
         "dedup": drive_dedup();
+        "dedup_alloc": drive_alloc();
         default: ;
       endcase
     end
@@ -576,6 +667,13 @@ module tb_formal;
     if (test == "link") begin
       $display("link: %0d closes at an expiry", link_expiries);
       if (link_expiries == 0) $fatal(1, "link: no close at an expiry");
+    end
+    if (test == "dedup_alloc") begin
+      $display("dedup_alloc: %0d clears, %0d takes, %0d full cycles, %0d takes in a later event",
+               alloc_clears, alloc_takes, alloc_full, alloc_reuses);
+      if (alloc_clears == 0 || alloc_full == 0 || alloc_reuses == 0) begin
+        $fatal(1, "dedup_alloc: no clear, no cycle at the bound or no slot taken again");
+      end
     end
     if (test == "dedup") begin
       for (int size = 0; size < 2; size++) begin
