@@ -147,15 +147,8 @@ module tt_dedup_alloc #(
 
     always_comb begin
       for (int unsigned port = 0; port < PORTS; port++) begin
-        pick[port]  = 1'b0;
-        short[port] = 1'b0;
-        if (request[port]) begin
-          if (below[port][GROUPS-1]) begin
-            pick[port] = 1'b1;
-          end else begin
-            short[port] = 1'b1;
-          end
-        end
+        pick[port]  = request[port] && below[port][GROUPS-1];
+        short[port] = request[port] && !below[port][GROUPS-1];
       end
     end
 
@@ -185,12 +178,22 @@ module tt_dedup_alloc #(
       end
     end
 
+    // A request that finds no counted slot sets no pick, and the port requests again in the next
+    // cycle.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         pending_q <= '0;
         cleared_q <= 1'b0;
       end else begin
-        pending_q <= pick;
+        for (int unsigned port = 0; port < PORTS; port++) begin
+          if (!request[port]) begin
+            pending_q[port] <= 1'b0;
+          end else if (below[port][GROUPS-1]) begin
+            pending_q[port] <= 1'b1;
+          end else begin
+            pending_q[port] <= 1'b0;
+          end
+        end
         cleared_q <= clear_i[bank];
       end
     end
