@@ -251,9 +251,9 @@ test               what it does                                                 
 ``dense``          every port busy in every cycle of a full event               R2-5
 ``reuse``          a stale claim taken after its slot holds a new survivor      R2-1, R3-2
 ``exhaust``        the live bound filled, then every port in every cycle        R3-1
-``back_to_back``   eight events on alternating banks, each queued behind the    R5-2, R5-3
+``back_to_back``   ten events on alternating banks, each queued behind the      R5-2, R5-3
                    one before, so it starts while that one drains. Every port
-                   is busy in every cycle of the first six and the last two
+                   is busy in every cycle of the first eight and the last two
                    have random gaps. Each bank must have a slot live in three
                    of its events, and no port may wait
 ``reset_open``     a reset, then bank 0 opened in cycle 0, 1, 2 or 3 after it   R5-1

@@ -939,35 +939,35 @@ module tb_dedup_env
 
   // Events alternate between the banks. Each is queued behind the one before on the same ports,
   // so it starts while the one before drains, and its bank opens while the one before is still
-  // being taken. Every port is busy in every cycle of the first six events, and the last two have
+  // being taken. Every port is busy in every cycle of the first eight events, and the last two have
   // random gaps. Slots are counted per event to show their reuse over the events of a bank.
   int slot_events[2][int];
 
   task automatic test_back_to_back();
-    int per_port[8];
+    int per_port[10];
     int reused  [2];
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 10; round++) begin
       bit bank;
       int pool;
       cand_list_t cands;
       bank = 1'(round % 2);
-      pool = round % 3 == 0 ? int'(SEGS) : int'(SEGS) / 4;
+      pool = round % 3 == 2 ? int'(SEGS) / 4 : int'(SEGS);
       open_event_timed(bank);
-      per_port[round] = round < 6 ? int'(DEPTH) : rnd_between(1, int'(DEPTH));
+      per_port[round] = round < 8 ? int'(DEPTH) : rnd_between(1, int'(DEPTH));
       cands = busy_event(bank, per_port[round], pool);
       if (round == 0) stall_cycles = 0;
-      queue_event(cands, round < 6 ? 0 : 3, 0);
+      queue_event(cands, round < 8 ? 0 : 3, 0);
       if (round > 0) begin
         int earlier;
         earlier = round - 1;
         wait_final(!bank, "back to back");
         check_event(!bank, $sformatf("back to back %0d", earlier));
-        if (earlier < 6) check_busy(!bank, per_port[earlier], "back to back");
+        if (earlier < 8) check_busy(!bank, per_port[earlier], "back to back");
         count_slots(!bank);
       end
     end
     wait_final(1, "back to back");
-    check_event(1, "back to back 7");
+    check_event(1, "back to back 9");
     count_slots(1);
     for (int bank = 0; bank < 2; bank++) begin
       reused[bank] = 0;
