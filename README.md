@@ -161,10 +161,10 @@ Each figure names the target that measured it. Targets of the requirements are g
 | line and branch coverage of the RTL | 100.0% of lines and 100.0% of branches (98.6% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
 | formal proofs | 12 jobs pass: FIFO, stream slice, buffer slots, event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), buffer readout order (bounded, depth 12, not shown to be enough), remover slots and claims, remover survivor set (bounded, depth 9, not enough) | | `make formal` (`formal/README.rst`) |
 | mutants | 30 rows, 15 of them in control logic: 27 killed, m09 proved equivalent by eqy, m03 and m29 waived | 30 drawn, at most 2 waived | `make mutants` (in `.ci/run`) |
-| synthesis per unit at the slow corner | every unit meets the clock in the report but `tt_dedup`, which misses by 251 ps (layout estimate +102 ps) on its slot allocator; `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` |
+| synthesis per unit at the slow corner | every unit meets the clock in the report but `tt_dedup`, which misses by 219 ps (layout estimate +6 ps) on its two-stage slot allocator; `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`tt_dedup`: `make synth-unit-tt_dedup NUM_CORES=2`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +443 ps; `tt_finder` +70 ps | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
-| synthesis of the whole default build at the slow corner | 3,104,633 cells, 316,980 registers, 461,893 um2, no latch; -480.6 ps in the report (layout estimate -174 ps), all 200 worst endpoints in the remover's slot allocator | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
-| layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build), `tt_zsel` and `tt_dedup` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_zsel_small`, `tt_dedup_small`), then `make equiv` |
+| synthesis of the whole default build at the slow corner, with the earlier slot allocator | 3,104,633 cells, 316,980 registers, 461,893 um2, no latch; -480.6 ps in the report (layout estimate -174 ps), all 200 worst endpoints in that allocator; not run since the allocator changed | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
+| layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build), `tt_zsel` and `tt_dedup` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_dedup_small` with the two-stage slot allocator at +661.9 ps setup and +19.3 ps hold slack at worst | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_zsel_small`, `tt_dedup_small` with `NUM_CORES=2`), then `make equiv` (`PNR_TOP=tt_dedup_small`) |
 | layout of `tt_fit`, `tt_link_input` (default build, nine read ports), `tt_fit_tables` and `tt_finder` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_fit`, `tt_link_input_default`, `tt_fit_tables_small` and `tt_finder_small`, then `make equiv` |
 | layout of `tt_decision` (small build, three register files) | routed, no DRC violation, setup and hold met at both corners (third run, register files placed by a script), equivalent to RTL; the first two runs left 319 and 655 router DRC violations | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_decision_small`, `make equiv PNR_TOP=tt_decision_small` |
 | gate-level run of the synthesized small build, RTL after the remover change | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified) | | `make gls NUM_CORES=2` (`syn/README.rst`) |
@@ -172,15 +172,15 @@ Each figure names the target that measured it. Targets of the requirements are g
 
 ## Known issues
 
-- The slot allocator of the duplicate remover misses 2,600 ps at the slow corner by 251 ps in the
-  synthesis report (`make synth-unit-tt_dedup`), on the loop from the free vector through the
-  prefix count and the pick of each port's slot back to the free vector. The layout estimate meets
-  the clock with 102 ps to spare. A second version with an offer queue, which took the search out
-  of the intake path, gave -258 ps and -321 ps and was not kept (`syn/README.rst`). The next step
-  is a search over alternate halves of the free vector in two cycles, with P more slots in the pool.
-- The whole default build (`make synth`) misses 2,600 ps by 480.6 ps in the report and 174 ps in the
-  layout estimate. The 200 worst endpoints are all in the slot allocator above, and no path between
-  units is among them.
+- The two-stage slot allocator of the duplicate remover misses 2,600 ps at the slow corner by 219 ps
+  in the synthesis report (`make synth-unit-tt_dedup NUM_CORES=2`), and the layout estimate meets
+  the clock with only 6 ps to spare. The failing paths run from the claim registers of S2 through
+  the drop requests and the count of released slots into the group counts, and around the loop from
+  the group counts through the prefix sums back to them. Two restructurings of the allocator
+  missed as well (-226 ps and -337 ps, `syn/README.rst`).
+- The whole default build (`make synth`) was last synthesized with the earlier slot allocator and
+  missed 2,600 ps by 480.6 ps in the report and 174 ps in the layout estimate, with the 200 worst
+  endpoints all in that allocator. It has not been synthesized since the allocator changed.
 - The formal proofs of the duplicate remover that no slot is live twice, that no two live
   candidates share a segment and that the live set at final is the survivor set are bounded at
   depth 9, which reaches one event per bank and no slot reused across events. Slot reuse is
