@@ -2,7 +2,7 @@
 module tt_meb_formal
   import tt_pkg::*;
 #(
-    parameter bit ORDER = 1'b0,  // adds the readout order, for the bounded job
+    parameter bit ORDER = 1'b0,  // readout order and its induction lemmas instead of the slots
     localparam tt_build_t BUILD = '{
         layers: 4,
         channels: 3,
@@ -207,7 +207,7 @@ module tt_meb_formal
   end
 
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (rst_ni && !ORDER) begin
       // The offered slot is free, so no slot is allocated twice
       if (slot_avail) begin
         assert (int'(slot_next) < EVENTS && is_free[slot_next[SLOT_BITS-1:0]]);
@@ -223,14 +223,139 @@ module tt_meb_formal
         end
         assert (is_free[slot] || owned_q[slot]);
 
-        // A readout starts only on a complete slot that was accepted, in command order
+        // A readout starts only on a complete slot that was accepted
         if (u_meb.read_start && u_meb.readout_head.slot_valid && u_meb.readout_head.slot == SLOT_W'(slot)) begin
           assert (u_meb.state_q[slot] == STATE_READOUT_PENDING);
           assert (readout_q[slot] && &closed_q[slot] && done_q[slot]);
         end
+      end
+    end
+  end
 
-        // Readouts start in the order of their commands
-        if (ORDER && u_meb.read_start && u_meb.readout_head.slot == SLOT_W'(slot)) begin
+  // READOUT ORDER
+  // The induction reads both command queues of the buffer entry by entry, oldest first. A readout
+  // command waiting in the command queue takes the number after every readout ahead of it.
+  localparam int unsigned CMD_DEPTH = 2;
+  localparam int unsigned READOUT_DEPTH = EVENTS;
+  localparam logic [2:0] STATE_FILLING = 3'd1;
+  localparam logic [2:0] STATE_HELD = 3'd2;
+  localparam logic [2:0] STATE_READING = 3'd4;
+
+`ifdef FORMAL
+  localparam bit CHECK_ORDER = ORDER;
+`else
+  localparam bit CHECK_ORDER = 1'b1;
+`endif
+
+  tt_meb_cmd_t [    CMD_DEPTH-1:0]                cmd_entry;
+  tt_meb_cmd_t [READOUT_DEPTH-1:0]                readout_entry;
+  logic        [    CMD_DEPTH-1:0][SLOT_BITS-1:0] cmd_slot;
+  logic        [READOUT_DEPTH-1:0][SLOT_BITS-1:0] readout_slot;
+  logic        [    CMD_DEPTH-1:0][  ORDER_W-1:0] cmd_entry_number;
+  logic        [      ORDER_W-1:0]                queued_number;
+  logic                                           reading;
+
+  always_comb begin
+    for (int entry = 0; entry < CMD_DEPTH; entry++) begin
+      cmd_entry[entry] = u_meb.u_cmd_fifo.storage_q[1'(u_meb.u_cmd_fifo.read_ptr_q + 1'(entry))];
+      cmd_slot[entry]  = cmd_entry[entry].slot[SLOT_BITS-1:0];
+    end
+    for (int entry = 0; entry < READOUT_DEPTH; entry++) begin
+      readout_entry[entry] =
+          u_meb.u_readout_fifo.storage_q[2'(u_meb.u_readout_fifo.read_ptr_q + 2'(entry))];
+      readout_slot[entry] = readout_entry[entry].slot[SLOT_BITS-1:0];
+    end
+    queued_number = read_done_number_q + ORDER_W'(u_meb.u_readout_fifo.count_q);
+    for (int entry = 0; entry < CMD_DEPTH; entry++) begin
+      cmd_entry_number[entry] = queued_number;
+      if (entry < int'(u_meb.u_cmd_fifo.count_q) && cmd_entry[entry].op == MEB_READOUT) begin
+        queued_number += 1'b1;
+      end
+    end
+    reading = u_meb.out_state_q != '0;
+  end
+
+`ifdef FORMAL
+  always_comb begin
+`else
+  always @(posedge clk_i) begin
+`endif
+    if (rst_ni && CHECK_ORDER) begin
+      // Queue pointers follow the counts
+      assert (int'(u_meb.u_cmd_fifo.count_q) <= CMD_DEPTH);
+      assert (u_meb.u_cmd_fifo.write_ptr_q
+              == 1'(u_meb.u_cmd_fifo.read_ptr_q + u_meb.u_cmd_fifo.count_q));
+      assert (int'(u_meb.u_readout_fifo.count_q) <= READOUT_DEPTH);
+      assert (u_meb.u_readout_fifo.write_ptr_q
+              == 2'(u_meb.u_readout_fifo.read_ptr_q + u_meb.u_readout_fifo.count_q));
+      assert (read_command_number_q == queued_number);
+
+      // Waiting commands name distinct slots that their own command left in its state
+      for (int entry = 0; entry < CMD_DEPTH; entry++) begin
+        if (entry < int'(u_meb.u_cmd_fifo.count_q) && cmd_entry[entry].slot_valid) begin
+          assert (int'(cmd_entry[entry].slot) < EVENTS);
+          assert (owned_q[cmd_slot[entry]]);
+          assert (commanded_q[cmd_slot[entry]]);
+          assert (readout_q[cmd_slot[entry]] == cmd_entry[entry].op);
+          assert (u_meb.state_q[cmd_slot[entry]] inside {STATE_FILLING, STATE_HELD});
+          assert (!u_meb.release_q[cmd_slot[entry]]);
+          if (cmd_entry[entry].op == MEB_READOUT) begin
+            assert (read_number_q[cmd_slot[entry]] == cmd_entry_number[entry]);
+          end
+        end
+      end
+      if (u_meb.u_cmd_fifo.count_q == 2'd2 && cmd_entry[0].slot_valid
+          && cmd_entry[1].slot_valid) begin
+        assert (cmd_entry[0].slot != cmd_entry[1].slot);
+      end
+      for (int entry = 0; entry < READOUT_DEPTH; entry++) begin
+        if (entry < int'(u_meb.u_readout_fifo.count_q)) begin
+          assert (readout_entry[entry].op == MEB_READOUT);
+          if (readout_entry[entry].slot_valid) begin
+            assert (int'(readout_entry[entry].slot) < EVENTS);
+            assert (owned_q[readout_slot[entry]]);
+            assert (commanded_q[readout_slot[entry]]);
+            assert (readout_q[readout_slot[entry]]);
+            assert (read_number_q[readout_slot[entry]] == read_done_number_q + ORDER_W'(entry));
+            if (entry == 0 && reading) begin
+              assert (u_meb.state_q[readout_slot[entry]] == STATE_READING);
+            end else begin
+              assert (u_meb.state_q[readout_slot[entry]] == STATE_READOUT_PENDING);
+            end
+          end
+        end
+      end
+
+      // The packet being sent belongs to the head of the readout queue
+      if (reading) begin
+        assert (u_meb.u_readout_fifo.count_q != '0);
+        assert (readout_entry[0].slot_valid && readout_entry[0].slot == u_meb.read_slot_q);
+      end
+      assert (int'(u_meb.out_state_q) <= 6);
+
+      // Slot states and the sequencer's view
+      for (int slot = 0; slot < EVENTS; slot++) begin
+        assert (int'(u_meb.state_q[slot]) <= int'(STATE_READING));
+        if (u_meb.state_q[slot] == STATE_READING) begin
+          assert (reading && u_meb.read_slot_q == SLOT_W'(slot));
+        end
+        if (u_meb.state_q[slot] inside {STATE_READOUT_PENDING, STATE_READING}) begin
+          assert (owned_q[slot] && commanded_q[slot] && readout_q[slot]);
+        end
+        if (u_meb.release_q[slot]) begin
+          assert (u_meb.state_q[slot] inside {STATE_FREE, STATE_FILLING});
+          if (u_meb.state_q[slot] == STATE_FILLING) begin
+            assert (commanded_q[slot] && !readout_q[slot]);
+          end
+        end
+        if (is_free[slot] && owned_q[slot]) begin
+          assert (commanded_q[slot]);
+        end
+      end
+
+      // Readouts start in the order of their commands
+      for (int slot = 0; slot < EVENTS; slot++) begin
+        if (u_meb.read_start && u_meb.readout_head.slot == SLOT_W'(slot)) begin
           assert (read_number_q[slot] == read_done_number_q);
         end
       end
@@ -260,6 +385,75 @@ module tt_meb_formal
     assert property (u_meb.read_start && u_meb.readout_head.slot_valid
         && u_meb.readout_head.slot == SLOT_W'(slot) |-> read_number_q[slot] == read_done_number_q)
     else $error("slot %0d read out ahead of an earlier readout command", slot);
+
+    assert property (int'(u_meb.state_q[slot]) <= int'(STATE_READING))
+    else $error("slot %0d in an unknown state", slot);
+
+    assert property (u_meb.state_q[slot] == STATE_READING |->
+        reading && u_meb.read_slot_q == SLOT_W'(slot))
+    else $error("slot %0d reading while the packet is another slot's", slot);
+
+    assert property (u_meb.state_q[slot] inside {STATE_READOUT_PENDING, STATE_READING} |->
+        owned_q[slot] && commanded_q[slot] && readout_q[slot])
+    else $error("slot %0d waits for readout without a readout command", slot);
+
+    assert property (u_meb.release_q[slot] |-> u_meb.state_q[slot] == STATE_FREE
+        || u_meb.state_q[slot] == STATE_FILLING && commanded_q[slot] && !readout_q[slot])
+    else $error("slot %0d marked for release without a free command", slot);
+
+    assert property (is_free[slot] && owned_q[slot] |-> commanded_q[slot])
+    else $error("slot %0d free while its allocation waits for a command", slot);
+  end
+
+  // Induction lemmas of the readout order
+  assert property (int'(u_meb.u_cmd_fifo.count_q) <= CMD_DEPTH
+      && u_meb.u_cmd_fifo.write_ptr_q == 1'(u_meb.u_cmd_fifo.read_ptr_q + u_meb.u_cmd_fifo.count_q)
+      && int'(u_meb.u_readout_fifo.count_q) <= READOUT_DEPTH
+      && u_meb.u_readout_fifo.write_ptr_q
+      == 2'(u_meb.u_readout_fifo.read_ptr_q + u_meb.u_readout_fifo.count_q))
+  else $error("queue pointers differ from the counts");
+
+  assert property (read_command_number_q == queued_number)
+  else $error("readout commands taken differ from those queued and done");
+
+  assert property (u_meb.u_cmd_fifo.count_q == 2'd2 && cmd_entry[0].slot_valid
+      && cmd_entry[1].slot_valid |-> cmd_entry[0].slot != cmd_entry[1].slot)
+  else $error("two waiting commands for one slot");
+
+  assert property (reading |-> u_meb.u_readout_fifo.count_q != '0
+      && readout_entry[0].slot_valid && readout_entry[0].slot == u_meb.read_slot_q)
+  else $error("packet sent for a slot that is not the head of the readout queue");
+
+  assert property (int'(u_meb.out_state_q) <= 6)
+  else $error("output sequence in an unknown state");
+
+  for (genvar entry = 0; entry < CMD_DEPTH; entry++) begin : g_cmd_entry
+    logic [SLOT_BITS-1:0] slot;
+
+    assign slot = cmd_slot[entry];
+
+    assert property (entry < int'(u_meb.u_cmd_fifo.count_q) && cmd_entry[entry].slot_valid |->
+        int'(cmd_entry[entry].slot) < EVENTS && owned_q[slot] && commanded_q[slot]
+        && readout_q[slot] == cmd_entry[entry].op
+        && u_meb.state_q[slot] inside {STATE_FILLING, STATE_HELD} && !u_meb.release_q[slot]
+        && (cmd_entry[entry].op != MEB_READOUT || read_number_q[slot] == cmd_entry_number[entry]))
+    else $error("command queue entry %0d does not match its slot", entry);
+  end
+
+  for (genvar entry = 0; entry < READOUT_DEPTH; entry++) begin : g_readout_entry
+    logic [SLOT_BITS-1:0] slot;
+
+    assign slot = readout_slot[entry];
+
+    assert property (entry < int'(u_meb.u_readout_fifo.count_q) |->
+        readout_entry[entry].op == MEB_READOUT)
+    else $error("readout queue entry %0d is not a readout command", entry);
+
+    assert property (entry < int'(u_meb.u_readout_fifo.count_q) && readout_entry[entry].slot_valid
+        |-> int'(readout_entry[entry].slot) < EVENTS && owned_q[slot] && commanded_q[slot]
+        && readout_q[slot] && read_number_q[slot] == read_done_number_q + ORDER_W'(entry)
+        && u_meb.state_q[slot] == (entry == 0 && reading ? STATE_READING : STATE_READOUT_PENDING))
+    else $error("readout queue entry %0d out of command order or state", entry);
   end
 `endif
 
