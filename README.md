@@ -43,14 +43,17 @@ target that measured it. The known issues list what is not met or not yet run.
 ## Features
 
 - Twelve link inputs with odd parity, marker count check, capacity limit, inactivity timer and event
-  limit, link disable, and projection of every segment to the common plane.
+  limit, link disable, and projection of every segment to the common plane through one shared
+  projection unit (`tt_projection`).
 - Event queue with processed and not-processed events, busy, and L1 and L2 strobes matched by event
   number with lost and stray strobe handling.
 - Three overlapping z-channels per layer with insertion sorters taking two words per cycle.
 - One track finder per channel with `LAYERS - 3` reference lanes, forward-only pointers and a walk
   bound of E plus ceil(E/8) per non-reference layer.
 - Duplicate removal by per-segment claims, independent of arrival order, taking one candidate per
-  finder lane and cycle (nine ports at six layers), so no lane waits on it.
+  finder lane and cycle (nine ports at six layers), so no lane waits on it. Candidate slots come
+  from a two-stage allocator (registered group counts, then a pick within one group of 16 slots)
+  into reservation queues of three slots per port and bank.
 - One fit pipeline per remover port: tilted-pad correction, straight-line fit from tables indexed by
   layer mask, and q/pt from the circle through the vertex without a divider.
 - Eight trigger conditions with pt, PID and charge selections, opposite-charge pair mode, masks and
@@ -59,6 +62,12 @@ target that measured it. The known issues list what is not met or not yet run.
   readout at one beat per cycle under backpressure.
 - APB4 register file with active and shadow banks, a commit point that swaps banks between events,
   and a configuration ID carried by every event.
+
+The segment exchange with the neighbour sectors, the first item of the later work, is in progress
+and not part of the block's ports yet. Its specification, design review, Murphi models, reference
+model and three-sector generator are in place, and its collector (`tt_xchg_out`) and receiver
+(`tt_xchg_in`) are built, synthesized, laid out and tested as units. The top does not instantiate
+them (see Known issues).
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the review
 of the plan `doc/design_review.rst`, the lifecycle models `doc/lifecycle_model.rst` and the test
@@ -75,7 +84,7 @@ The coverage step reads the counters of the test step and fails when the RTL's l
 below 90%, when a cover point is not hit, when an exclusion has no reason or matches no point, and
 when the data is missing or stale (CI passes `COVERAGE_ARGS=--no-rerun`, so the suite never runs
 twice). The mutant step fails on a mutant that is neither killed, proved equivalent nor one of at
-most two waivers, and on a table that does not hold 30 rows.
+most two waivers, and on a table that does not hold 36 rows.
 
 | target | what it does |
 |---|---|
@@ -84,7 +93,7 @@ most two waivers, and on a table that does not hold 30 rows.
 | `make coverage` | line and branch coverage of the RTL and the cover points of the testbenches, from the data of `make test` when it ran the whole suite on the current sources, with the exclusions of `dv/coverage_exclusions.txt` (`doc/coverage.rst`) |
 | `make elab` | synthesis lint with the chip rules (no latch, loop, undriven or multiply driven net) |
 | `make formal` | SymbiYosys proofs of `formal/` at small sizes |
-| `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests |
+| `make mutants` | the 36 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests |
 | `make sim-alt` | the tests in the second simulator (outside CI) |
 | `make physics` | the two physics cases and their accuracy and efficiency checks alone |
 | `make model` | the Murphi models of the event lifecycle, the commit pipeline, the exchange lane and the exchange receiver pipeline (outside CI) |
@@ -194,12 +203,14 @@ Each figure names the target that measured it. Targets of the requirements are g
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL | 100.0% of lines and 100.0% of branches (98.6% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
-| formal proofs | 12 jobs pass: FIFO, stream slice, buffer slots, event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), buffer readout order (bounded, depth 12, not shown to be enough), remover slots and claims, remover survivor set (bounded, depth 9, not enough) | | `make formal` (`formal/README.rst`) |
-| mutants | 30 rows, 15 of them in control logic: 27 killed, m09 proved equivalent by eqy, m03 and m29 waived | 30 drawn, at most 2 waived | `make mutants` (in `.ci/run`) |
+| formal proofs | 12 jobs: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), remover slots and claims and remover survivor set (bounded, depth 9, not enough), and, in simulation only, the slot allocator of the remover (see Known issues) | | `make formal` (`formal/README.rst`) |
+| mutants | 36 rows, 18 of them in control logic: 30 drawn at release 1.0 (27 killed, m09 proved equivalent by eqy, m03 and m29 waived) and 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in` (5 killed, m35 proved equivalent by eqy) | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`); the 6 new rows also `dv/mutants/run.py --ids m35,m36,m37,m38,m39,m40` |
 | synthesis per unit at the slow corner | every unit meets the clock in the report but `tt_dedup`, which misses by 219 ps (layout estimate +6 ps) on its two-stage slot allocator; `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`tt_dedup`: `make synth-unit-tt_dedup NUM_CORES=2`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +443 ps; `tt_finder` +70 ps | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
-| synthesis of the whole default build at the slow corner, with the earlier slot allocator | 3,104,633 cells, 316,980 registers, 461,893 um2, no latch; -480.6 ps in the report (layout estimate -174 ps), all 200 worst endpoints in that allocator; not run since the allocator changed | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
+| synthesis of the whole default build at the slow corner | 3,050,122 cells, 317,542 registers, 459,287 um2, no latch; -536.3 ps in the report (layout estimate -11 ps); of the 200 endpoints listed, 104 in the slot allocator, 78 in the fit pipelines, 17 in `tt_cfg` and 1 in a finder (`syn/README.rst`) | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build), `tt_zsel` and `tt_dedup` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_dedup_small` with the two-stage slot allocator at +661.9 ps setup and +19.3 ps hold slack at worst | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_zsel_small`, `tt_dedup_small` with `NUM_CORES=2`), then `make equiv` (`PNR_TOP=tt_dedup_small`) |
+| layout of the exchange units `tt_xchg_out` and `tt_xchg_in` (default build, not yet in the top) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; synthesis +649 ps and +96 ps in the report | routed, no DRC violation, setup and hold met at both corners; 2,600 ps | `make synth-unit-tt_xchg_out`, `make synth-unit-tt_xchg_in`, `make pnr PNR_TOP=tt_xchg_out`, `make pnr PNR_TOP=tt_xchg_in` (`syn/README.rst`) |
+| exchange units against the exchange reference model | 10 collector and 22 receiver tests pass, plus the designers' own smoke and random tests and the model's check against the three-sector generator | | `make test` (`xchg_out_*`, `xchg_in_*`, `xchg_model_ring`) |
 | layout of `tt_fit`, `tt_link_input` (default build, nine read ports), `tt_fit_tables` and `tt_finder` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_fit`, `tt_link_input_default`, `tt_fit_tables_small` and `tt_finder_small`, then `make equiv` |
 | layout of `tt_decision` (small build, three register files) | routed, no DRC violation, setup and hold met at both corners (third run, register files placed by a script), equivalent to RTL; the first two runs left 319 and 655 router DRC violations | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_decision_small`, `make equiv PNR_TOP=tt_decision_small` |
 | gate-level run of the synthesized small build, RTL after the remover change | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified) | | `make gls NUM_CORES=2` (`syn/README.rst`) |
@@ -213,14 +224,26 @@ Each figure names the target that measured it. Targets of the requirements are g
   the drop requests and the count of released slots into the group counts, and around the loop from
   the group counts through the prefix sums back to them. Two restructurings of the allocator
   missed as well (-226 ps and -337 ps, `syn/README.rst`).
-- The whole default build (`make synth`) was last synthesized with the earlier slot allocator and
-  missed 2,600 ps by 480.6 ps in the report and 174 ps in the layout estimate, with the 200 worst
-  endpoints all in that allocator. It has not been synthesized since the allocator changed.
+- The whole default build (`make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder
+  tt_fit"`) misses 2,600 ps by 536.3 ps in the report and by 11 ps in the layout estimate. Of the
+  200 endpoints the report lists, all failing, 104 are in the slot allocator (worst -536.3 ps, 34 of
+  them reached from the event sequencer's `ev_open` through the hold-off of requests around a bank
+  clear, a path that the unit alone does not show), 78 in the fit pipelines (worst -254.8 ps), 17 in
+  `tt_cfg` from `paddr_i` (worst -327.1 ps) and 1 in a finder (-227.8 ps). The fit, configuration and
+  finder paths meet the clock in their own unit runs. None of them has been fixed in the RTL yet.
+  The next step for the allocator is to register the release vector before the group counts and
+  the free vector (one more cycle of release, P more slots in the pool), to keep the group counts as
+  registered prefix sums so that their loop holds one subtraction, and to register the clear
+  hold-off.
 - The formal proofs of the duplicate remover that no slot is live twice, that no two live
   candidates share a segment and that the live set at final is the survivor set are bounded at
   depth 9, which reaches one event per bank and no slot reused across events. Slot reuse is
-  checked in simulation only. The final flag bound is proved. The readout order proof of the
-  buffer is bounded at depth 12, which is not shown to be enough.
+  checked in simulation only. The final flag bound is proved. An assume-guarantee split, with the
+  allocator replaced by its contract so that these proofs can be made unbounded, was started and has
+  not landed. The slot allocator's own properties (no slot offered twice, the pool split exactly,
+  group counts consistent, every request served) run as SVA in simulation (`formal_dedup_alloc`)
+  and have no proof: a k-induction had not finished after 15 minutes and a bounded run needed
+  more than five minutes for its seventh step (`formal/README.rst`).
 - Event queue entries are freed in event order. An event held at L2 keeps `busy_o` high once
   `2 * EVENTS` later events have arrived, even with free buffer slots, until its L2 strobe (or a
   later one that marks it lost) arrives.
@@ -228,7 +251,17 @@ Each figure names the target that measured it. Targets of the requirements are g
   exercised on the intermediate values of the fit (`top_case_saturation`, `top_pt_saturation`).
 - The later-work items of the requirements (neighbour-sector exchange, charge-based PID, displaced
   tracks, SECDED and triplicated configuration, deflection-offset histograms) are not built. The
-  exchange is specified in section "Segment exchange" of the interface specification and of the
-  microarchitecture, and the tests that its design review asks for are not written. Its collector
-  `tt_xchg_out` is built and tested as a unit, but the top does not instantiate it, and the link
-  inputs do not yet drive its edge, deadline and close ports.
+  exchange is in progress. Its specification (section "Segment exchange" of the interface
+  specification and of the microarchitecture) has had two reviews and a model check (rows XR-1 to
+  XR-12 and XM-1 to XM-5 of the design review), and its collector `tt_xchg_out` and receiver
+  `tt_xchg_in` pass their unit tests against the exchange reference model. The top does not
+  instantiate them yet, and the link inputs, sorters, sequencer, remover, fit, decision,
+  configuration and formatter do not yet carry the imports, the source field, the ownership rule,
+  the new registers or the scheduled commit. The top-level, ring and latency tests that the design
+  review names are owed and not written, and the exchange's share of the efficiency and exactly-once
+  targets is not measured.
+- The exchange reference model and the three-sector generator come from one reading of the
+  specification, so their agreement is weaker evidence than two independent implementations
+  would give. The model does not
+  track with imports (streams, candidates and fit with the source field), so ownership is checked
+  on generator truth tracks only.
