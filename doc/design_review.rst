@@ -164,8 +164,9 @@ A second reading, with only the requirements, the exchange part of the specifica
 exchange section of the microarchitecture, added rows XR-6 to XR-12, and both documents were fixed
 again. The XM rows are the counterexamples of the Murphi models of the exchange, which were run on
 that specification before any RTL (section "Segment exchange models" of the event lifecycle model
-notes). Each was fixed in the specification. The exchange is not built, so none of the tests in the
-last column exists yet. Each of them is owed and not yet built.
+notes). Each was fixed in the specification. The exchange units are built and tested alone but
+not yet wired into the top, so the tests in the last column exist only where the row names a unit
+test that passes. Every other test there is owed and not yet built.
 
 .. list-table::
    :header-rows: 1
@@ -230,7 +231,7 @@ last column exists yet. Each of them is owed and not yet built.
      - low
      - ``EVENTS`` = 16, and 30 not-processed pretriggers arrive during processed event k. The links of k close at c and its marker leaves by c+13, while the 30 header and marker pairs take until about c+73. Pretrigger k+31 at c+26 is processed, and its edge words reach the collector from about c+29 while 23 older entries still wait, against the stated rule that only the oldest entry has data. Had the data of k itself still waited behind older control beats, the FIFO of ``EDGE_SEGS + 2`` beats would have held two events and overflowed, and a beat of the later event would have waited past ``D_MAX``.
      - The lane FIFO holds the data and marker of a processed event while older control beats leave from the list, and the header leaves from the list ahead of its data. The bank rule lets at most two processed events have data waiting, so the FIFO has ``2 * EDGE_SEGS + 2`` beats and ``D_MAX`` gains an ``EDGE_SEGS`` term, 85 cycles at the default build (section "Collector" of the microarchitecture, section "Forwarding bound" of the interface specification). The latency budget uses ``D_FWD`` and is unchanged.
-     - Owed, not yet built: top_xr11_backlog (this case, and a processed event whose data waits behind 30 control pairs when the next processed event starts, with the FIFO assertion on and every beat within ``D_MAX``).
+     - xchg_out_xr11_backlog at unit level (30 not-processed events between two processed ones, passes). Owed, not yet built: top_xr11_backlog (this case, and a processed event whose data waits behind 30 control pairs when the next processed event starts, with the FIFO assertion on and every beat within ``D_MAX``).
    * - XR-12
      - low
      - Three meetings had no stated outcome. A ``COMMIT_AT`` write while an immediate commit is pending. A data beat or a newer header at the port in the lane's timeout cycle, which could be imported or dropped and close the event as missing or as timed out (status bit +1 or +2, counter 8 or 9). An edge word that is both past ``EDGE_SEGS`` and after the deadline (counter 12 or 13, and which marker flag).
@@ -240,24 +241,24 @@ last column exists yet. Each of them is owed and not yet built.
      - high
      - A processed event with the output enabled still has a link open at the deadline. A word that was at its port in the cycle before the deadline is still in the three cycles of ``edge`` when the collector, comparing the cycle with the deadline itself, queues the marker. The word then reaches a closed exchange event, where it can neither be forwarded nor be left out under a flag, so XR-1 no longer holds.
      - The link input delays the deadline pulse with the edge words, and the collector closes at the deadline only on that pulse. The ``deadline`` flag and output status bit +6 now mean that the exchange event was closed at the deadline (section "Sending" of the interface specification, section "Collector" of the microarchitecture).
-     - Owed, not yet built: xchg_out_xm1_deadline_word (words at the port in the cycle before the deadline and in the deadline cycle, links still open), top_xm1_deadline_word (the same at the top level, checked against the model).
+     - xchg_out_xm1_deadline_word at unit level (words at the port in the cycle before the deadline and in the deadline cycle, links still open; passes). Owed, not yet built: top_xm1_deadline_word (the same at the top level, checked against the model).
    * - XM-2
      - high
      - The host writes ``COMMIT_AT`` N to sector s, and its write to s+1 arrives after the pretrigger of N. Sector s swaps at N and s+1 at the next pretrigger. Event N closes clean on both sides of the lane on different settings, and neither block sets ``xchg_error``, so a boundary track can be reported twice or by neither.
      - The marker carries the sender's ``CFG_ID`` in bits 20:13. A receiver flags a matching marker with another ID as a configuration mismatch in ``xchg_error``, side status bit +3 and exchange counter 14. The host gives every configuration one ``CFG_ID`` in every block and writes ``COMMIT_AT`` to every block before the pretrigger of N (sections "Receiving" and "Exactly once" of the interface specification).
-     - Owed, not yet built: ring_xm2_commit_split (three blocks, ``COMMIT_AT`` reaching the middle one after the pretrigger of N, every event up to its swap flagged on both sides of each lane), xchg_in_xm2_cfg_id.
+     - xchg_in_xm2_cfg_id and xchg_out_xm2_cfg_id at unit level (pass). Owed, not yet built: ring_xm2_commit_split (three blocks, ``COMMIT_AT`` reaching the middle one after the pretrigger of N, every event up to its swap flagged on both sides of each lane).
    * - XM-3
      - low
      - A header is at ``xin`` in the cycle of its own pretrigger. It reaches the check stage in the cycle of ``ev_open``, before the awaited register is written, and is dropped as unawaited, against the rule that it matches. Two blocks built to the specification never send a header that early, so only a testbench or a skewed neighbour reaches this case.
      - The check stage takes the awaited number from ``ev_open`` in the cycle in which ``ev_open`` writes the register (section "Receiver" of the microarchitecture).
-     - Owed, not yet built: xchg_in_xm3_header_at_pretrigger.
+     - xchg_in_xm3_header_at_pretrigger at unit level (passes).
    * - XM-4
      - medium
      - A matching marker is at ``xin`` in the timeout cycle. The timer of the awaited register fires in that cycle while the check stage still holds the beat of the cycle before, so the event closes with the timeout and the marker is dropped, against the rule that it closes the event without the timeout. A healthy neighbour then gets ``xchg_error`` for nothing.
      - The timer is compared with the port cycle of the beat in the check stage, and the timeout is applied after the beat. A data beat in the timeout cycle is imported (section "Receiving" of the interface specification, section "Receiver" of the microarchitecture).
-     - Owed, not yet built: xchg_in_xm4_timeout_cycle (a marker, a data beat and a newer header in the timeout cycle, and a marker one cycle after it).
+     - xchg_in_xm4_timeout_cycle at unit level (a marker, a data beat and a newer header in the timeout cycle; passes).
    * - XM-5
      - high
      - A data beat is at ``xin``, and the event closes a few cycles later or in the same cycle, by its marker or by the timeout. The close goes from the check stage to the side AND and ``xin_close`` at once. The sequencer closes the input and raises ``fe_start`` while the import is still in the transform and projection stages, because ``import_idle`` sees only the queue. The import enters the stream during the walk, or after ``fe_done`` in the stream of the next processed event.
      - The close of a lane travels the datapath behind its last import, and the sequencer sees ``xin_close`` eight cycles after the closing beat or the timeout cycle (section "Receiver" of the microarchitecture).
-     - Owed, not yet built: xchg_in_xm5_close_behind_import (a data beat followed by the marker, and by the timeout, with ``fe_start`` checked against the last import), top_xm5_import_at_close.
+     - xchg_in_xm5_close_behind_import at unit level (the close eight cycles after the closing beat and after the last import; passes). Owed, not yet built: top_xm5_import_at_close, which checks ``fe_start`` against the last import in the top.
