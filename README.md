@@ -162,8 +162,8 @@ here against the 720 s of the table above, so CPU times of separate runs compare
 
 No test was shortened. Apart from `top_reconfig_acceptance`, whose 2,000 events and 50 rewrites
 are the acceptance target of the requirements, every test of these testbenches took at most 67 s,
-so shorter tests would have saved little next to the builds. The whole suite and `.ci/run` were
-not run after the change, so the new time of the test step is not measured.
+so shorter tests would have saved little next to the builds. The clean-clone run below measured
+the test step after the change.
 
 The mutant step builds the unit testbenches of the table without counters, runs every named test
 on the unchanged RTL, then rebuilds one testbench per mutant through `ccache`, one mutant per core.
@@ -171,23 +171,22 @@ The runner follows a row's line through the history of the RTL when it has moved
 to the row's text when the history is shallow.
 
 A clean-clone run of `.ci/run` with an empty HOME on the 8-core machine took these times. The
-simulator ran a second copy of the suite on two cores during most of the test step, so the test
-time is longer than on a quiet machine.
+machine was not quiet: the formal solvers of two other jobs ran during the whole run, and a
+gate-level run (`make gls`) during part of the test step. The clone had the allocator's proof job
+removed, as the tree has it now.
 
 | step | result | time | measured by |
 |---|---|---|---|
-| lint, six builds | passed | 235 s | `.ci/run` |
-| test, 130 tests in 18 testbenches with coverage counters | 130 passed | 2,544 s | `.ci/run` |
-| coverage | failed on two exclusions whose lines had moved and on one cover point, since fixed (see below) | 5 s | `.ci/run` |
+| lint, six builds and the two exchange units | passed | 193 s | `.ci/run` |
+| test, 178 tests with coverage counters | 178 passed | 1,662 s | `.ci/run` |
+| coverage | passed | 5 s | `.ci/run` |
 | elab | passed | 7 s | `.ci/run` |
-| formal, twelve jobs | passed | 269 s | `.ci/run` |
-| mutants, 30 rows | 27 killed, 1 proved, 2 waived | 527 s | `.ci/run` |
-| total | | 3,588 s | `.ci/run` |
+| formal, twelve jobs | passed | 222 s | `.ci/run` |
+| mutants, 36 rows | 32 killed, 2 proved, 2 waived | 365 s | `.ci/run` |
+| total | passed | 2,458 s | `.ci/run` |
 
-The coverage failure was fixed by moving two exclusions to the lines that the `VERSION` register
-had shifted and by adding `top_reconfig_pinned`, and a second clean-clone run of `make test` and
-`make coverage` then passed (131 tests passed in 1,853 s with no other job on the machine, and
-coverage passed as in the row below).
+The test step dominates, and its builds dominate it (see above). The release run, before the
+larger C++ files, took 2,544 s for the test step of 130 tests and 3,588 s in all.
 
 ## Measured results
 
@@ -202,9 +201,9 @@ Each figure names the target that measured it. Targets of the requirements are g
 | efficiency, pt >= 3 GeV/c, five or more layers, 200 noise segments per event | 97.86% (504 of 515, misses printed) | 95% | `make test` (`physics_noise200`) |
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
-| line and branch coverage of the RTL | 100.0% of lines and 100.0% of branches (98.6% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
+| line and branch coverage of the RTL | 100.0% of lines and 99.8% of branches (99.0% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points; the two branches not hit are in `tt_xchg_in` and `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
 | formal proofs | 12 jobs: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), remover slots and claims and remover survivor set (bounded, depth 9, not enough), and, in simulation only, the slot allocator of the remover (see Known issues) | | `make formal` (`formal/README.rst`) |
-| mutants | 36 rows, 18 of them in control logic: 30 drawn at release 1.0 (27 killed, m09 proved equivalent by eqy, m03 and m29 waived) and 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in` (5 killed, m35 proved equivalent by eqy) | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`); the 6 new rows also `dv/mutants/run.py --ids m35,m36,m37,m38,m39,m40` |
+| mutants | 36 rows, 18 of them in control logic: 32 killed, m09 and m35 proved equivalent by eqy, m03 and m29 waived; 30 rows drawn at release 1.0 and 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in` | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`) |
 | synthesis per unit at the slow corner | every unit meets the clock in the report but `tt_dedup`, which misses by 219 ps (layout estimate +6 ps) on its two-stage slot allocator; `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`tt_dedup`: `make synth-unit-tt_dedup NUM_CORES=2`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +443 ps; `tt_finder` +70 ps | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
 | synthesis of the whole default build at the slow corner | 3,050,122 cells, 317,542 registers, 459,287 um2, no latch; -536.3 ps in the report (layout estimate -11 ps); of the 200 endpoints listed, 104 in the slot allocator, 78 in the fit pipelines, 17 in `tt_cfg` and 1 in a finder (`syn/README.rst`) | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
