@@ -66,6 +66,9 @@ report_worst_slack -max > $out_dir/timing.rpt
 report_tns -max >> $out_dir/timing.rpt
 report_checks -path_count 200 -format end >> $out_dir/timing.rpt
 report_checks -path_count 20 > $out_dir/paths.rpt
+# Every failing endpoint, so the count is not capped by the list above
+report_checks -path_count 1000000 -slack_max 0 -format end > $out_dir/violators.rpt
+report_checks -path_count 600 -slack_max 0 > $out_dir/failing_paths.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 
 # NETLIST

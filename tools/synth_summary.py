@@ -47,6 +47,7 @@ def main():
         timing = read(args.run_dir / "timing.rpt")
         area_text = read(args.run_dir / "area.rpt")
         log = read(args.run_dir / "synth.log")
+        violators = read(args.run_dir / "violators.rpt")
 
         cells = int(find(r"^cells (\d+)", results, "cell count in results.rpt"))
         registers = int(find(r"^registers (\d+)", results, "register count in results.rpt"))
@@ -61,6 +62,10 @@ def main():
 
     endpoints = re.findall(r"^Endpoint (\S+), slack (\S+), from (\S+)", timing, re.MULTILINE)
     failing = [(end, float(slack), start) for end, slack, start in endpoints if float(slack) < 0]
+    violating = re.findall(r"^Endpoint (\S+), slack (\S+), from (\S+)", violators, re.MULTILINE)
+    if any(float(slack) >= 0 for _, slack, _ in violating):
+        print("synth summary: violators.rpt lists an endpoint that meets the clock", file=sys.stderr)
+        return 1
     macros = {name: counts[name] for name in args.macros.split() if name in counts}
     latches = sum(count for name, count in counts.items() if LATCH_CELL.match(name))
 
@@ -71,6 +76,7 @@ def main():
         f"worst setup slack  {worst} ps (slow corner, ideal clock, wires by fan-out)",
         f"total neg. slack   {tns} ps",
         f"layout estimate    {estimate}",
+        f"failing endpoints  {len(violating)} in all (violators.rpt)",
         "macros             "
         + (", ".join(f"{name} x{count}" for name, count in sorted(macros.items())) or "none"),
         f"latches            {latches}",
