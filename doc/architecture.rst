@@ -101,10 +101,10 @@ storage (default build)          size                                       kept
 sorted streams                   18 x 128 entries x 37 bits                 flops
 segment store                    12 links x 2 banks x 64 x 25 bits          flops
 segment claims                   2 banks x 768 claims of 35 bits and valid  flops
-candidate slots                  2 banks x 237                              flops (live bit, generation, owner port)
-track records                    2 banks x 237 x 64 bits                    one two-port register file per result port (9)
+candidate slots                  2 banks x 255                              flops (live bit, generation, owner port)
+track records                    2 banks x 255 x 64 bits                    one two-port register file per result port (9)
 segment rings                    12 x (16 slots x 64 words x 32 bits)       single-port SRAM, even and odd banks
-track ring                       16 slots x 238 x 64 bits                   single-port SRAM, even and odd banks
+track ring                       16 slots x 256 x 64 bits                   single-port SRAM, even and odd banks
 fit tables                       2 banks x 64 masks x 14 coefficients x 16  flops
 merger queue                     196 x 64 bits, with the last flag          two-port register file, flag and head in flops
 ===============================  =========================================  ==============================================
@@ -227,116 +227,135 @@ Slot allocation
 ~~~~~~~~~~~~~~~
 
 Each bank has its own pool of ``SLOTS`` candidate slots and its own allocator. Every port keeps a
-reservation queue of up to three slots per bank. The port is ready for a bank when its queue for
-that bank is not empty, and an accepted candidate takes the head entry. Nothing else of the intake
-reaches the allocator: what a port asks for is decided from registered state alone.
+reservation queue of up to two slots per bank. The port is ready for a bank when its queue for that
+bank is not empty, and an accepted candidate takes the head entry.
 
-The allocator works in two stages, each one cycle long, on groups of 16 consecutive slots. The last
-group may be shorter (13 slots at the default build, 11 at the ``large`` build). It keeps these
-registers per bank:
+The allocator keeps the free slots as a vector and their number as prefix sums over groups of four
+consecutive slots. The last group may be shorter (three slots at the default build). The prefix
+sums are registers, so a pick compares them with the requester's number and never adds up the
+pool. Releases and bank clears reach the vector and the sums through a registered pipeline of three
+stages. The registers of one bank are:
 
 =================  ===================  ==========================================================
 register           reset value          meaning
 =================  ===================  ==========================================================
-free vector        all ones             one bit per slot, set while the slot is free: not live,
-                                        not in S1 or S2, not in a reservation queue and not yet
-                                        picked by the slot stage
-group counts       the size of the      per group, the free slots that the group stage has not
-                   group                yet handed out
-queue, per port    empty                up to three reserved slots, head first
-pending, per port  0                    the port has a pick in the slot stage
-pick, per port     not reset            the group and the rank within the group handed to the
-                                        slot stage, valid while pending is set
-clear mark         0                    the bank was cleared in the previous cycle
+free vector        all ones             one bit per slot, set while the slot is free or its
+                                        release is in stage R2 or R3
+prefix sums        the pool up to the   ``C[g]``, the counted free slots of groups 0 to g. A slot
+                   end of each group    is counted once its release has left R3
+request, per port  0                    the port asks for a slot in this cycle
+order, per port    not reset            the number of requesting ports below this one
+requests           0                    R, the number of requesting ports
+queue, per port    empty                up to two reserved slots, head first
+release R1         0                    one bit per slot, the slots released in the cycle before
+release R2         0                    per group, partial prefix sums of R1
+release R3         0                    per group, the prefix sums ``Q[g]`` of R1's slots
+clear mark         0                    kept in the remover, the bank's ``ev_open`` of the cycle
+                                        before
 =================  ===================  ==========================================================
 
-Release vector. In one cycle S2 can give back the slot of every port and request several drops of
-one live holder, for example when five candidates each take a claim of the same holder. All
-give-backs and drops of a bank in a cycle are ORed into one release vector. The free bits, the
-generation raise (by one) and the group-count increments are all derived from that vector, so a
-slot is returned once however many requests named it.
+Request stage. A port requests when its queue count, less the entry it takes in this cycle, plus
+its request register is below two. The requests are numbered in port order, and the request bit,
+the number and the count R are registered for the next cycle. Nothing is held off around a bank
+clear.
 
-Group stage (cycle t). A port requests a slot when its queue count plus its pending bit is below
-three. The requesters are numbered in port order, and with R requests the k-th requester gets the
-k-th free slot in group order. Prefix sums ``C[g]`` of the registered group counts give its group g
-(``C[g-1] <= k < C[g]``) and its rank ``k - C[g-1]`` in that group. Each group count drops by the
-number of picks it handed out, ``min(count[g], max(0, R - C[g-1]))``, and rises by the number of
-its slots in the release vector of the cycle.
+Pick stage (one cycle). The requester with number k is served when ``k < C[G-1]``. Its group g is
+the first with ``C[g] > k`` and its rank in the group is ``k - C[g-1]``, below four. It takes the
+free slot of that rank among the four bits of its group in the free vector. The slot is written to
+the tail of the port's queue and its free bit is cleared. Each prefix sum becomes
 
-Slot stage (cycle t+1). Each pending pick takes the slot of its rank among the set bits of its
-group in the free vector. The slot is written to the tail of the port's queue, and its free bit is
-cleared. The slots of the release vector of cycle t set their free bits at the end of t.
+``C[g] <- (C[g] >= R ? C[g] - R : 0) + Q[g]``
 
-The two stages read registers only. The loop through the group counts holds a prefix sum over the
-groups (15 at the default build). The loop through the free vector holds a rank select within one
-group of 16 slots, and no search over the pool.
+because the first R counted slots in group order were handed out and the slots of R3 are counted
+from now on. An unserved request sets no queue entry and raises ``short``, and the port asks again
+in the next cycle.
 
-Why the picks are distinct. Outside the cycle after a bank clear, the free bits of group g always
-number ``count[g]`` plus the picks of g in the slot stage, and an assertion checks this in every
-cycle. So at the start of cycle t+1 the free vector of group g holds the slots counted in
-``count[g]`` at cycle t, plus the slots released in cycle t. The group stage handed out at most
-``count[g]`` ranks of g, each once, so every rank exists in the free vector when the slot stage
-reads it, and two picks of one group have two ranks and get two slots. This holds because the
-group count and the free vector take the same release vector in the same cycle, and a group count
-is lowered in the cycle of the hand-out, one cycle before the free bit is cleared.
+Release pipeline. S2 gives back the slot of every port that is not live and requests drops of live
+holders, several of them naming one slot, for example when five candidates each take a claim of
+the same holder. All of them are ORed into one release vector, so a slot is returned once however
+many requests named it. The vector is registered in R1. At the end of the R1 cycle it sets its
+free bits, and the remover raises the generation of each slot (by one). R2 counts the released
+slots of each group and adds up the first half of the prefix over the groups, and R3 the second
+half. The sums of R3 enter the prefix sums at the end of the R3 cycle.
 
-Rate. A port that accepts in every cycle requests in every cycle and gets its slot two cycles
-later, so its queue holds one entry at the start of each cycle and the port never waits. After a
-pause its queue refills to three. ``rsv_valid`` of a port is the non-empty flag of its queue.
+Loops. Every register that feeds itself, directly or through other registers of the same cycle,
+closes one of the loops below. Each holds at most one add, subtract or compare on counts of eight
+bits, plus muxes and one-hot logic. The prefix sums reach ``SLOTS``, so they have ten bits at the
+``large`` build and eight at every other shipped build.
 
-Pool size. At the group stage of cycle t the slots of one bank that are not counted free are:
+================  ==============================  ===========================================================
+loop              state                           logic in the loop
+================  ==============================  ===========================================================
+prefix sums       ``C[g]``                        one compare with R beside one three-input add
+                                                  (``C[g] - R + Q[g]``), then a two-way mux
+free vector       free bits                       the group mux, the rank select among four bits and the
+                                                  slot decode (muxes and one-hot logic), then an AND-OR
+pick into free    ``C``, order to free and queue  one compare (``k < C[g]``), then the one-hot first group,
+                                                  muxes and the rank select
+requests          queue count, request            one add and compare of two-bit counts
+================  ==============================  ===========================================================
 
-* the live slots, at most ``LINKS * SEGS_PER_LINK / 4``, because live candidates hold disjoint
-  claims on at least four layers;
-* the slots in S1 and S2, at most ``2P`` (a slot given back or dropped in S2 is free from the next
-  cycle, and counted here until then);
-* per port, the queue entries, the pending pick and the request of the cycle, at most three
-  together by the request rule, so at most ``3P``. The slot that S0 takes in cycle t is still a
-  queue entry in that cycle.
+The other paths run forward and hold no loop: the numbering of the requests (a prefix count of ``P``
+bits into the order registers), the release pipeline from S2 to R1 (the OR of the give-backs and
+drops), from R1 to R2 (a count of four bits per group and half of the prefix over the groups) and
+from R2 to R3 (the other half).
 
-Every request of the cycle therefore finds a counted free slot when
+Why the picks are distinct. The free bits of group g always number the counted slots of g
+(``C[g] - C[g-1]``) plus its slots in R2 and R3, and an assertion checks this in every cycle. The
+requests served from group g take distinct ranks below ``C[g] - C[g-1]``, so each rank exists among
+the free bits and two picks never take one slot. A slot in R2 or R3 is free and can be picked before
+it is counted. That keeps the rule, because the pick clears one free bit and lowers one count, and
+the release later raises the count without touching the vector.
 
-``SLOTS = LINKS * SEGS_PER_LINK / 4 + 5P``
+Rate. A port that accepts in every cycle holds one queue entry and one request at the start of each
+cycle, so it requests again in every cycle, gets its slot in the next and never waits. After a pause
+its queue refills to two. ``rsv_valid`` of a port is the non-empty flag of its queue.
 
-which is 237 at the default build (``P = 9``), 79 at ``l4s32e8`` (``P = 3``) and 587 at the
-``large`` build (``P = 15``). The pool size of the earlier allocator was the same, so the
-decision's record files and owner indices keep their sizes.
+Pool size. In the pick stage of cycle t the slots of one bank that are not counted are:
+
+* the live slots and the slots released by S2 in cycles t-3 to t-1, which sit in R1, R2 or R3.
+  Every one of them was live in cycle t-3 or entered S2 in one of those three cycles, so together
+  they number at most ``LINKS * SEGS_PER_LINK / 4 + 3P``. Live candidates hold disjoint claims on
+  at least four layers, and S2 holds at most P candidates a cycle;
+* the slots in S1 and S2, at most ``2P``;
+* per port, the queue entries and the request of the cycle, at most two together by the request
+  rule, so at most ``2P``. The slot that S0 takes in cycle t is still a queue entry in that cycle.
+
+Every request of the cycle therefore finds a counted slot when
+
+``SLOTS = LINKS * SEGS_PER_LINK / 4 + 7P``
+
+which is 255 at the default build (``P = 9``), 85 at ``l4s32e8`` (``P = 3``), 53 at the ``small``
+build and 617 at the ``large`` build (``P = 15``). The prefix sums of the default build fit eight
+bits. The decision's record files hold ``2 x SLOTS`` entries, 510 at the default build, in four
+register files of 128 entries per port as before, and the track ring keeps ``SLOTS`` rounded up to
+even per event (256).
 
 Bank clear. The clear comes with the bank's next processed ``ev_open``. No candidate of the bank is
-then in S0, S1 or S2, and no slot of the bank is released, which an assertion checks. In the clear
-cycle:
+then in S0, S1 or S2 and none is released in that cycle, which an assertion checks. In the clear
+cycle the remover empties the live set of the bank, makes every claim of the bank invalid and keeps
+the generations. The allocator sees the clear one cycle later, from the remover's clear mark. In
+that cycle it puts into R1 every slot of the bank that is not free, not in a reservation queue, not
+picked in the cycle and not already in R1. These are the live slots of the previous event and the
+slots that S2 released in the cycle of the clear, if any. They return through the release pipeline
+like any other release, so the prefix sums are never reloaded and no request is held off. A live
+slot returns to the pool at the clear without a generation raise.
 
-* the live set of the bank is emptied and every claim of the bank is made invalid;
-* the free vector becomes every slot that is neither in a reservation queue nor picked by the slot
-  stage in that cycle, so the reserved slots and the picks in flight stay valid and the live slots
-  of the previous event return to the pool;
-* the generations are kept.
+That is safe because nothing that names a slot and generation of the previous event outlives the
+clear. The claims of the bank are invalid, and the decision drops the result flags of the bank on
+the same ``ev_open``. No fit of the bank is in flight either, because the bank is released only
+after the decision has the result of every live candidate, and every other fit of the event was
+issued no later than the last live one. An assertion checks that no slot is both free and live.
 
-The group stage of the bank takes no request in the clear cycle and in the next: it hands out
-nothing, sets no pending pick and raises no ``short``. The slot stage of the next cycle therefore
-has no pick, and the group counts are loaded from the free vector at the end of that cycle.
+After reset every port requests in the first cycle and holds a reservation from the third. An
+assertion in ``tt_top`` checks that no candidate of a bank is offered in the clear cycle or the
+seven cycles after it. The allocator does not need that pause, but the remover's own clear does.
 
-A live slot returns to the pool at the clear without a generation raise. This is safe because
-nothing that names a slot and generation of the previous event outlives the clear. The claims of
-the bank are invalid, and the decision drops the result flags of the bank on the same
-``ev_open``. No fit of the bank is in flight either, because the bank is released only after the
-decision has the result of every live candidate, and every other fit of the event was issued no
-later than the last live one. An assertion checks that no slot is both free and live.
-
-First candidate after a clear. A port whose queue is empty at the clear (in the first cycles after
-reset) requests in the second cycle after the clear and holds a reservation from the fourth. A
-port whose queue is not empty is ready throughout. The first candidate of an event can reach the
-remover in the eighth cycle after its ``ev_open`` at the earliest. A link closes the event no
-sooner than the cycle after ``ev_open``, and its close leaves the link input three cycles later.
-The sequencer registers the close and then ``fe_start``, and the finder's lane and lane queue add
-two more cycles. An assertion in ``tt_top`` checks that no candidate of a bank is offered in the
-clear cycle or the seven cycles after it, so the pause of the clear never stalls a lane.
-
-Faults. An assertion checks in every cycle that the group counts cover the requests. A request that
-finds no counted slot is not served. It sets no pending pick and raises ``short``, and the port
-requests again in the next cycle because its queue count and pending bit are unchanged. A fault in
-the counts then stalls a lane instead of losing a candidate. The pool size rules this out, no test
-can reach it, and its line is excluded from coverage.
+Faults. An assertion checks in every cycle that the prefix sums cover the requests. A request that
+finds no counted slot is not served and raises ``short``, and the port requests again in the next
+cycle because its queue count is unchanged. A fault in the counts then stalls a lane instead of
+losing a candidate. The pool size rules this out, no test can reach it, and its line is excluded
+from coverage.
 
 Latency bound
 ~~~~~~~~~~~~~
@@ -648,7 +667,7 @@ Every size that follows from the number of segments of an event counts the impor
 hold disjoint claims on at least four layers, and an event has at most
 ``LINKS * SEGS_PER_LINK + 2 * LAYERS * EDGE_SEGS`` segments, so at most
 ``(LINKS * SEGS_PER_LINK + 2 * LAYERS * EDGE_SEGS) / 4`` candidates are live. The slot pool is that
-live bound plus the in-flight margin of section "Slot allocation", which is ``5P`` today.
+live bound plus the in-flight margin of section "Slot allocation", which is ``7P``.
 
 =====================  ========================================================  =========================
 size                   value                                                     default build
@@ -656,14 +675,14 @@ size                   value                                                    
 stream depth           ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS``                     144 (128)
 stream entry           subchannel, yproj, alpha, source 2, index, forwarding 5   43 bits (37)
 live bound             ``(LINKS * SEGS_PER_LINK + 2 * LAYERS * EDGE_SEGS) / 4``  216 (192)
-candidate slot pool    live bound plus the in-flight margin                      261 (237)
+candidate slot pool    live bound plus the in-flight margin                      279 (255)
 claim store            ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS`` per layer and bank  2 banks x 864 (768)
 arrival count ``seq``  ``ceil(log2(2 * SEGS_PER_LINK))``                         7 bits (7)
 rank position          ``ceil(log2(2 * SEGS_PER_LINK + 4 * EDGE_SEGS))``         8 bits (7)
 compact rank           hits 4, channel 2, lane 3, position                       17 bits (16)
 claim                  compact rank, slot, generation                            37 bits (35)
-record files           2 banks x slot pool, one register file per port           2 x 261 x 64 bits
-track ring slot        slot pool rounded up to even                              262 records (238)
+record files           2 banks x slot pool, one register file per port           2 x 279 x 64 bits
+track ring slot        slot pool rounded up to even                              280 records (256)
 merger queue           slot pool plus 3, at least 200                            264 beats
 import stores          2 sides x 2 banks x ``LAYERS * EDGE_SEGS`` x 26 bits      2 x 2 x 48 entries
 =====================  ========================================================  =========================
