@@ -273,8 +273,8 @@ in the next cycle.
 Release pipeline. S2 gives back the slot of every port that is not live and requests drops of live
 holders, several of them naming one slot, for example when five candidates each take a claim of
 the same holder. All of them are ORed into one release vector, so a slot is returned once however
-many requests named it. The vector is registered in R1. At the end of the R1 cycle it sets its
-free bits, and the remover raises the generation of each slot (by one). R2 counts the released
+many requests named it. S2 raises the generation of each of these slots by one, as before. The
+vector is registered in R1, and at the end of the R1 cycle it sets its free bits. R2 counts the released
 slots of each group and adds up the first half of the prefix over the groups, and R3 the second
 half. The sums of R3 enter the prefix sums at the end of the R3 cycle.
 
