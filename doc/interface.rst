@@ -194,8 +194,9 @@ order. After a swap the old active bank, now the shadow, stays locked until its 
 Then the new active bank is copied into it in one cycle, so the shadow again equals the committed
 configuration and software edits accumulate. An APB write to a banked register or table waits with
 ``PREADY`` low while the shadow is locked, while the copy is pending or while a commit is pending. The
-wait is bounded by the longest event in flight. Reads never wait. A commit in the same cycle as an
-end-of-event marker has no special effect, because the marker's event already holds its bank.
+wait is bounded by the longest event in flight. Reads are never held by the lock. A commit in the same
+cycle as an end-of-event marker has no special effect, because the marker's event already holds its
+bank.
 
 Arithmetic
 ----------
@@ -466,6 +467,42 @@ n    link counter
 4    capacity drops
 5    timeouts
 ===  ==========================================
+
+Access timing
+~~~~~~~~~~~~~
+
+Every APB transfer has a setup phase of one cycle (``PSEL`` high, ``PENABLE`` low) and an access
+phase of one or more cycles. The wait states of a transfer are the cycles with ``PSEL`` and
+``PENABLE`` high and ``PREADY`` low, counted from the first cycle after the setup phase. The
+transfer completes in its access cycle, the one cycle with ``PREADY`` high, so a transfer with n
+wait states completes n + 1 cycles after its setup phase. ``PRDATA`` and ``PSLVERR`` are valid in
+the access cycle.
+
+==========================================================  ===========
+access                                                      wait states
+==========================================================  ===========
+read or write of a direct register or counter (RO, WO, RW)  1
+read of a banked register (B)                               1
+write of a banked register (B)                              1 + H
+read of a table entry (T)                                   3
+write of a table entry (T)                                  3 + H
+read or write of an unmapped address below ``0x4000``       1
+read of an unmapped address from ``0x4000`` up              3
+write of an unmapped address from ``0x4000`` up             3 + H
+==========================================================  ===========
+
+H is the number of cycles of the access phase, counted from the first, in which the shadow is
+locked, the copy is pending or a commit is pending (``STATUS[1]`` or ``STATUS[2]`` set). These
+cycles come first, because no commit can be written while the transfer waits, so H is zero when
+the shadow is free in the first cycle of the access phase. The addresses from ``0x4000`` up belong
+to the tables, so an unmapped one among them is answered over the table bus with the timing of a
+table entry.
+
+A read of a register or counter returns its content in the first cycle of the access phase, and a
+read of a table entry its content in the second. A write to a register takes effect at the end of
+its access cycle, so the swap that a ``COMMIT`` write requests comes in the next cycle at the
+earliest. A transfer that is already in its access phase when the block leaves reset is served as
+if its setup phase were the first cycle after reset.
 
 Where requests meet
 -------------------
