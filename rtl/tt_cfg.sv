@@ -79,9 +79,10 @@ module tt_cfg
     ACCESS_ERROR
   } access_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     APB_IDLE,
-    APB_ACCESS,
+    APB_DECODE,
+    APB_HOLD,
     APB_TABLE,
     APB_DONE
   } apb_state_e;
@@ -96,6 +97,25 @@ module tt_cfg
     value.budget      = TIME_W'(192);
     return value;
   endfunction
+
+  // APB REQUEST
+  // Register the setup phase, so that no APB input reaches the address decode.
+  apb_state_e state_q;
+  logic [15:0] addr_q;
+  logic write_q;
+  logic [31:0] wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_q  <= '0;
+      write_q <= 1'b0;
+      wdata_q <= '0;
+    end else if (state_q == APB_IDLE && psel_i) begin
+      addr_q  <= paddr_i;
+      write_q <= pwrite_i;
+      wdata_q <= pwdata_i;
+    end
+  end
 
   // ADDRESS DECODE
   // Byte lanes below the word are ignored, so an unaligned address selects its word.
@@ -116,20 +136,20 @@ module tt_cfg
   logic is_banked_single;
   access_e access_kind;
 
-  assign word_addr = paddr_i[15:2];
-  assign layer_sel = paddr_i[4:2];
-  assign zsel_layer = paddr_i[8:6];
-  assign padrow_sel = paddr_i[5:2];
-  assign cond_sel = paddr_i[6:4];
-  assign cond_field = paddr_i[3:2];
-  assign link_field = paddr_i[4:2];
-  assign event_field = paddr_i[5:2];
+  assign word_addr = addr_q[15:2];
+  assign layer_sel = addr_q[4:2];
+  assign zsel_layer = addr_q[8:6];
+  assign padrow_sel = addr_q[5:2];
+  assign cond_sel = addr_q[6:4];
+  assign cond_field = addr_q[3:2];
+  assign link_field = addr_q[4:2];
+  assign event_field = addr_q[5:2];
 
-  assign is_event_counter = paddr_i[15:6] == 10'h001 && event_field < 4'(EVENT_COUNTERS);
-  assign is_proj = paddr_i[15:5] == 11'h082;
-  assign is_window = paddr_i[15:5] == 11'h084;
-  assign is_cond = paddr_i[15:7] == 9'h022 && cond_field != 2'd3;
-  assign is_zsel = paddr_i[15:9] == 7'h0A;
+  assign is_event_counter = addr_q[15:6] == 10'h001 && event_field < 4'(EVENT_COUNTERS);
+  assign is_proj = addr_q[15:5] == 11'h082;
+  assign is_window = addr_q[15:5] == 11'h084;
+  assign is_cond = addr_q[15:7] == 9'h022 && cond_field != 2'd3;
+  assign is_zsel = addr_q[15:9] == 7'h0A;
   assign is_banked_single = {word_addr, 2'b00} inside {ADDR_CFG_ID, ADDR_LINK_ENABLE, ADDR_TIMEOUT,
                                                        ADDR_EVENT_LIMIT, ADDR_BUDGET};
 
@@ -137,7 +157,7 @@ module tt_cfg
 
   // Link counters sit at 0x0100 to 0x02FF, six words in every 32-byte group
   logic link_counter_hit;
-  assign link_counter_hit = paddr_i[15:10] == 6'd0 && paddr_i[9:8] != 2'd0 && paddr_i[9:8] != 2'd3
+  assign link_counter_hit = addr_q[15:10] == 6'd0 && addr_q[9:8] != 2'd0 && addr_q[9:8] != 2'd3
       && link_field < 3'(LINK_COUNTERS);
 
   always_comb begin
@@ -148,7 +168,7 @@ module tt_cfg
       access_kind = ACCESS_DIRECT;
     end else if (is_banked_single || is_proj || is_window || is_cond || is_zsel) begin
       access_kind = ACCESS_BANKED;
-    end else if (paddr_i[15:14] != 2'b00) begin
+    end else if (addr_q[15:14] != 2'b00) begin
       // The table owner answers gaps in its range with an error
       access_kind = ACCESS_TABLE;
     end else begin
@@ -157,7 +177,7 @@ module tt_cfg
   end
 
   logic [3:0] link_counter_sel;
-  assign link_counter_sel = 4'(paddr_i[9:5] - 5'd8);
+  assign link_counter_sel = 4'(addr_q[9:5] - 5'd8);
 
   // BANK STATE
   logic active_q;
@@ -322,37 +342,26 @@ module tt_cfg
   endfunction
 
   // APB STATE MACHINE
-  apb_state_e state_q;
+  // The first access cycle decodes the registered address. PREADY comes from the state alone.
   access_e access_q;
   logic [31:0] rdata_q;
   logic error_q;
   logic table_valid_q;
-  logic access_write;
+  logic held;
+  logic table_issue;
   logic direct_write;
   logic banked_write;
-  logic table_issue;
+
+  assign held = write_q && write_blocked;
 
   always_comb begin
-    pready_o = 1'b0;
     table_issue = 1'b0;
     unique case (state_q)
-      APB_ACCESS: begin
-        unique case (access_q)
-          ACCESS_BANKED: pready_o = !(pwrite_i && write_blocked);
-          ACCESS_TABLE: table_issue = !(pwrite_i && write_blocked);
-          default: pready_o = 1'b1;
-        endcase
-      end
-      APB_DONE: pready_o = 1'b1;
-      default:  pready_o = 1'b0;
+      APB_DECODE: table_issue = access_kind == ACCESS_TABLE && !held;
+      APB_HOLD: table_issue = access_q == ACCESS_TABLE && !held;
+      default: table_issue = 1'b0;
     endcase
   end
-
-  assign access_write = state_q == APB_ACCESS && psel_i && penable_i && pwrite_i && pready_o;
-  assign direct_write = access_write && access_q == ACCESS_DIRECT;
-  assign banked_write = access_write && access_q == ACCESS_BANKED;
-  assign prdata_o = rdata_q;
-  assign pslverr_o = pready_o && error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -364,26 +373,34 @@ module tt_cfg
     end else begin
       unique case (state_q)
         APB_IDLE: begin
-          if (psel_i) begin
-            state_q  <= APB_ACCESS;
-            access_q <= access_kind;
-            rdata_q  <= pwrite_i ? '0 : read_data;
-            error_q  <= access_kind == ACCESS_ERROR;
-          end
+          if (psel_i) state_q <= APB_DECODE;
         end
-        APB_ACCESS: begin
+        APB_DECODE: begin
+          access_q <= access_kind;
+          rdata_q  <= write_q ? '0 : read_data;
+          error_q  <= access_kind == ACCESS_ERROR;
           if (table_issue) begin
             state_q       <= APB_TABLE;
             table_valid_q <= 1'b1;
-          end else if (pready_o) begin
-            state_q <= APB_IDLE;
+          end else if (held && access_kind inside {ACCESS_BANKED, ACCESS_TABLE}) begin
+            state_q <= APB_HOLD;
+          end else begin
+            state_q <= APB_DONE;
+          end
+        end
+        APB_HOLD: begin
+          if (table_issue) begin
+            state_q       <= APB_TABLE;
+            table_valid_q <= 1'b1;
+          end else if (!held) begin
+            state_q <= APB_DONE;
           end
         end
         APB_TABLE: begin
           if (tbl_rsp_i.ready) begin
             state_q       <= APB_DONE;
             table_valid_q <= 1'b0;
-            rdata_q       <= pwrite_i ? '0 : tbl_rsp_i.rdata;
+            rdata_q       <= write_q ? '0 : tbl_rsp_i.rdata;
             error_q       <= tbl_rsp_i.error;
           end
         end
@@ -392,19 +409,27 @@ module tt_cfg
     end
   end
 
+  // Writes take effect in the cycle with PREADY high, so a pretrigger in that cycle keeps the old
+  // bank after a commit.
+  assign pready_o = state_q == APB_DONE;
+  assign prdata_o = rdata_q;
+  assign pslverr_o = pready_o && error_q;
+  assign direct_write = pready_o && write_q && access_q == ACCESS_DIRECT;
+  assign banked_write = pready_o && write_q && access_q == ACCESS_BANKED;
+
   // TABLE BUS
   always_comb begin
     tbl_req_o       = '0;
     tbl_req_o.valid = table_valid_q;
-    tbl_req_o.write = pwrite_i;
-    tbl_req_o.addr  = paddr_i;
-    tbl_req_o.wdata = pwdata_i;
+    tbl_req_o.write = write_q;
+    tbl_req_o.addr  = addr_q;
+    tbl_req_o.wdata = wdata_q;
   end
 
   // COMMIT AND BANKS
   logic commit_write;
 
-  assign commit_write = direct_write && {word_addr, 2'b00} == ADDR_COMMIT && pwdata_i[0];
+  assign commit_write = direct_write && {word_addr, 2'b00} == ADDR_COMMIT && wdata_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -450,7 +475,7 @@ module tt_cfg
     end else if (copy) begin
       evcfg_q[shadow] <= evcfg_q[active_q];
     end else if (banked_write) begin
-      evcfg_q[shadow] <= write_banked(evcfg_q[shadow], word_addr, pwdata_i, layer_in_build);
+      evcfg_q[shadow] <= write_banked(evcfg_q[shadow], word_addr, wdata_q, layer_in_build);
     end
   end
 
@@ -464,8 +489,8 @@ module tt_cfg
       ctrl_q.slot_thresh  <= 6'd1;
       ctrl_q.queue_thresh <= 7'd1;
     end else if (direct_write && {word_addr, 2'b00} == ADDR_THRESH) begin
-      ctrl_q.slot_thresh  <= pwdata_i[5:0];
-      ctrl_q.queue_thresh <= pwdata_i[14:8];
+      ctrl_q.slot_thresh  <= wdata_q[5:0];
+      ctrl_q.queue_thresh <= wdata_q[14:8];
     end
   end
 
@@ -475,7 +500,7 @@ module tt_cfg
   logic counter_clear;
   logic [EVENT_COUNTERS-1:0][USERS_W-1:0] event_increment;
 
-  assign counter_clear = direct_write && {word_addr, 2'b00} == ADDR_CNT_CLEAR && pwdata_i[0];
+  assign counter_clear = direct_write && {word_addr, 2'b00} == ADDR_CNT_CLEAR && wdata_q[0];
 
   always_comb begin
     event_increment     = '0;
@@ -531,7 +556,7 @@ module tt_cfg
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{pstrb_i, pprot_i, link_count_i};
+  assign unused_inputs = ^{penable_i, pstrb_i, pprot_i, link_count_i};
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -546,6 +571,11 @@ module tt_cfg
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> psel_i && penable_i)
   else $error("PREADY outside an access phase");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i && state_q != APB_IDLE |->
+      addr_q == paddr_i && write_q == pwrite_i && wdata_q == pwdata_i)
+  else $error("APB transfer changed after its setup phase");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tbl_req_o.valid && !tbl_rsp_i.ready |=> tbl_req_o.valid && $stable(
