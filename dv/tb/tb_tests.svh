@@ -61,7 +61,7 @@ endtask
 task automatic pinned_commit(int offset);
   tt_tb_pin pin;
   longint setup = cycle + 2;
-  pin.cycle = setup + 1 + longint'(offset);
+  pin.cycle = setup + 1 + APB_REGISTER_WAITS + longint'(offset);
   pin.done = -1;
   pin.old_id = commits[commits.size()-1].cfg.cfg_id();
   pin.new_id = shadow.cfg_id();
@@ -435,7 +435,7 @@ task automatic test_commit_at_marker();
     target = cycle + 40;
     pinned_marker_event = ev.index;
     pinned_marker_cycle = target;
-    apb_write(ADDR_COMMIT, 1, target - 1);
+    apb_write(ADDR_COMMIT, 1, target - 1 - APB_REGISTER_WAITS);
     wait_cycles(300);
   end
   expect_some(commit_on_marker > 0, "markers in the commit cycle");

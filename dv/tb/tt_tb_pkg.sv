@@ -29,6 +29,8 @@ package tt_tb_pkg;
     logic [31:0] data;
   } tt_apb_write_t;
 
+  localparam int APB_REGISTER_WAITS = 1;  // wait states of a direct register access
+
   function automatic int unsigned name_hash(string name);
     int unsigned h = 32'h811C9DC5;
     for (int i = 0; i < name.len(); i++) h = (h ^ int'(name[i])) * 32'h0100_0193;

@@ -473,25 +473,30 @@ module tb_cfg;
 
   // A pretrigger next to the swap cycle keeps its bank, and the copy waits for that event
   task automatic run_commit_acquire();
-    for (int delay = 0; delay <= 3; delay++) begin
+    for (int delay = 0; delay <= 5; delay++) begin
       logic bank;
       logic old_active;
       int unsigned copies_before;
+      int unsigned access;
       old_active = active_bank;
       copies_before = copies;
       apb_write(16'h1000, 32'(delay + 16));
       fork
         apb_access(1'b1, 16'h000C, 32'h1);
         begin
-          // Setup phase in cycle 0, access in 1, swap in 2
           wait_cycles(delay);
           open_event(bank);
         end
       join
       wait_cycles(3);
       check(active_bank == !old_active, "no swap");
-      check(bank == (delay <= 2 ? old_active : !old_active), $sformatf(
-            "pretrigger in cycle %0d: event took bank %0d", delay, bank));
+
+      // Counted from the setup phase in cycle 0. The model's pretrigger stands for the sequencer's
+      // registered one, so the port saw it a cycle earlier, and only a port pretrigger after the
+      // access cycle takes the new bank.
+      access = last_wait + 1;
+      check(bank == (delay <= access + 1 ? old_active : !old_active), $sformatf(
+            "pretrigger in cycle %0d, access in %0d: event took bank %0d", delay, access, bank));
       if (bank == old_active) begin
         check(copies == copies_before, $sformatf("cycle %0d: copy over a bank in use", delay));
       end
