@@ -260,14 +260,16 @@ the number and the count R are registered for the next cycle. Nothing is held of
 clear.
 
 Pick stage (one cycle). The requester with number k is served when ``k < C[G-1]``. Its group g is
-the first with ``C[g] > k`` and its rank in the group is ``k - C[g-1]``, below four. It takes the
-free slot of that rank among the four bits of its group in the free vector. The slot is written to
-the tail of the port's queue and its free bit is cleared. Each prefix sum becomes
+the first with ``C[g] > k`` and its rank in the group is ``k - C[g-1]``, below four. The rank needs
+only the low two bits of that difference, which every group computes beside its compare. The
+requester takes the free slot of that rank among the four bits of its group in the free vector. The
+slot is written to the tail of the port's queue and its free bit is cleared. Each prefix sum becomes
 
-``C[g] <- (C[g] >= R ? C[g] - R : 0) + Q[g]``
+``C[g] <- C[g] >= R ? C[g] + D[g] : Q[g]``, with ``D[g] = Q[g] - R``
 
 because the first R counted slots in group order were handed out and the slots of R3 are counted
-from now on. An unserved request sets no queue entry and raises ``short``, and the port asks again
+from now on. ``D[g]`` is the difference of two registers, R3 and the request count, so it stays out
+of the loop. An unserved request sets no queue entry and raises ``short``, and the port asks again
 in the next cycle.
 
 Release pipeline. S2 gives back the slot of every port that is not live and requests drops of live
@@ -278,27 +280,37 @@ vector is registered in R1, and at the end of the R1 cycle it sets its free bits
 slots of each group and adds up the first half of the prefix over the groups, and R3 the second
 half. The sums of R3 enter the prefix sums at the end of the R3 cycle.
 
-Loops. Every register that feeds itself, directly or through other registers of the same cycle,
-closes one of the loops below. Each holds at most one add, subtract or compare on counts of eight
-bits, plus muxes and one-hot logic. The prefix sums reach ``SLOTS``, so they have ten bits at the
-``large`` build and eight at every other shipped build.
+Loops. Every register that feeds itself closes one of the loops below. Each holds at most one add,
+subtract or compare, plus muxes and one-hot logic. The prefix sums are ``ceil(log2(SLOTS + 1))``
+bits wide, which is eight bits at the default build and at every other shipped build but ``large``
+(617 slots, ten bits). Builds of the test sweep with more than 255 slots, such as eight layers at 32
+segments per link (361 slots), have nine.
 
-================  ==============================  ===========================================================
-loop              state                           logic in the loop
-================  ==============================  ===========================================================
-prefix sums       ``C[g]``                        one compare with R beside one three-input add
-                                                  (``C[g] - R + Q[g]``), then a two-way mux
-free vector       free bits                       the group mux, the rank select among four bits and the
-                                                  slot decode (muxes and one-hot logic), then an AND-OR
-pick into free    ``C``, order to free and queue  one compare (``k < C[g]``), then the one-hot first group,
-                                                  muxes and the rank select
-requests          queue count, request            one add and compare of two-bit counts
-================  ==============================  ===========================================================
+================  =======================  ================================================================
+loop              state                    logic in the loop
+================  =======================  ================================================================
+prefix sums       ``C[g]``                 one compare (``C[g] >= R``) beside one add (``C[g] + D[g]``), then
+                                           a two-way mux
+free vector       free bits                the group mux, the rank select among four bits and the slot
+                                           decode (muxes and one-hot logic), then an AND-OR
+queue count       queue count              a function of four bits (count, take, served request), below
+                                           two bits
+queue entries     entries                  the shift on take and the tail write (muxes)
+R1 at a clear     R1                       the clear set's "not in R1" term (an AND)
+================  =======================  ================================================================
 
-The other paths run forward and hold no loop: the numbering of the requests (a prefix count of ``P``
-bits into the order registers), the release pipeline from S2 to R1 (the OR of the give-backs and
-drops), from R1 to R2 (a count of four bits per group and half of the prefix over the groups) and
-from R2 to R3 (the other half).
+The other paths run forward from registers to other registers:
+
+* the pick, from the prefix sums and the order numbers to the queues and the free vector: per group
+  one compare (``k < C[g]``) and the low two bits of ``k - C[g-1]`` side by side, then the one-hot
+  first group, the muxes and the rank select;
+* the request, from the queue count, the request register and the take to the request register: a
+  function of four bits (``count - take + request < 2``);
+* the numbering of the requests, a prefix count of ``P`` request bits into the order registers and R;
+* ``D[g]``, one subtract of the request count from R3, into the prefix-sum add;
+* the release pipeline, from S2 to R1 (the OR of the give-backs and drops), from R1 to R2 (a count
+  of four bits per group and half of the prefix over the groups) and from R2 to R3 (the other half);
+* the clear, from the clear mark, the free vector, the queues and R1 to R1 (AND terms).
 
 Why the picks are distinct. The free bits of group g always number the counted slots of g
 (``C[g] - C[g-1]``) plus its slots in R2 and R3, and an assertion checks this in every cycle. The
@@ -317,6 +329,10 @@ Pool size. In the pick stage of cycle t the slots of one bank that are not count
   Every one of them was live in cycle t-3 or entered S2 in one of those three cycles, so together
   they number at most ``LINKS * SEGS_PER_LINK / 4 + 3P``. Live candidates hold disjoint claims on
   at least four layers, and S2 holds at most P candidates a cycle;
+* after a bank clear, the slots of the clear set in R1, R2 or R3. They were live in the cycle of
+  the clear, and S2 of the bank is empty from that cycle until at least two cycles after the clear
+  mark (the pause checked in ``tt_top``, see Bank clear), so they take the place of the live slots
+  of the bullet above;
 * the slots in S1 and S2, at most ``2P``;
 * per port, the queue entries and the request of the cycle, at most two together by the request
   rule, so at most ``2P``. The slot that S0 takes in cycle t is still a queue entry in that cycle.
@@ -335,11 +351,12 @@ Bank clear. The clear comes with the bank's next processed ``ev_open``. No candi
 then in S0, S1 or S2 and none is released in that cycle, which an assertion checks. In the clear
 cycle the remover empties the live set of the bank, makes every claim of the bank invalid and keeps
 the generations. The allocator sees the clear one cycle later, from the remover's clear mark. In
-that cycle it puts into R1 every slot of the bank that is not free, not in a reservation queue, not
-picked in the cycle and not already in R1. These are the live slots of the previous event and the
-slots that S2 released in the cycle of the clear, if any. They return through the release pipeline
-like any other release, so the prefix sums are never reloaded and no request is held off. A live
-slot returns to the pool at the clear without a generation raise.
+that cycle it puts into R1 every slot of the bank that is not free, not in a reservation queue and
+not already in R1. Because S1 and S2 of the bank are empty, these are exactly the live slots of the
+previous event. They return through the release pipeline like any other release, so the prefix sums
+are never reloaded and no request is held off. The "not in R1" term matters when two clears of a
+bank come one cycle apart, where the second clear mark finds the first clear set in R1. A live slot
+returns to the pool at the clear without a generation raise.
 
 That is safe because nothing that names a slot and generation of the previous event outlives the
 clear. The claims of the bank are invalid, and the decision drops the result flags of the bank on
@@ -349,7 +366,8 @@ issued no later than the last live one. An assertion checks that no slot is both
 
 After reset every port requests in the first cycle and holds a reservation from the third. An
 assertion in ``tt_top`` checks that no candidate of a bank is offered in the clear cycle or the
-seven cycles after it. The allocator does not need that pause, but the remover's own clear does.
+seven cycles after it. The remover's own clear needs that pause, and the pool count after a clear
+relies on it as well.
 
 Faults. An assertion checks in every cycle that the prefix sums cover the requests. A request that
 finds no counted slot is not served and raises ``short``, and the port requests again in the next

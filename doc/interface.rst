@@ -31,7 +31,7 @@ links                          ``LINKS = 2 * LAYERS``
 z-channels                     3
 reference lanes per channel    ``LAYERS - 3``
 event queue depth              ``2 * EVENTS``
-candidate slots                ``LINKS * SEGS_PER_LINK / 4 + 15 * (LAYERS - 3)``
+candidate slots                ``LINKS * SEGS_PER_LINK / 4 + 21 * (LAYERS - 3)``
 =============================  ==============================================
 
 Ports
