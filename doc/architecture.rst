@@ -283,7 +283,7 @@ half. The sums of R3 enter the prefix sums at the end of the R3 cycle.
 Loops. Every register that feeds itself closes one of the loops below. Each holds at most one add,
 subtract or compare, plus muxes and one-hot logic. The prefix sums are ``ceil(log2(SLOTS + 1))``
 bits wide, which is eight bits at the default build and at every other shipped build but ``large``
-(617 slots, ten bits). Builds of the test sweep with more than 255 slots, such as eight layers at 32
+(617 slots, ten bits). Builds of the test sweep with more than 255 slots, such as eight layers at 64
 segments per link (361 slots), have nine.
 
 ================  =======================  ================================================================

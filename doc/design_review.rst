@@ -4,8 +4,9 @@ Design review
 We reviewed the architecture plan before design work, with reviewers who had only the requirements
 and the plan. Each finding below was worked as a concrete case through the plan, and we fixed the
 plan before the RTL was written. A second reading of the plan added the R2 rows. Later readings of
-the remover at the lane rate and of its slot allocation added the R3 and R4 rows, and a reading of
-the two-stage slot allocator added the R5 rows. The last column
+the remover at the lane rate and of its slot allocation added the R3 and R4 rows, a reading of
+the two-stage slot allocator added the R5 rows, and a reading of the allocator with registered
+prefix sums added the R6 rows. The last column
 names the test or run that covers the case. The lifecycle models (``doc/lifecycle_model.rst``)
 found four more cases, which are listed there with their rule changes.
 
@@ -153,6 +154,36 @@ found four more cases, which are listed there with their rule changes.
      - The pool at ``l4s32e8`` was given as 113, while ``8 x 32 / 4 + 5 x 3`` is 79.
      - The section gives 79. The RTL takes the size from the formula.
      - none needed
+   * - R6-1
+     - medium
+     - The interface specification still gave ``LINKS * SEGS_PER_LINK / 4 + 15 * (LAYERS - 3)`` candidate slots, the pool of the two-stage allocator. With the release pipeline the pool needs 7P beyond the live bound. With three ports, a live bound of three and 18 slots, every request of cycle 7 finds no counted slot and every queue is empty in cycle 8 while the lanes offer candidates.
+     - The interface specification gives ``LINKS * SEGS_PER_LINK / 4 + 21 * (LAYERS - 3)``, which is the live bound plus 7P. The package takes the pool from the same formula.
+     - dedup_exhaust at four, six and eight layers (the live set at its bound, then every port offering in every cycle), with the count and ``short`` assertions of the allocator
+   * - R6-2
+     - medium
+     - The prefix-sum update ``(C >= R ? C - R : 0) + Q`` put a compare, a subtract and an add into the loop of ``C``, against the rule of one operation per loop (C = 200 and R = 9 give 191, then 195 with Q = 4).
+     - The update is ``C >= R ? C + D : Q`` with ``D = Q - R``, the difference of two registers, so the loop holds one compare beside one add, and the subtract runs forward into it.
+     - the count assertion of the allocator in every remover test, ``make synth-unit-tt_dedup``
+   * - R6-3
+     - medium
+     - The section called the prefix sums eight bits wide. They reach the pool size, which is 617 at the ``large`` build and 361 at eight layers with 64 segments per link, a build of the test sweep.
+     - The width is ``ceil(log2(SLOTS + 1))``. The section says which builds have eight bits and that the others have nine or ten.
+     - ``make lint`` on the six shipped builds, the top-level tests of the ``large`` build (``dv/tb/l8s128e32``)
+   * - R6-4
+     - low
+     - The loop table listed the pick from the prefix sums into the free vector as a loop, although it writes neither the sums nor the order numbers, and it left out the rank subtract ``k - C[g-1]``, the loop of R1 through the clear set and the shift of the queue entries.
+     - The table now lists the loops alone, and the forward paths are listed below it. The rank takes the low two bits of the subtract, which every group computes beside its compare.
+     - none needed
+   * - R6-5
+     - low
+     - The clear paragraph said that S2 releases nothing in the clear cycle and then counted slots that S2 released in that cycle into the clear set. Its "not picked in the cycle" term was redundant, because a slot picked in the mark cycle is still free then. With two clears of one bank one cycle apart, the second mark finds the first clear set in R1 and would release it again without the "not in R1" term.
+     - The clear set is every slot of the bank that is not free, not queued and not in R1, and the section says why the last term stays.
+     - dedup_clear_twice (two clears of one bank one cycle apart) and dedup_clear_after_final (the next event of a bank opened in the cycle after its final flag, with releases still in the pipeline), at four, six and eight layers
+   * - R6-6
+     - low
+     - The pool count had no bullet for the clear set, which sits in R1 to R3 after the clear and was last live in the clear cycle.
+     - A bullet covers it. It holds because S2 of the bank is empty from the clear until at least two cycles after the clear mark, which the assertion on the pause after a clear in ``tt_top`` checks.
+     - dedup_back_to_back and dedup_reset_open at four, six and eight layers, the pause assertion in every top-level test
 
 Segment exchange
 ----------------
