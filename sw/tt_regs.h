@@ -140,7 +140,7 @@ enum tt_link_counter {
 #define TT_ZSEL_SUB_SHIFT(c)        (4u * (uint32_t)(c))
 #define TT_ZSEL_SUB_MASK(c)         (0x7u << (4u * (uint32_t)(c)))
 
-/* TABLES (shadow bank, reached over the table bus, so an access takes a few extra cycles) */
+/* TABLES (shadow bank over the table bus, with two more wait states than a register) */
 #define TT_TILT(layer, padrow)      (0x4000u + 64u * (uint32_t)(layer) + 4u * (uint32_t)(padrow))
 #define TT_FIT(mask, j)             (0x8000u + 128u * (uint32_t)(mask) + 4u * (uint32_t)(j))
 #define TT_FIT_A(mask, layer)       TT_FIT((mask), (layer))
