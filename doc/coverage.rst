@@ -84,9 +84,9 @@ every instance.
 ===========================  =====  ===========================================================
 point                        arm    reason
 ===========================  =====  ===========================================================
-``tt_cfg.sv:303``            case   unreachable, the decode answers field 3 of a condition with
+``tt_cfg.sv:323``            case   unreachable, the decode answers field 3 of a condition with
                                     an error, so no banked write carries it
-``tt_cfg.sv:318``            case   unreachable, only the five single banked addresses reach
+``tt_cfg.sv:338``            case   unreachable, only the five single banked addresses reach
                                     this ``case``
 ``tt_meb.sv:247``            case   unreachable, three of the eight slot state codes are never
                                     loaded
