@@ -12,6 +12,7 @@ rtl/tt_meb_seg_ring.sv
 rtl/tt_meb.sv
 rtl/tt_dedup_alloc.sv
 rtl/tt_dedup.sv
+rtl/tt_xchg_in.sv
 formal/tt_fifo_formal.sv
 formal/tt_axis_slice_formal.sv
 formal/tt_meb_formal.sv
@@ -20,3 +21,4 @@ formal/tt_event_seq_formal.sv
 formal/tt_link_input_formal.sv
 formal/tt_dedup_formal.sv
 formal/tt_dedup_alloc_formal.sv
+formal/tt_xchg_in_formal.sv
