@@ -2,7 +2,7 @@
 module tt_decision_records
   import tt_pkg::*;
 #(
-    parameter  int unsigned SLOTS     = 237,
+    parameter  int unsigned SLOTS     = 255,
     parameter  int unsigned PORTS     = 9,
     localparam int unsigned PortWidth = PORTS > 1 ? $clog2(PORTS) : 1
 ) (

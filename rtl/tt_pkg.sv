@@ -73,10 +73,11 @@ package tt_pkg;
     return build.channels * tt_lanes(build);
   endfunction
 
-  // Live candidates hold disjoint claims on at least four layers. Each port can hold four more
-  // slots (its reservation, the one it takes in S0 and the two stages behind it) and one of margin.
+  // Live candidates hold disjoint claims on at least four layers. Each port holds seven more slots
+  // outside the counted pool: three in the release pipeline, two in S1 and S2, and two in its
+  // reservation queue and request.
   function automatic int unsigned tt_cand_slots(tt_build_t build);
-    return tt_links(build) * build.segs_per_link / 4 + 5 * tt_ports(build);
+    return tt_links(build) * build.segs_per_link / 4 + 7 * tt_ports(build);
   endfunction
 
   // Survivors share no segment and each covers at least min_layers layers.
