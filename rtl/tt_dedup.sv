@@ -79,11 +79,22 @@ module tt_dedup
   endfunction
 
   // BANK CLEAR
+  // The allocator sees the clear one cycle late, from the clear mark, so the open does not reach
+  // its free vector in the cycle it arrives.
   logic [1:0] clear;
+  logic [1:0] clear_mark_q;
 
   always_comb begin
     for (int unsigned bank = 0; bank < 2; bank++) begin
       clear[bank] = ev_open_i && ev_tag_i.processed && ev_tag_i.be_bank == 1'(bank);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_mark_q <= '0;
+    end else begin
+      clear_mark_q <= clear;
     end
   end
 
@@ -131,7 +142,7 @@ module tt_dedup
   ) u_alloc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (clear),
+      .clear_i    (clear_mark_q),
       .consume_i  (consume),
       .release_i  (drop | give_back),
       .rsv_valid_o(rsv_valid),

@@ -514,10 +514,9 @@ module tt_top
   end
 
   // ASSERTIONS
-  // The remover's allocator serves no request of a bank in its clear cycle and the next, so a port
-  // with an empty queue holds a slot from the fourth cycle after the clear. The first candidate of
-  // an event comes no sooner than the eighth cycle, behind the close, the front-end start and the
-  // lane queue.
+  // The first candidate of an event comes no sooner than the eighth cycle after its ev_open, behind
+  // the close, the front-end start and the lane queue. The remover takes no candidate of a bank in
+  // its clear cycle or in the clear mark cycle after it, and this gap covers both.
 `ifndef SYNTHESIS
   localparam int unsigned FIRST_CAND_GAP = 8;
 
