@@ -123,27 +123,30 @@ module tt_dedup_alloc #(
 
     // PICK STAGE
     // Requester k takes the free slot of rank k - C[g-1] in the first group g with C[g] above k.
+    // Every group works out the low two bits of the rank beside its compare.
     always_comb begin
       for (int unsigned port = 0; port < PORTS; port++) begin
-        rank_t  base;
+        rank_t  group_rank  [GROUPS];
         group_t group_index;
         for (int unsigned group = 0; group < GROUPS; group++) begin
           below[port][group] = sum_t'(order_q[port]) < sum_q[group];
+          group_rank[group]  = rank_t'(order_q[port]) - (group == 0 ? '0 : rank_t'(sum_q[group-1]));
+        end
+        for (int unsigned group = 0; group < GROUPS; group++) begin
           first[port][group] = below[port][group] && (group == 0 || !below[port][group-1]);
         end
-        base = '0;
+        rank[port] = '0;
         group_index = '0;
         group_free[port] = '0;
         for (int unsigned group = 0; group < GROUPS; group++) begin
           if (first[port][group]) begin
-            base |= group == 0 ? '0 : rank_t'(sum_q[group-1]);
+            rank[port] |= group_rank[group];
             group_index |= group_t'(group);
             group_free[port] |= free_span[group*GROUP_SLOTS+:GROUP_SLOTS];
           end
         end
-        rank[port] = rank_t'(order_q[port]) - base;
         position[port] = rank_select(group_free[port], rank[port]);
-        picked[port] = slot_t'({group_index, rank_t'(0)});
+        picked[port]   = slot_t'({group_index, rank_t'(0)});
         for (int unsigned bit_index = 0; bit_index < GROUP_SLOTS; bit_index++) begin
           if (position[port][bit_index]) picked[port] |= slot_t'(bit_index);
         end
@@ -171,7 +174,15 @@ module tt_dedup_alloc #(
 
     // PREFIX SUMS
     // The first R counted slots in group order were handed out, and the slots leaving R3 are
-    // counted from now on.
+    // counted from now on. Q[g] - R comes from two registers, so the loop holds a single add.
+    sum_t change[GROUPS];  // D[g], modulo the width
+
+    always_comb begin
+      for (int unsigned group = 0; group < GROUPS; group++) begin
+        change[group] = r3_q[group] - sum_t'(requests_q);
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         for (int unsigned group = 0; group < GROUPS; group++) begin
@@ -180,7 +191,7 @@ module tt_dedup_alloc #(
       end else begin
         for (int unsigned group = 0; group < GROUPS; group++) begin
           if (sum_q[group] >= sum_t'(requests_q)) begin
-            sum_q[group] <= sum_q[group] - sum_t'(requests_q) + r3_q[group];
+            sum_q[group] <= sum_q[group] + change[group];
           end else begin
             sum_q[group] <= r3_q[group];
           end
