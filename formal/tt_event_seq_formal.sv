@@ -188,6 +188,7 @@ module tt_event_seq_formal
   logic        [PTR_W-1:0]            dec_index;
   logic                               cmd_push;
   logic        [PTR_W-1:0]            cmd_index;
+  logic                               cmd_single;
   tt_meb_cmd_t                        cmd;
 
   always_comb begin
@@ -204,8 +205,17 @@ module tt_event_seq_formal
   assign dec_take = dec_req_valid && dec_req_ready_i;
   assign dec_index = dec_req.qidx[PTR_W-1:0];
   assign cmd_push = u_seq.cmd_push && u_seq.cmd_ready;
-  assign cmd_index = u_seq.cmd_index;
   assign cmd = u_seq.cmd;
+
+  // Picked entry of the sequencer
+  always_comb begin
+    cmd_index = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (u_seq.cmd_pick[entry]) cmd_index = PTR_W'(entry);
+    end
+  end
+
+  assign cmd_single = u_seq.cmd_pick != '0 && (u_seq.cmd_pick & (u_seq.cmd_pick - 1'b1)) == '0;
 
   assign unused_outputs = ^{busy, now, bank_acquire, bank_acquire_bank, bank_release,
       bank_release_bank, alloc_valid, alloc, queue_free, ev_tag, fe_start, fe_be_bank, fe_cfg_bank,
@@ -454,6 +464,7 @@ module tt_event_seq_formal
       // Buffer commands: a readout for an L2 accept in event order, a free for a rejected event
       // with a slot, and one command at most per event
       if (cmd_push) begin
+        assert (cmd_single);
         assert (valid_q[cmd_index] && !commanded_q[cmd_index]);
         if (cmd.op == MEB_READOUT) begin
           assert (trigger_q[cmd_index] == ACCEPTED && older_commanded);
@@ -545,6 +556,9 @@ module tt_event_seq_formal
 
   assert property (dec_take |-> dec_req.evnum == EVNUM_W'(evnum_q[dec_index]))
   else $error("decision request carries another event number");
+
+  assert property (cmd_push |-> cmd_single)
+  else $error("buffer command picked from no entry or from several");
 
   assert property (cmd_push |-> cmd.evnum == EVNUM_W'(evnum_q[cmd_index])
       && cmd.slot_valid == slot_valid_q[cmd_index])

@@ -77,28 +77,22 @@ module tt_event_seq
 
   typedef logic [DEPTH-1:0] tt_entry_mask_t;
 
-  // Oldest requesting entry, counting around the ring from the head, given the entries from the
-  // head to the top of the ring
-  function automatic tt_entry_mask_t oldest(tt_entry_mask_t request, tt_entry_mask_t from_first);
-    tt_entry_mask_t pick;
-    pick = (request & from_first) != '0 ? request & from_first : request;
-    return pick & (~pick + 1'b1);
-  endfunction
-
-  // Entries between the head and a one-hot position, excluding the position
-  function automatic tt_entry_mask_t older(tt_entry_mask_t position, tt_entry_mask_t from_first);
-    tt_entry_mask_t below;
-    below = position - 1'b1;
-    return (position & from_first) != '0 ? below & from_first : below | from_first;
-  endfunction
-
-  function automatic logic [PTR_W-1:0] encode(tt_entry_mask_t onehot);
-    logic [PTR_W-1:0] index;
-    index = '0;
-    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      if (onehot[entry]) index |= PTR_W'(entry);
+  // Requests below each entry, as a parallel prefix of log2(DEPTH) levels of OR
+  function automatic tt_entry_mask_t below(tt_entry_mask_t request);
+    tt_entry_mask_t span;
+    span = request << 1;
+    for (int unsigned shift = 1; shift < DEPTH; shift *= 2) begin
+      span |= span << shift;
     end
-    return index;
+    return span;
+  endfunction
+
+  // Requests older than each entry, counting around the ring from the head, given the entries from
+  // the head to the top of the ring
+  function automatic tt_entry_mask_t ahead(tt_entry_mask_t request, tt_entry_mask_t from_first);
+    tt_entry_mask_t first;
+    first = request & from_first;
+    return (from_first & below(first)) | (~from_first & (below(request) | {DEPTH{first != '0}}));
   endfunction
 
   function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] pointer);
@@ -247,13 +241,12 @@ module tt_event_seq
     end
   end
 
+  // A strobe with accept and reject both high keeps its compare at zero and matches nothing.
   logic           l1_match_valid_q;
   logic           l1_match_accept_q;
-  logic           l1_match_both_q;
   tt_entry_mask_t l1_equal_q;
   logic           l2_match_valid_q;
   logic           l2_match_accept_q;
-  logic           l2_match_both_q;
   tt_entry_mask_t l2_equal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -268,18 +261,22 @@ module tt_event_seq
 
   always_ff @(posedge clk_i) begin
     l1_match_accept_q <= l1_accept_q;
-    l1_match_both_q   <= l1_both_q;
-    l1_equal_q        <= l1_equal;
+    l1_equal_q        <= l1_valid_q && !l1_both_q ? l1_equal : '0;
     l2_match_accept_q <= l2_accept_q;
-    l2_match_both_q   <= l2_both_q;
-    l2_equal_q        <= l2_equal;
+    l2_equal_q        <= l2_valid_q && !l2_both_q ? l2_equal : '0;
   end
 
   // STROBE MATCH
   // L1 and L2 strobes of one cycle both match against the states at the start of the cycle, so an
-  // L2 in the cycle of its own L1 accept is stray.
+  // L2 in the cycle of its own L1 accept is stray. A strobe takes the waiting entries from the head
+  // up to its oldest match, so the hit and the lost entries both come from one prefix of the
+  // requests, and the lost ones need not wait for the hit.
   tt_entry_mask_t wait_l1;
   tt_entry_mask_t wait_l2;
+  tt_entry_mask_t l1_request;
+  tt_entry_mask_t l2_request;
+  tt_entry_mask_t l1_taken;
+  tt_entry_mask_t l2_taken;
   tt_entry_mask_t l1_hit;
   tt_entry_mask_t l2_hit;
   tt_entry_mask_t l1_lost;
@@ -296,35 +293,49 @@ module tt_event_seq
     end
   end
 
-  assign l1_apply = l1_match_valid_q && !l1_match_both_q && (l1_equal_q & wait_l1) != '0;
-  assign l2_apply = l2_match_valid_q && !l2_match_both_q && (l2_equal_q & wait_l2) != '0;
-  assign l1_stray = l1_match_valid_q && !l1_apply;
-  assign l2_stray = l2_match_valid_q && !l2_apply;
-  assign l1_hit   = l1_apply ? oldest(l1_equal_q & wait_l1, from_head_q) : '0;
-  assign l2_hit   = l2_apply ? oldest(l2_equal_q & wait_l2, from_head_q) : '0;
-  assign l1_lost  = l1_apply ? older(l1_hit, from_head_q) & wait_l1 : '0;
-  assign l2_lost  = l2_apply ? older(l2_hit, from_head_q) & wait_l2 : '0;
+  assign l1_request = l1_equal_q & wait_l1;
+  assign l2_request = l2_equal_q & wait_l2;
+  assign l1_apply   = l1_request != '0;
+  assign l2_apply   = l2_request != '0;
+  assign l1_stray   = l1_match_valid_q && !l1_apply;
+  assign l2_stray   = l2_match_valid_q && !l2_apply;
+  assign l1_taken   = l1_apply ? wait_l1 & ~ahead(l1_request, from_head_q) : '0;
+  assign l2_taken   = l2_apply ? wait_l2 & ~ahead(l2_request, from_head_q) : '0;
+  assign l1_hit     = l1_taken & l1_request;
+  assign l2_hit     = l2_taken & l2_request;
+  assign l1_lost    = l1_taken & ~l1_request;
+  assign l2_lost    = l2_taken & ~l2_request;
 
   // BUFFER COMMANDS
   tt_entry_mask_t                           cmd_pick;
-  logic           [              PTR_W-1:0] cmd_index;
   logic                                     cmd_push;
   logic           [$clog2(CMD_DEPTH+1)-1:0] cmd_count;
   logic                                     cmd_ready;
   tt_meb_cmd_t                              cmd;
 
-  assign cmd_pick  = oldest(cmd_pending_q, from_head_q);
-  assign cmd_index = encode(cmd_pick);
-  assign cmd_push  = cmd_pending_q != '0;
+  assign cmd_pick = cmd_pending_q & ~ahead(cmd_pending_q, from_head_q);
+  assign cmd_push = cmd_pending_q != '0;
+
+  // The pick selects its command by an AND-OR over the entries, without encoding an index.
+  tt_meb_cmd_t entry_cmd[DEPTH];
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_cmd
+    always_comb begin
+      entry_cmd[entry]            = '0;
+      entry_cmd[entry].op         = cmd_op_q[entry];
+      entry_cmd[entry].slot_valid = slot_valid_q[entry];
+      entry_cmd[entry].slot       = slot_q[entry];
+      entry_cmd[entry].evnum      = evnum_q[entry];
+      entry_cmd[entry].cfg_id     = cfg_id_q[entry];
+      entry_cmd[entry].processed  = processed_q[entry];
+    end
+  end
 
   always_comb begin
-    cmd            = '0;
-    cmd.op         = cmd_op_q[cmd_index];
-    cmd.slot_valid = slot_valid_q[cmd_index];
-    cmd.slot       = slot_q[cmd_index];
-    cmd.evnum      = evnum_q[cmd_index];
-    cmd.cfg_id     = cfg_id_q[cmd_index];
-    cmd.processed  = processed_q[cmd_index];
+    cmd = '0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      cmd |= cmd_pick[entry] ? entry_cmd[entry] : '0;
+    end
   end
 
   tt_fifo #(
@@ -430,8 +441,9 @@ module tt_event_seq
     localparam logic [PTR_W-1:0] INDEX = PTR_W'(entry);
     logic opened;
     logic retired;
-    logic rejected;
+    logic l1_accepted;
     logic l2_accepted;
+    logic rejected;
     logic [LINKS-1:0] closing;
     logic [SUMMARY_W-1:0] summary_set;
     logic error_set;
@@ -441,9 +453,9 @@ module tt_event_seq
 
     assign opened = open_event && tail_q == INDEX;
     assign retired = retire && head_q == INDEX;
-    assign rejected = (l1_hit[entry] && !l1_match_accept_q) || l1_lost[entry]
-        || (l2_hit[entry] && !l2_match_accept_q) || l2_lost[entry];
-    assign l2_accepted = l2_hit[entry] && l2_match_accept_q;
+    assign l1_accepted = l1_request[entry] && l1_match_accept_q;
+    assign l2_accepted = l2_request[entry] && l2_match_accept_q;
+    assign rejected = (l1_taken[entry] && !l1_accepted) || (l2_taken[entry] && !l2_accepted);
 
     // Closes of this entry, folded over the links
     always_comb begin
@@ -498,14 +510,12 @@ module tt_event_seq
         if (release_now && release_ptr_q == INDEX) begin
           released_q[entry] <= 1'b1;
         end
-        if (l1_hit[entry] && l1_match_accept_q) begin
-          trig_q[entry] <= TRIG_WAIT_L2;
-        end else if (l2_accepted) begin
-          trig_q[entry] <= TRIG_ACCEPTED;
-        end else if (rejected) begin
-          trig_q[entry] <= TRIG_REJECTED;
+        if (l1_taken[entry]) begin
+          trig_q[entry] <= l1_accepted ? TRIG_WAIT_L2 : TRIG_REJECTED;
+        end else if (l2_taken[entry]) begin
+          trig_q[entry] <= l2_accepted ? TRIG_ACCEPTED : TRIG_REJECTED;
         end
-        if (l2_accepted || (rejected && slot_valid_q[entry])) begin
+        if ((l2_taken[entry] && l2_accepted) || (rejected && slot_valid_q[entry])) begin
           cmd_pending_q[entry] <= 1'b1;
           cmd_op_q[entry]      <= l2_accepted ? MEB_READOUT : MEB_FREE;
         end else if (cmd_push && cmd_ready && cmd_pick[entry]) begin
@@ -669,6 +679,12 @@ module tt_event_seq
 
   assert property ((l1_hit & l2_hit) == '0)
   else $error("one entry matched at both levels");
+
+  assert property ($onehot0(l1_hit) && $onehot0(l2_hit))
+  else $error("strobe applied to more than one entry");
+
+  assert property ($onehot0(cmd_pick))
+  else $error("buffer command picked from more than one entry");
 
   assert property (meb_cmd_valid_o == (cmd_count != '0))
   else $error("command FIFO valid disagrees with its count");
