@@ -49,6 +49,16 @@ last record (``be_release``). The front end (projection, sorters, finders) serve
 at a time, from its ``ev_open`` until every finder has ended its walk (``fe_done``), and the sorters are
 cleared in that cycle.
 
+Strobe matching
+~~~~~~~~~~~~~~~
+
+A strobe takes the entries waiting at its level from the head of the queue up to its oldest match.
+The match is the hit and the older entries are rejected as lost. We find these entries with a
+parallel prefix OR of the matches around the ring, started from a registered mask of the entries
+from the head to the top of the ring, so the strobe states feed back to themselves through
+``log2(QUEUE_DEPTH)`` levels of OR and no carry chain. The buffer command is picked from the pending
+entries by the same prefix and selected with an AND-OR over the entries.
+
 Internal interfaces
 -------------------
 
