@@ -226,6 +226,175 @@ package tt_model_pkg;
     endfunction
   endclass
 
+  // APB ACCESS TIMING
+  localparam int EVENT_COUNTERS = 12;
+  localparam int LINK_COUNTERS = 6;
+  localparam int unsigned ADDR_TABLES = 32'h4000;
+  localparam longint LOCK_NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
+
+  typedef enum int {
+    ACCESS_DIRECT,  // RO, WO, RW and counters
+    ACCESS_BANKED,
+    ACCESS_TABLE,
+    ACCESS_UNMAPPED
+  } tt_access_e;
+
+  // Kind of an address in the register map. Entries beyond the build are mapped and read zero.
+  function automatic tt_access_e access_kind(int unsigned addr);
+    int unsigned a = addr & 32'hFFFC;
+    if (a <= ADDR_VERSION) return ACCESS_DIRECT;
+    if (a >= ADDR_EVENT_COUNTERS && a < ADDR_EVENT_COUNTERS + 4 * EVENT_COUNTERS) return ACCESS_DIRECT;
+    if (a >= ADDR_LINK_COUNTERS && a < ADDR_LINK_COUNTERS + 32 * MAX_LINKS && (a % 32) / 4 < LINK_COUNTERS)
+      return ACCESS_DIRECT;
+    if (a >= ADDR_CFG_ID && a <= ADDR_BUDGET) return ACCESS_BANKED;
+    if (a >= ADDR_PROJ && a < ADDR_PROJ + 4 * MAX_LAYERS) return ACCESS_BANKED;
+    if (a >= ADDR_WINDOW && a < ADDR_WINDOW + 4 * MAX_LAYERS) return ACCESS_BANKED;
+    if (a >= ADDR_COND && a < ADDR_COND + 16 * CONDITIONS && a % 16 != 12) return ACCESS_BANKED;
+    if (a >= ADDR_ZSEL && a < ADDR_ZSEL + 64 * MAX_LAYERS) return ACCESS_BANKED;
+    if (a >= ADDR_TILT && a < ADDR_TILT + 64 * MAX_LAYERS) return ACCESS_TABLE;
+    if (a >= ADDR_FIT && (a % 128) / 4 <= FIT_C2) return ACCESS_TABLE;
+    return ACCESS_UNMAPPED;
+  endfunction
+
+  function automatic string access_name(int unsigned addr, bit write);
+    string kind;
+    case (access_kind(addr))
+      ACCESS_DIRECT: kind = "direct register";
+      ACCESS_BANKED: kind = "banked register";
+      ACCESS_TABLE: kind = "table entry";
+      default: kind = "unmapped address";
+    endcase
+    return $sformatf("%s of %s %04h", write ? "write" : "read", kind, addr);
+  endfunction
+
+  // Wait states of a transfer with the shadow free. The table addresses, mapped or not, are
+  // answered over the table bus.
+  function automatic int access_waits(int unsigned addr);
+    return (addr & 32'hFFFF) >= ADDR_TABLES ? 3 : 1;
+  endfunction
+
+  // Writes that also wait while the shadow is locked or a commit or copy is pending
+  function automatic bit access_held(int unsigned addr, bit write);
+    return write && (access_kind(addr) == ACCESS_BANKED || (addr & 32'hFFFF) >= ADDR_TABLES);
+  endfunction
+
+  // SHADOW LOCK
+  // Swap and copy cycles of the commits, from the cycles in which events take the active bank and
+  // release it. A commit requested in cycle d swaps in the first cycle s > d with the shadow free,
+  // events that take the bank up to s hold the old one, and the copy follows in the first cycle
+  // after both the swap and the last release. The shadow is held from d + 1 to the copy cycle.
+  // Two instances with different release offsets bound the lock of the design from both sides.
+  class tt_shadow_lock;
+    int release_offset;
+    int copy_delay;
+    longint taken[$];  // cycle in which the event takes the active bank
+    longint released[$];  // last cycle in which it holds its bank, LOCK_NEVER while unknown
+    longint requests[$];  // access cycles of COMMIT writes
+    longint swaps[$];
+    longint copies[$];
+    longint commits[$];  // requests that were not merged into a pending one
+    int first_request;
+    int first_event;
+    longint settled_swap;
+    longint settled_copy;
+    int swap_count;
+
+    function new(int release_offset, int copy_delay);
+      this.release_offset = release_offset;
+      this.copy_delay = copy_delay;
+      clear();
+    endfunction
+
+    function void clear();
+      taken.delete();
+      released.delete();
+      requests.delete();
+      first_request = 0;
+      first_event = 0;
+      settled_swap = -LOCK_NEVER;
+      settled_copy = -LOCK_NEVER;
+      swap_count = 0;
+    endfunction
+
+    function int add_event(longint cycle);
+      taken.push_back(cycle);
+      released.push_back(LOCK_NEVER);
+      return taken.size() - 1;
+    endfunction
+
+    function void release_event(int index, longint cycle);
+      released[index] = cycle;
+    endfunction
+
+    function void add_commit(longint cycle);
+      requests.push_back(cycle);
+    endfunction
+
+    // Commits whose copy ends before cycle limit - 2 no longer change and are dropped from the walk.
+    function void schedule(longint limit);
+      longint last_swap = settled_swap;
+      longint last_copy = settled_copy;
+      int e = first_event;
+      bit settling = 1;
+      swaps.delete();
+      copies.delete();
+      commits.delete();
+      for (int k = first_request; k < requests.size(); k++) begin
+        longint swap;
+        longint copy;
+        longint drained = -LOCK_NEVER;
+        if (requests[k] + 1 <= last_swap) begin
+          if (settling) first_request = k + 1;
+          continue;
+        end
+        swap = requests[k] + 1 > last_copy + 1 ? requests[k] + 1 : last_copy + 1;
+        while (e < taken.size() && taken[e] <= swap) begin
+          longint r = released[e] >= LOCK_NEVER ? LOCK_NEVER : released[e] + release_offset;
+          if (r > drained) drained = r;
+          e++;
+        end
+        if (swap >= LOCK_NEVER || drained >= LOCK_NEVER) copy = LOCK_NEVER;
+        else copy = (swap > drained ? swap : drained) + 1 + copy_delay;
+        commits.push_back(requests[k]);
+        swaps.push_back(swap);
+        copies.push_back(copy);
+        if (settling && copy < limit - 2) begin
+          first_request = k + 1;
+          first_event = e;
+          settled_swap = swap;
+          settled_copy = copy;
+          swap_count++;
+        end else settling = 0;
+        last_swap = swap;
+        last_copy = copy;
+      end
+    endfunction
+
+    // Cycles from first on in which the shadow is locked or a commit or copy is pending. A commit
+    // written while the previous copy is pending extends the lock.
+    function longint held(longint first);
+      longint last = first - 1;
+      schedule(first);
+      foreach (commits[k]) if (commits[k] + 1 <= last + 1 && copies[k] > last) last = copies[k];
+      return last >= LOCK_NEVER ? LOCK_NEVER : last - first + 1;
+    endfunction
+
+    // The shadow holds the previous active bank between a swap and its copy
+    function bit stale(longint cycle);
+      schedule(cycle);
+      foreach (commits[k]) if (cycle > swaps[k] && cycle <= copies[k]) return 1;
+      return 0;
+    endfunction
+
+    // Active bank in a cycle, counting the swaps since reset. The walk lists the commits it settles.
+    function int active_bank(longint cycle);
+      int n = swap_count;
+      schedule(cycle);
+      foreach (commits[k]) if (swaps[k] < cycle) n++;
+      return n % 2;
+    endfunction
+  endclass
+
   // EVENT INPUT
   // Words are those the link attributed to the event, in arrival order, markers included.
   class tt_event_input;
