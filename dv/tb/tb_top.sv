@@ -11,6 +11,9 @@ module tb_top #(
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int GUARD = 4;  // cycles kept clear of a link timer expiry
   localparam int MAX_ERRORS = 25;
+  // Cycles between an event's end at the ports and the release of its bank that the lock bound
+  // allows. It covers the link pipeline before a close, the release in event order and the copy.
+  localparam int LOCK_SLACK = 16;
 
   // DUT SIGNALS
   logic                   clk_i;
@@ -186,6 +189,25 @@ module tb_top #(
   logic [31:0] apb_rdata;
   bit apb_slverr;
   longint apb_cycle;
+
+  // APB monitor
+  bit apb_open;  // setup phase seen, transfer not complete
+  bit apb_across_reset;  // PSEL was high while the block was in reset
+  longint apb_setup;
+  int apb_waits;
+  bit apb_write_seen;
+  logic [15:0] apb_addr_seen;
+  logic [31:0] apb_wdata_seen;
+  longint apb_last_done;
+  int apb_transfers;
+  int apb_back_to_back;
+  int apb_after_reset;
+  int apb_held_writes;  // writes with a lock wait
+  int apb_classes[4][2];  // completed transfers by kind and direction
+  tt_shadow_lock lock_early;
+  tt_shadow_lock lock_late;
+  tt_tb_event lock_events[$];
+  int lock_open[$];
 
   `include "tb_cover.svh"
 
@@ -618,10 +640,159 @@ module tb_top #(
     last_processed_close = -1;
     model.reset();
     reset_configuration();
+    lock_early.clear();
+    lock_late.clear();
+    lock_events.delete();
+    lock_open.delete();
+  endfunction
+
+  // APB MONITOR
+  // Events end at the ports when their contribution word has left and every link has closed them
+  function automatic void update_lock_releases();
+    int still_open[$];
+    foreach (lock_open[n]) begin
+      tt_tb_event ev = lock_events[lock_open[n]];
+      longint last = ev.contrib_cycle;
+      bit done = ev.contrib_seen;
+      for (int j = 0; j < LINKS && done; j++) begin
+        if (!ev.closed[j]) done = 0;
+        else if (ev.close_cycle[j] > last) last = ev.close_cycle[j];
+      end
+      if (done) begin
+        lock_early.release_event(lock_open[n], last);
+        lock_late.release_event(lock_open[n], last);
+      end else still_open.push_back(lock_open[n]);
+    end
+    lock_open = still_open;
+  endfunction
+
+  // Content of a banked register or table entry. Between a swap and its copy the shadow still holds
+  // the bank that was active before the last commit.
+  function automatic bit shadow_content_ok(int unsigned addr, logic [31:0] data, longint at,
+                                           output logic [31:0] expected);
+    bit stale_early = lock_early.stale(at);
+    bit stale_late = lock_late.stale(at);
+    bit old_ok = 0;
+    expected = shadow.read(addr);
+    for (int k = commits.size() - 3; k <= commits.size() - 2; k++)
+    if (k >= 0 && commits[k].cfg.read(addr) == data) begin
+      old_ok = 1;
+      if (stale_early && stale_late) expected = commits[k].cfg.read(addr);
+    end
+    if (stale_early && stale_late) return old_ok;
+    if (stale_early || stale_late) return old_ok || data == expected;
+    return data == expected;
+  endfunction
+
+  // Read data that does not change with traffic. Returns 0 when the address holds live state.
+  function automatic bit read_expected(int unsigned addr, longint first, logic [31:0] data,
+                                       output logic [31:0] expected, output bit ok);
+    int unsigned a = addr & 32'hFFFC;
+    ok = 1;
+    expected = 'x;
+    case (access_kind(a))
+      ACCESS_DIRECT: begin
+        if (a == ADDR_ID) expected = ID_VALUE;
+        else if (a == ADDR_BUILD) expected = {10'd0, 6'(EVENTS), 8'(SEGS_PER_LINK - 1), 4'd0, 4'(LAYERS)};
+        else if (a == ADDR_VERSION) expected = VERSION_VALUE;
+        else if (a == ADDR_COMMIT || a == ADDR_CNT_CLEAR) expected = '0;
+        else if (a == ADDR_THRESH) expected = thresh_reg;
+        else if (a >= ADDR_LINK_COUNTERS && (a - ADDR_LINK_COUNTERS) / 32 >= LINKS) expected = '0;
+        else return 0;
+        ok = data == expected;
+      end
+      ACCESS_BANKED: ok = shadow_content_ok(a, data, first, expected);
+      ACCESS_TABLE: ok = shadow_content_ok(a, data, first + 1, expected);
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  function automatic void apb_complete();
+    longint first = apb_setup + 1;
+    int unsigned addr = 32'(apb_addr_seen);
+    tt_access_e kind = access_kind(addr);
+    longint least = access_waits(addr);
+    longint most = least;
+    string what = $sformatf("%s with setup in cycle %0d (seed %s)", access_name(addr, apb_write_seen),
+                            apb_setup, seed_name);
+    if (access_held(addr, apb_write_seen)) begin
+      update_lock_releases();
+      least += lock_early.held(first);
+      most += lock_late.held(first);
+      if (least > access_waits(addr)) apb_held_writes++;
+    end
+    if (apb_waits < least || apb_waits > most) begin
+      if (least >= LOCK_NEVER)
+        fail($sformatf("%s: completed after %0d wait states while an event of the shadow bank was in flight",
+                       what, apb_waits));
+      else if (least == most) fail($sformatf("%s: %0d wait states, expected %0d", what, apb_waits, least));
+      else if (most >= LOCK_NEVER)
+        fail($sformatf("%s: %0d wait states, expected at least %0d", what, apb_waits, least));
+      else fail($sformatf("%s: %0d wait states, expected %0d to %0d", what, apb_waits, least, most));
+    end
+    if (pslverr != (kind == ACCESS_UNMAPPED))
+      fail($sformatf("%s: PSLVERR %0d in the access cycle", what, pslverr));
+    if (!apb_write_seen && !pslverr) begin
+      logic [31:0] expected;
+      bit ok;
+      if (read_expected(addr, first, prdata, expected, ok) && !ok)
+        fail($sformatf("%s: PRDATA %08h, expected %08h", what, prdata, expected));
+    end
+    if (apb_write_seen && !pslverr && addr == ADDR_COMMIT && apb_wdata_seen[0]) begin
+      lock_early.add_commit(cycle);
+      lock_late.add_commit(cycle);
+    end
+    apb_classes[int'(kind)][apb_write_seen]++;
+    apb_transfers++;
+    apb_last_done = cycle;
+    apb_open = 0;
+  endfunction
+
+  // Wait states are counted from the cycle after the setup phase. A transfer that was under way in
+  // reset counts the first cycle after reset as its setup phase.
+  function automatic void apb_monitor(bit block_in_reset);
+    // The first edge is left out, as for the outputs. A flop whose reset net starts at zero from the
+    // random initial values sees no falling edge, so it takes the reset only at that clock edge.
+    if (block_in_reset) begin
+      if (cycle > 0 && pready) fail($sformatf("PREADY high during reset (PSEL %0d, PENABLE %0d)", psel, penable));
+      apb_open = 0;
+      apb_across_reset = psel;
+      return;
+    end
+    if (!psel) begin
+      apb_open = 0;
+      apb_across_reset = 0;
+      return;
+    end
+    if (!apb_open) begin
+      if (penable && !apb_across_reset) return;
+      apb_open = 1;
+      apb_setup = cycle;
+      apb_waits = 0;
+      apb_write_seen = pwrite;
+      apb_addr_seen = paddr;
+      apb_wdata_seen = pwdata;
+      if (apb_across_reset) apb_after_reset++;
+      else if (cycle == apb_last_done + 1) apb_back_to_back++;
+      apb_across_reset = 0;
+      if (!penable) return;
+      if (pready) fail($sformatf("%s completed in the first cycle after reset, which counts as its setup phase",
+                                 access_name(32'(paddr), pwrite)));
+      return;
+    end
+    if (!penable) begin
+      fail($sformatf("%s: PENABLE low after the setup phase", access_name(32'(apb_addr_seen), apb_write_seen)));
+      return;
+    end
+    if (pready) apb_complete();
+    else apb_waits++;
   endfunction
 
   // MONITOR
   always @(posedge clk_i) begin
+    bit block_in_reset;
+    block_in_reset = in_reset || !rst_ni;
     if (!rst_ni) begin
       if (!in_reset && verbose) $display("[%0d] reset", cycle);
       if (!in_reset) discard_in_flight();
@@ -635,10 +806,10 @@ module tb_top #(
     if (in_reset) begin
       if (cycle > 0 && (!busy || contrib_valid || merger_tvalid || daq_tvalid) && !rst_ni)
         fail("outputs not at their reset values during reset");
-      if (pready && psel && penable && !rst_ni) fail("PREADY high during reset");
     end else begin
       monitor_cycle();
     end
+    apb_monitor(block_in_reset);
 
     if (psel && penable && pready) begin
       apb_rdata  = prdata;
@@ -677,6 +848,9 @@ module tb_top #(
         end
       end
       l1_waiting.push_back(ev.index);
+      lock_open.push_back(lock_early.add_event(cycle + 1));
+      void'(lock_late.add_event(cycle + 1));
+      lock_events.push_back(ev);
       count_expected[0]++;
       if (verbose) $display("[%0d] pretrigger %0d busy %0d", cycle, ev.evnum, busy);
       last_pretrigger_cycle = cycle;
@@ -861,8 +1035,9 @@ module tb_top #(
     apb_lock.put();
   endtask
 
+  // Only writes that wait for the shadow show that it was free
   function automatic void note_write(int unsigned addr, logic [31:0] data, longint at);
-    if (addr >= 32'h1000) begin
+    if (access_held(addr, 1)) begin
       shadow.write(addr, data);
       if (!commits[commits.size()-1].settled_known) begin
         commits[commits.size()-1].settled = at;
@@ -889,6 +1064,38 @@ module tb_top #(
     bit slverr;
     apb_access(0, addr, 0, rdata, slverr);
     if (slverr) fail($sformatf("PSLVERR on a read of %04h", addr));
+  endtask
+
+  // Transfers without an idle cycle, each setup phase in the cycle after the previous access cycle
+  task automatic apb_burst(tt_apb_item_t items[$], output logic [31:0] rdata[$], output bit slverr[$],
+                           output longint done[$], input longint setup_cycle = -1);
+    rdata.delete();
+    slverr.delete();
+    done.delete();
+    apb_lock.get();
+    @(negedge clk_i);
+    while (cycle < setup_cycle) @(negedge clk_i);
+    foreach (items[n]) begin
+      psel = 1;
+      penable = 0;
+      pwrite = items[n].write;
+      paddr = 16'(items[n].addr);
+      pwdata = items[n].data;
+      @(negedge clk_i);
+      penable = 1;
+      @(apb_done);
+      rdata.push_back(apb_rdata);
+      slverr.push_back(apb_slverr);
+      done.push_back(apb_cycle);
+      if (items[n].write) note_write(items[n].addr, items[n].data, apb_cycle);
+      @(negedge clk_i);
+    end
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 16'($urandom);
+    pwdata = $urandom;
+    apb_lock.put();
   endtask
 
   task automatic configure(tt_apb_write_t writes[$], longint commit_setup = -1);
@@ -1150,6 +1357,16 @@ module tb_top #(
       last_word[j] = 0;
     end
     apb_lock = new(1);
+    lock_early = new(-1, 0);
+    lock_late = new(LOCK_SLACK, 1);
+    apb_open = 0;
+    apb_across_reset = 0;
+    apb_last_done = -10;
+    apb_transfers = 0;
+    apb_back_to_back = 0;
+    apb_after_reset = 0;
+    apb_held_writes = 0;
+    foreach (apb_classes[k, w]) apb_classes[k][w] = 0;
     knobs = new();
     generator = new(LAYERS, SEGS_PER_LINK);
     model = new(LAYERS, SEGS_PER_LINK);

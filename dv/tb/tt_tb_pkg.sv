@@ -421,6 +421,13 @@ package tt_tb_pkg;
     int new_id;
   } tt_tb_pin;
 
+  // APB TRANSFER
+  typedef struct {
+    bit write;
+    int unsigned addr;
+    logic [31:0] data;
+  } tt_apb_item_t;
+
   // OUTPUT PACKET
   class tt_tb_packet;
     logic [63:0] beats[$];
