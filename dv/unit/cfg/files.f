@@ -1,2 +1,3 @@
 rtl/tt_pkg.sv
 rtl/tt_cfg.sv
+dv/model/tt_model_pkg.sv

@@ -184,6 +184,7 @@ module tb_cfg;
   // Tilt entries for the build's layers and fit entries for every mask, random latency
   logic [15:0] table_model[logic [15:0]];
   int unsigned table_requests;
+  int unsigned table_delay;  // cycles the owner added to the last answer
   bit shadow_locked_model;
 
   function automatic bit table_mapped(logic [15:0] addr);
@@ -199,15 +200,16 @@ module tb_cfg;
       tbl_rsp <= '0;
       if (rst_n && tbl_req.valid && !tbl_rsp.ready) begin
         tt_tbl_req_t request;
+        int unsigned delay;
         request = tbl_req;
         table_requests++;
         if (request.write) check(!shadow_locked_model, "table write while the shadow is locked");
-        repeat ($urandom_range(
-            3
-        )) begin
+        delay = $urandom_range(3);
+        repeat (delay) begin
           @(posedge clk);
           check(tbl_req == request, "table request changed while waiting");
         end
+        table_delay = delay;
         tbl_rsp.ready <= 1'b1;
         tbl_rsp.error <= !table_mapped(request.addr);
         tbl_rsp.rdata <= '0;
@@ -264,6 +266,108 @@ module tb_cfg;
     apb_read(addr, data);
     check(data == expected, $sformatf("read %h: %h, expected %h", addr, data, expected));
   endtask
+
+  // APB WAIT STATES
+  // The owner above answers one cycle after a request when it adds no delay, as the table owner of
+  // the block does, so every cycle it adds is one more wait state. The lock follows the sequencer
+  // side below: an event takes the bank sampled in the cycle before its acquire and holds it up to
+  // the cycle of its release.
+  tt_model_pkg::tt_shadow_lock lock_early;
+  tt_model_pkg::tt_shadow_lock lock_late;
+  int lock_users[2][$];  // lock model indices of the open events per bank
+  longint monitor_cycle;
+  bit apb_open;
+  bit apb_across_reset;
+  longint apb_setup;
+  int unsigned apb_waits;
+  bit apb_write_seen;
+  logic [15:0] apb_addr_seen;
+  int unsigned apb_table_requests;
+  int unsigned apb_checked;
+
+
+  task automatic apb_complete();
+    longint first = apb_setup + 1;
+    int unsigned addr = 32'(apb_addr_seen);
+    longint least = longint'(tt_model_pkg::access_waits(addr));
+    longint most;
+    string what = $sformatf("%s with setup in cycle %0d", tt_model_pkg::access_name(addr, apb_write_seen),
+                            apb_setup);
+    if (addr >= tt_model_pkg::ADDR_TABLES) begin
+      check(table_requests == apb_table_requests + 1, $sformatf(
+            "%s: %0d table requests", what, table_requests - apb_table_requests));
+      least += longint'(table_delay);
+    end
+    most = least;
+    if (tt_model_pkg::access_held(addr, apb_write_seen)) begin
+      least += lock_early.held(first);
+      most += lock_late.held(first);
+    end
+    if (least == most)
+      check(longint'(apb_waits) == least, $sformatf("%s: %0d wait states, expected %0d", what,
+            apb_waits, least));
+    else
+      check(longint'(apb_waits) >= least && longint'(apb_waits) <= most, $sformatf(
+            "%s: %0d wait states, expected %0d to %0d", what, apb_waits, least, most));
+    if (psel && pwrite && paddr == 16'h000C && pwdata[0]) begin
+      lock_early.add_commit(monitor_cycle);
+      lock_late.add_commit(monitor_cycle);
+    end
+    apb_checked++;
+    apb_open = 1'b0;
+  endtask
+
+  initial begin
+    lock_early = new(-1, 0);
+    lock_late = new(1, 1);
+    monitor_cycle = 0;
+    apb_open = 1'b0;
+    apb_across_reset = 1'b0;
+    apb_checked = 0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        check(!pready, "PREADY high during reset");
+        lock_early.clear();
+        lock_late.clear();
+        lock_users[0].delete();
+        lock_users[1].delete();
+        apb_open = 1'b0;
+        apb_across_reset = psel;
+      end else begin
+        if (bank_acquire) begin
+          int index;
+          index = lock_early.add_event(monitor_cycle - 1);
+          void'(lock_late.add_event(monitor_cycle - 1));
+          lock_users[bank_acquire_bank].push_back(index);
+        end
+        if (bank_release && lock_users[bank_release_bank].size() != 0) begin
+          int index;
+          index = lock_users[bank_release_bank].pop_front();
+          lock_early.release_event(index, monitor_cycle);
+          lock_late.release_event(index, monitor_cycle);
+        end
+        if (!psel) begin
+          apb_open = 1'b0;
+          apb_across_reset = 1'b0;
+        end else if (!apb_open) begin
+          // A transfer under way in reset counts the first cycle after reset as its setup phase
+          if (!penable || apb_across_reset) begin
+            apb_open = 1'b1;
+            apb_setup = monitor_cycle;
+            apb_waits = 0;
+            apb_write_seen = pwrite;
+            apb_addr_seen = paddr;
+            apb_table_requests = table_requests;
+            check(!(penable && pready), "transfer completed in the first cycle after reset");
+          end
+          apb_across_reset = 1'b0;
+        end else if (pready) apb_complete();
+        else apb_waits++;
+      end
+      monitor_cycle++;
+    end
+  end
 
   // BANK USERS
   // The sequencer's side: a pretrigger samples the active bank and acquires it in the next cycle
@@ -692,7 +796,9 @@ module tb_cfg;
     end
 
     wait_cycles(4);
-    $display("%0d cycles, %0d table requests, %0d swaps", cycle, table_requests, swaps);
+    $display("%0d cycles, %0d table requests, %0d swaps, %0d APB transfers timed", cycle,
+             table_requests, swaps, apb_checked);
+    check(apb_checked != 0, "no APB transfer was timed");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;
