@@ -137,6 +137,10 @@ front end                          an event pretriggered before the previous pro
                                    its input is not processed
 stream rules                       ``TDATA`` and ``TLAST`` hold and ``TVALID`` stays high while stalled
 reset                              outputs at their reset values and ``PREADY`` low while in reset
+APB transfer                       wait states as in the interface specification (section "Access
+                                   timing"), ``PSLVERR`` on unmapped addresses only, and the read
+                                   data of the identity, write-only, ``THRESH``, banked and table
+                                   addresses equal to the model
 counters                           the twelve event counters equal the testbench's own counts
 identity                           ``ID``, ``BUILD`` and ``VERSION`` read as specified
 =================================  ===============================================================
@@ -148,6 +152,20 @@ checked where a timer closed the event and the latency is within one cycle of ``
 Every test has a cycle watchdog (``+watchdog``, 2,000,000 cycles unless given) that ends the run
 with ``$fatal``. At the end of a test the testbench drains the block, waits until no output has
 moved for 3,000 cycles and reports every event without a contribution word or readout.
+
+The wait states of every APB transfer are counted at the port. A transfer that was under way while
+the block was in reset counts the first cycle after reset as its setup phase. Read data is compared
+where it does not move with traffic, so ``STATUS``, ``FREE`` and the counters are left to the tests.
+
+The lock term H of a held write is bounded rather than computed. The specification ties the lock to
+port events (the pretrigger, the close of every link and the contribution word), but it gives no
+cycle offset from the last of them to the release of the bank. ``tt_shadow_lock`` in
+``dv/model/tt_model_pkg.sv`` therefore applies the commit, swap and copy rules twice, once with every
+release one cycle before the event's end at the ports and once 16 cycles after it with one more
+cycle for the copy, and H must lie between the two results. With no event of the shadow bank in
+flight and no commit near, both are zero and the check is exact. The unit testbench of ``tt_cfg``
+uses the same model on the releases it drives itself, with one cycle either side, and adds the
+cycles by which its table owner delays an answer.
 
 At the end of each run the testbench prints summary lines with the maximum latency, at up to 32
 segments per link and over all events, and the lowest DAQ rate in beats per cycle over packets of
@@ -213,6 +231,14 @@ top_commit_at_pretrigger    ten commits between bursts of random events, each wi
 top_reset_mid_traffic       three resets in the middle of traffic
 top_reset_first_cycle       pretrigger, link word and APB write in the first cycle after
                             reset, APB read started during reset
+top_apb_after_reset         reset during a held banked write and during a table read,
+                            with events in flight, then a burst of transfers from the
+                            first cycle after reset and a few events
+top_apb_wait_states         every kind of access of the register map in both directions,
+                            unmapped addresses below and inside the tables, a burst
+                            without idle cycles across a commit, banked, table and
+                            unmapped writes held by an event in flight, and a banked
+                            write behind a pending commit
 top_late_budget             four batches of events with ``BUDGET`` at 192, 10, 40 and
                             80 cycles, so the late flag is set and clear
 top_case_*                  hand-written and generated case files

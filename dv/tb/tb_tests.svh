@@ -1007,6 +1007,313 @@ task automatic test_disabled_link_errors();
   expect_some(reached[3] == rounds, "overrun of a disabled link in every round");
 endtask
 
+// APB ACCESS TIMING
+// An event whose marker on the test link follows its last word after a pause, so it holds its bank
+function automatic tt_tb_event paused_event(int pause);
+  tt_tb_event ev = new_event();
+  int j = test_link();
+  generator.make_event(ev, commits[commits.size()-1].cfg, knobs);
+  ev.plan[j][ev.plan[j].size()-1].gap = pause;
+  return ev;
+endfunction
+
+function automatic tt_apb_item_t apb_item(bit write, int unsigned addr, logic [31:0] data = 0);
+  tt_apb_item_t item;
+  item.write = write;
+  item.addr = addr;
+  item.data = data;
+  return item;
+endfunction
+
+task automatic check_status(bit locked, bit pending, int cfg_id);
+  logic [31:0] value;
+  logic [31:0] expected = '0;
+  apb_read(ADDR_STATUS, value);
+  expected[0] = 1'(lock_late.active_bank(cycle));
+  expected[1] = locked;
+  expected[2] = pending;
+  expected[15:8] = 8'(cfg_id);
+  if ((value & 32'hFFFF_FFF7) != expected)
+    fail($sformatf("STATUS %08h, expected %08h apart from busy", value, expected));
+  if (lock_early.active_bank(cycle) != lock_late.active_bank(cycle))
+    fail("the bank models disagree on the active bank, the test waited too little");
+endtask
+
+task automatic check_unmapped(bit write, int unsigned addr);
+  logic [31:0] value;
+  bit slverr;
+  apb_access(write, addr, $urandom, value, slverr);
+  if (!slverr) fail($sformatf("no PSLVERR on the %s of %04h", write ? "write" : "read", addr));
+endtask
+
+task automatic expect_read(int unsigned addr, logic [31:0] expected);
+  logic [31:0] value;
+  apb_read(addr, value);
+  if (value != expected) fail($sformatf("%04h reads %08h, expected %08h", addr, value, expected));
+endtask
+
+// A held write must complete after the event that held the shadow has left
+task automatic expect_held_write(int unsigned addr, logic [31:0] data, tt_tb_event holder);
+  longint issued = cycle;
+  apb_write(addr, data);
+  $display("write of %04h issued in cycle %0d completed in cycle %0d, event %0d left in cycle %0d",
+           addr, issued, apb_cycle, holder.evnum, holder.contrib_cycle);
+  if (!holder.contrib_seen || apb_cycle <= holder.contrib_cycle)
+    fail($sformatf("%s: write of %04h completed in cycle %0d while the event held the shadow",
+                   event_name(holder), addr, apb_cycle));
+endtask
+
+task automatic test_apb_wait_states();
+  int unsigned beyond = LAYERS < MAX_LAYERS ? LAYERS : MAX_LAYERS - 1;
+  int unsigned tilt = ADDR_TILT + 64 * 1 + 4 * 5;
+  int unsigned fit = ADDR_FIT + 128 * 15 + 4 * FIT_C2;
+  int unsigned fit_beyond = ADDR_FIT + 128 * 255 + 4 * 3;
+  int unsigned unmapped[$] = '{32'h0020, 32'h0070, 32'h0118, 32'h1014, 32'h110C, 32'h2000, 32'h3FFC,
+                               ADDR_FIT + 4 * 18, ADDR_FIT + 128 * 3 + 4 * 31};
+  int burst_start;
+  tt_apb_item_t items[$];
+  logic [31:0] rdata[$];
+  bit slverr[$];
+  longint done[$];
+  logic [31:0] value;
+  knobs.max_segments = 6;
+  knobs.pretrigger_gap_min = 4;
+  knobs.pretrigger_gap_max = 12;
+  generated_config();
+  wait_cycles(20);
+
+  // Direct registers and counters
+  for (int unsigned a = 0; a <= ADDR_VERSION; a += 4) apb_read(a, value);
+  check_status(0, 0, commits[commits.size()-1].cfg.cfg_id());
+  expect_read(ADDR_FREE, {17'd0, 7'(2 * EVENTS), 2'd0, 6'(EVENTS)});
+  for (int n = 0; n < EVENT_COUNTERS; n++) expect_read(ADDR_EVENT_COUNTERS + 4 * n, 0);
+  for (int n = 0; n < LINK_COUNTERS; n++) expect_read(ADDR_LINK_COUNTERS + 4 * n, 0);
+  expect_read(ADDR_LINK_COUNTERS + 32 * (MAX_LINKS - 1), 0);
+  apb_write(ADDR_THRESH, 32'hFFFF_FFFF);
+  expect_read(ADDR_THRESH, 32'h0000_7F3F);
+  apb_write(ADDR_THRESH, 32'h0000_0101);
+  apb_write(ADDR_CNT_CLEAR, 1);
+  apb_write(ADDR_ID, 0);
+  apb_write(ADDR_VERSION, 0);
+  check_identity();
+
+  // Banked registers and table entries with the shadow free
+  apb_write(ADDR_WINDOW + 4, {4'd0, 12'd20, 4'd0, 12'd40});
+  apb_read(ADDR_WINDOW + 4, value);
+  apb_write(ADDR_PROJ + 4 * beyond, 32'h0123_0456);
+  apb_read(ADDR_PROJ + 4 * beyond, value);
+  apb_write(ADDR_COND + 16 * 3 + 4, 32'h0000_1234);
+  apb_read(ADDR_COND + 16 * 3 + 4, value);
+  apb_write(tilt, 32'hFFFF_FFF3);
+  apb_read(tilt, value);
+  apb_write(fit, 32'h0000_0321);
+  apb_read(fit, value);
+  apb_write(fit_beyond, 32'h0000_0555);
+  apb_read(fit_beyond, value);
+
+  // Unmapped addresses, below and inside the tables
+  foreach (unmapped[n]) begin
+    check_unmapped(0, unmapped[n]);
+    check_unmapped(1, unmapped[n]);
+  end
+
+  // Back to back, with a banked write in the swap and copy cycles of a commit
+  items.push_back(apb_item(0, ADDR_ID));
+  items.push_back(apb_item(1, ADDR_THRESH, 32'h0000_0101));
+  items.push_back(apb_item(0, ADDR_THRESH));
+  items.push_back(apb_item(1, ADDR_WINDOW + 8, {4'd0, 12'd18, 4'd0, 12'd30}));
+  items.push_back(apb_item(0, ADDR_WINDOW + 8));
+  items.push_back(apb_item(0, tilt));
+  items.push_back(apb_item(1, tilt, 32'h0000_0007));
+  items.push_back(apb_item(0, tilt));
+  items.push_back(apb_item(1, ADDR_FIT + 4 * 18, 32'h0000_0001));
+  items.push_back(apb_item(0, 32'h2000));
+  items.push_back(apb_item(0, ADDR_EVENT_COUNTERS));
+  items.push_back(apb_item(1, ADDR_CFG_ID, take_cfg_id()));
+  items.push_back(apb_item(1, ADDR_COMMIT, 1));
+  items.push_back(apb_item(1, ADDR_WINDOW + 12, {4'd0, 12'd16, 4'd0, 12'd24}));
+  items.push_back(apb_item(0, ADDR_WINDOW + 12));
+  items.push_back(apb_item(0, ADDR_CFG_ID));
+  items.push_back(apb_item(0, ADDR_VERSION));
+  burst_start = apb_back_to_back;
+  apb_burst(items, rdata, slverr, done);
+  if (apb_back_to_back - burst_start != items.size() - 1)
+    fail($sformatf("%0d of %0d transfers of the burst followed the previous one at once",
+                   apb_back_to_back - burst_start, items.size() - 1));
+  foreach (items[n]) begin
+    bit error = access_kind(items[n].addr) == ACCESS_UNMAPPED;
+    if (slverr[n] != error) fail($sformatf("burst transfer %0d to %04h: PSLVERR %0d", n, items[n].addr, slverr[n]));
+  end
+  if (rdata[4] != {4'd0, 12'd18, 4'd0, 12'd30} || rdata[7] != 32'h0000_0007 || rdata[14] != {4'd0, 12'd16, 4'd0, 12'd24})
+    fail($sformatf("burst read back %08h %08h %08h", rdata[4], rdata[7], rdata[14]));
+  wait_cycles(10);
+  check_status(0, 0, shadow.cfg_id());
+
+  // Writes held by an event in flight after a commit: banked register, table entry, unmapped table address
+  for (int round = 0; round < 3; round++) begin
+    int unsigned addr = round == 0 ? ADDR_WINDOW : round == 1 ? tilt : ADDR_FIT + 4 * 20;
+    int old_id = commits[commits.size()-1].cfg.cfg_id();
+    tt_tb_event holder = paused_event(150);
+    int new_id = take_cfg_id();
+    wait_cycles(LOCK_SLACK + 4);
+    apb_write(ADDR_CFG_ID, new_id);
+    send_event(holder, 1);
+    wait_cycles(4);
+    apb_write(ADDR_COMMIT, 1);
+    check_status(1, 0, new_id);
+    expect_read(ADDR_CFG_ID, old_id);
+    apb_read(tilt, value);
+    apb_read(ADDR_WINDOW + 4, value);
+    if (round < 2) expect_held_write(addr, 32'h0000_0C1A + round, holder);
+    else begin
+      check_unmapped(1, addr);
+      if (!holder.contrib_seen || apb_cycle <= holder.contrib_cycle)
+        fail($sformatf("%s: unmapped table write completed while the event held the shadow",
+                       event_name(holder)));
+    end
+    expect_read(ADDR_CFG_ID, new_id);
+  end
+
+  // A second commit while the first one's old bank is held, then a banked write. The write waits
+  // for the first event, the copy, the pending swap, the second event and its copy.
+  begin
+    tt_tb_event first = paused_event(200);
+    tt_tb_event second = paused_event(240);
+    int first_id = take_cfg_id();
+    wait_cycles(LOCK_SLACK + 4);
+    apb_write(ADDR_CFG_ID, first_id);
+    send_event(first, 1);
+    wait_cycles(4);
+    apb_write(ADDR_COMMIT, 1);
+    send_event(second, 0);
+    wait_cycles(4);
+    apb_write(ADDR_COMMIT, 1);
+    check_status(1, 1, first_id);
+    expect_held_write(ADDR_BUDGET, 150, second);
+    if (!first.contrib_seen) fail($sformatf("%s: no contribution before the held write", event_name(first)));
+    expect_read(ADDR_BUDGET, 150);
+    wait_cycles(LOCK_SLACK + 4);
+    check_status(0, 0, first_id);
+  end
+
+  // Read back against the model, then events
+  items.delete();
+  items.push_back(apb_item(0, ADDR_WINDOW));
+  items.push_back(apb_item(0, ADDR_WINDOW + 4));
+  items.push_back(apb_item(0, ADDR_PROJ + 4 * beyond));
+  items.push_back(apb_item(0, ADDR_COND + 16 * 3 + 4));
+  items.push_back(apb_item(0, tilt));
+  items.push_back(apb_item(0, fit));
+  items.push_back(apb_item(0, fit_beyond));
+  items.push_back(apb_item(0, ADDR_BUDGET));
+  apb_burst(items, rdata, slverr, done);
+  foreach (items[n])
+    if (rdata[n] != shadow.read(items[n].addr))
+      fail($sformatf("%04h reads %08h, model %08h", items[n].addr, rdata[n], shadow.read(items[n].addr)));
+  traffic(6, 1);
+  wait_cycles(1500);
+  expect_read(ADDR_FREE, {17'd0, 7'(2 * EVENTS), 2'd0, 6'(EVENTS)});
+
+  $display("APB: %0d transfers, %0d back to back, %0d writes held by the shadow", apb_transfers,
+           apb_back_to_back, apb_held_writes);
+  for (int k = 0; k < 4; k++)
+    for (int w = 0; w < 2; w++)
+      expect_some(apb_classes[k][w] > 0, $sformatf("%s of %s", w != 0 ? "write" : "read",
+                  k == 0 ? "a direct register" : k == 1 ? "a banked register" : k == 2 ? "a table entry" :
+                  "an unmapped address"));
+  expect_some(apb_held_writes >= 5, "five writes held by the shadow");
+endtask
+
+// Reset falls in the next negedge and rises after a few cycles. Returns the first cycle after reset.
+task automatic pulse_reset(output longint first);
+  @(negedge clk_i);
+  rst_ni = 0;
+  wait_cycles(int'(urange(2, 6)));
+  rst_ni = 1;
+  first = cycle + 2;
+endtask
+
+task automatic test_apb_after_reset();
+  logic [31:0] value;
+  longint first;
+  tt_apb_item_t items[$];
+  logic [31:0] rdata[$];
+  bit slverr[$];
+  longint done[$];
+  knobs.max_segments = 8;
+  knobs.pretrigger_gap_min = 4;
+  knobs.pretrigger_gap_max = 20;
+  stray_words_expected = 1;
+
+  // A banked write held by the shadow when reset falls
+  generated_config();
+  begin
+    tt_tb_event holder = paused_event(200);
+    send_event(holder, 1);
+    traffic(2, 0);
+    apb_write(ADDR_CFG_ID, take_cfg_id());
+    apb_write(ADDR_COMMIT, 1);
+    fork
+      apb_write(ADDR_TIMEOUT, 300);
+      begin
+        wait_cycles(20);
+        if (!(psel && penable) || holder.contrib_seen)
+          fail("the banked write was not held when reset fell");
+        pulse_reset(first);
+      end
+    join
+    if (apb_cycle != first + 1 + access_waits(ADDR_TIMEOUT))
+      fail($sformatf("write held across reset completed in cycle %0d, first cycle after reset %0d",
+                     apb_cycle, first));
+    expect_read(ADDR_TIMEOUT, 300);
+    expect_read(ADDR_CFG_ID, 0);
+    check_status(0, 0, 0);
+  end
+
+  // A table read in its access phase when reset falls
+  generated_config();
+  send_event(paused_event(200), 1);
+  traffic(2, 0);
+  fork
+    apb_read(ADDR_TILT + 4, value);
+    begin
+      do @(negedge clk_i); while (!(psel && penable));
+      pulse_reset(first);
+    end
+  join
+  if (apb_cycle != first + 1 + access_waits(ADDR_TILT))
+    fail($sformatf("table read across reset completed in cycle %0d, first cycle after reset %0d",
+                   apb_cycle, first));
+  if (value != 0) fail($sformatf("table entry reads %08h after reset", value));
+
+  // Transfers from the first cycle after reset, back to back
+  generated_config();
+  send_event(paused_event(200), 1);
+  traffic(2, 0);
+  wait_cycles(10);
+  pulse_reset(first);
+  items.push_back(apb_item(0, ADDR_BUDGET));
+  items.push_back(apb_item(1, ADDR_WINDOW, {4'd0, 12'd9, 4'd0, 12'd33}));
+  items.push_back(apb_item(0, ADDR_WINDOW));
+  items.push_back(apb_item(1, ADDR_TILT + 8, 32'h0000_FFF0));
+  items.push_back(apb_item(0, ADDR_TILT + 8));
+  items.push_back(apb_item(0, ADDR_STATUS));
+  items.push_back(apb_item(0, ADDR_ID));
+  apb_burst(items, rdata, slverr, done, first);
+  if (done[0] != first + 1 + access_waits(ADDR_BUDGET))
+    fail($sformatf("first transfer after reset completed in cycle %0d, setup planned in cycle %0d",
+                   done[0], first));
+  if (rdata[0] != 192 || rdata[2] != {4'd0, 12'd9, 4'd0, 12'd33} || rdata[4] != 32'h0000_FFF0 ||
+      rdata[5][2:0] != 3'b000 || rdata[5][15:8] != 0 || rdata[6] != ID_VALUE)
+    fail($sformatf("reads after reset: BUDGET %08h WINDOW %08h TILT %08h STATUS %08h ID %08h",
+                   rdata[0], rdata[2], rdata[4], rdata[5], rdata[6]));
+
+  // Events against the model
+  generated_config();
+  traffic(5, 1);
+  expect_some(apb_after_reset >= 2, "two transfers under way across reset");
+endtask
+
 task automatic run_test();
   wait_cycles(5);
   check_identity();
@@ -1039,6 +1346,8 @@ task automatic run_test();
     "dr6_turn": test_dr6_turn();
     "dr7_unprocessed_commit": test_dr7_unprocessed_commit();
     "disabled_link_errors": test_disabled_link_errors();
+    "apb_wait_states": test_apb_wait_states();
+    "apb_after_reset": test_apb_after_reset();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   drain();
