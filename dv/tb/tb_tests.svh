@@ -1099,17 +1099,17 @@ task automatic test_apb_wait_states();
 
   // Banked registers and table entries with the shadow free
   apb_write(ADDR_WINDOW + 4, {4'd0, 12'd20, 4'd0, 12'd40});
-  apb_read(ADDR_WINDOW + 4, value);
+  expect_read(ADDR_WINDOW + 4, shadow.read(ADDR_WINDOW + 4));
   apb_write(ADDR_PROJ + 4 * beyond, 32'h0123_0456);
-  apb_read(ADDR_PROJ + 4 * beyond, value);
+  expect_read(ADDR_PROJ + 4 * beyond, shadow.read(ADDR_PROJ + 4 * beyond));
   apb_write(ADDR_COND + 16 * 3 + 4, 32'h0000_1234);
-  apb_read(ADDR_COND + 16 * 3 + 4, value);
+  expect_read(ADDR_COND + 16 * 3 + 4, shadow.read(ADDR_COND + 16 * 3 + 4));
   apb_write(tilt, 32'hFFFF_FFF3);
-  apb_read(tilt, value);
+  expect_read(tilt, shadow.read(tilt));
   apb_write(fit, 32'h0000_0321);
-  apb_read(fit, value);
+  expect_read(fit, shadow.read(fit));
   apb_write(fit_beyond, 32'h0000_0555);
-  apb_read(fit_beyond, value);
+  expect_read(fit_beyond, shadow.read(fit_beyond));
 
   // Unmapped addresses, below and inside the tables
   foreach (unmapped[n]) begin
