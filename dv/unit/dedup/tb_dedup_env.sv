@@ -393,6 +393,15 @@ module tb_dedup_env
   endfunction
 
   // CHECKS
+  // The live set and generations of a bank as checked, taken while final is high
+  logic [SLOTS-1:0] final_live[2];
+  logic [SLOTS-1:0][GEN_W-1:0] final_gen[2];
+
+  function automatic void keep_final_view(bit bank);
+    final_live[bank] = live[bank];
+    final_gen[bank]  = gen[bank];
+  endfunction
+
   task automatic wait_final(bit bank, string label);
     longint unsigned start;
     start = cycle;
@@ -404,6 +413,7 @@ module tb_dedup_env
     end
     repeat (3) @(posedge clk);
     #0;
+    keep_final_view(bank);
   endtask
 
   task automatic wait_fits(bit bank, int count);
@@ -420,12 +430,26 @@ module tb_dedup_env
     errors++;
   endfunction
 
+  // The cycle in which each candidate of the event was taken, if it was
+  function automatic void arrivals(bit bank, output longint unsigned when[$], output bit taken[$]);
+    when.delete();
+    taken.delete();
+    foreach (event_cands[bank][x]) begin
+      string key;
+      key = cand_key(event_cands[bank][x]);
+      taken.push_back(accept_cycle[bank].exists(key));
+      when.push_back(accept_cycle[bank].exists(key) ? accept_cycle[bank][key] : 0);
+    end
+  endfunction
+
   function automatic void check_event(bit bank, string label);
     int survivors;
     int live_count;
     int fit_count[string];
     fit_record_t fit_of[string];
     int last_fit_on[int];
+    longint unsigned arrival[$];
+    bit taken[$];
 
     // Every candidate was taken once
     checks++;
@@ -461,25 +485,21 @@ module tb_dedup_env
     end
 
     // A fit for exactly the candidates live on arrival
+    arrivals(bank, arrival, taken);
     foreach (event_cands[bank][x]) begin
       bit live_on_arrival;
       string key;
-      longint unsigned arrival;
+      if (!taken[x]) continue;
       key = cand_key(event_cands[bank][x]);
-      if (!accept_cycle[bank].exists(key)) continue;
-      arrival = accept_cycle[bank][key];
       live_on_arrival = 1;
       foreach (event_cands[bank][y]) begin
-        string other;
-        other = cand_key(event_cands[bank][y]);
-        if (x != y && accept_cycle[bank].exists(
-                other
-            ) && accept_cycle[bank][other] <= arrival && ranks_above(
+        if (x != y && taken[y] && arrival[y] <= arrival[x] && ranks_above(
                 event_cands[bank][y], event_cands[bank][x]
             ) && shares(
                 event_cands[bank][y], event_cands[bank][x]
             )) begin
           live_on_arrival = 0;
+          break;
         end
       end
       checks++;
@@ -506,6 +526,7 @@ module tb_dedup_env
                 event_cands[bank][y], event_cands[bank][x]
             )) begin
           survives = 0;
+          break;
         end
       end
       if (!survives) continue;
@@ -516,14 +537,15 @@ module tb_dedup_env
       end else begin
         int slot;
         slot = int'(fit_of[key].req.cslot);
-        if (slot >= int'(SLOTS) || !live[bank][slot] || gen[bank][slot] != fit_of[key].req.gen ||
+        if (slot >= int'(SLOTS) || !final_live[bank][slot] ||
+            final_gen[bank][slot] != fit_of[key].req.gen ||
             fits[bank][last_fit_on[slot]].req.cand != event_cands[bank][x]) begin
           fail(label, $sformatf("survivor %0d does not hold slot %0d of its fit", x, slot));
         end
       end
     end
     live_count = 0;
-    for (int slot = 0; slot < int'(SLOTS); slot++) live_count += int'(live[bank][slot]);
+    for (int slot = 0; slot < int'(SLOTS); slot++) live_count += int'(final_live[bank][slot]);
     checks++;
     if (live_count != survivors) begin
       fail(label, $sformatf("%0d live slots for %0d survivors", live_count, survivors));
