@@ -1050,6 +1050,399 @@ module tb_dedup_env
     end
   endtask
 
+  // BANK CLEARS
+  localparam int ReleaseTail = 3;
+
+  // The largest disjoint set of four-layer candidates, each on the least loaded port whose lane has
+  // a reference layer in its mask, then copies of members on every port until each port holds
+  // length candidates. The ports take turns, so every port offers in every cycle. A copy shares all
+  // of its segments with a member that came in an earlier cycle, so it either drops the live holder
+  // of those segments or is given back, and the live set stays at its bound. A port outranks the
+  // ports above it, so a copy drops the holder when it sits on a lower port than the holder.
+  function automatic cand_list_t bound_event(bit bank, int min_length, output int length);
+    cand_list_t lists[PORTS];
+    cand_list_t cands;
+    int members[PORTS];
+    int order[MAX_LAYERS][$];
+    int used[MAX_LAYERS];
+    int longest;
+    int first_port;
+    int planned[PORTS][ReleaseTail];
+    bit reserved[int];
+
+    for (int layer = 0; layer < int'(LAYERS); layer++) begin
+      for (int position = 0; position < 2 * int'(SEGS); position++) begin
+        order[layer].push_back(position);
+      end
+      for (int position = 2 * int'(SEGS) - 1; position > 0; position--) begin
+        int swap;
+        int held;
+        swap = int'(rnd(position + 1));
+        held = order[layer][position];
+        order[layer][position] = order[layer][swap];
+        order[layer][swap] = held;
+      end
+      used[layer] = 0;
+    end
+    for (int port = 0; port < int'(PORTS); port++) members[port] = 0;
+    first_port = int'(rnd(PORTS));
+
+    // Members
+    for (int k = 0; k < int'(LIVE_BOUND); k++) begin
+      logic [MAX_LAYERS-1:0] mask;
+      tt_cand_t c;
+      int port;
+      mask = '0;
+      for (int j = 0; j < 4; j++) mask[(4*k+j)%int'(LAYERS)] = 1'b1;
+      port = -1;
+      for (int n = 0; n < int'(PORTS); n++) begin
+        int candidate;
+        candidate = (first_port + n) % int'(PORTS);
+        if (!mask[ref_layer(candidate%int'(LANES))]) continue;
+        if (port < 0 || members[candidate] < members[port]) port = candidate;
+      end
+      if (port < 0) continue;
+      c = new_cand(bank, port, mask);
+      for (int layer = 0; layer < int'(LAYERS); layer++) begin
+        if (mask[layer]) begin
+          int position;
+          position = order[layer][used[layer]];
+          c.segid[layer] = '{
+              half: 1'(position / int'(SEGS)),
+              index: INDEX_W'(position % int'(SEGS))
+          };
+          used[layer]++;
+        end
+      end
+      lists[port].push_back(c);
+      members[port]++;
+    end
+    longest = 0;
+    for (int port = 0; port < int'(PORTS); port++) begin
+      if (members[port] > longest) longest = members[port];
+    end
+    length = longest + ReleaseTail + 1;
+    if (min_length > length) length = min_length;
+
+    // In the last cycles each port takes a member of a higher port where one fits its lane, so
+    // that it drops the member. No other copy is made of these members.
+    for (int n = 0; n < ReleaseTail; n++) begin
+      for (int port = 0; port < int'(PORTS); port++) begin
+        int choices[$];
+        int ref_of_port;
+        ref_of_port = ref_layer(port % int'(LANES));
+        planned[port][n] = -1;
+        for (int other = port + 1; other < int'(PORTS); other++) begin
+          for (int i = 0; i < members[other]; i++) begin
+            int group;
+            group = other * int'(LIVE_BOUND) + i;
+            if (lists[other][i].mask[ref_of_port] && !reserved.exists(group)) begin
+              choices.push_back(group);
+            end
+          end
+        end
+        if (choices.size() != 0) begin
+          planned[port][n] = choices[rnd(choices.size())];
+          reserved[planned[port][n]] = 1;
+        end
+      end
+    end
+
+    // Copies of members that came in an earlier cycle, or of any member early in the event
+    for (int port = 0; port < int'(PORTS); port++) begin
+      int ref_of_port;
+      ref_of_port = ref_layer(port % int'(LANES));
+      for (int n = members[port]; n < length; n++) begin
+        tt_cand_t source;
+        tt_cand_t c;
+        int group;
+        int member_port;
+        int member_index;
+        group = n >= length - ReleaseTail ? planned[port][n-(length-ReleaseTail)] : -1;
+        if (group < 0) begin
+          int choices [$];
+          int fallback[$];
+          for (int other = 0; other < int'(PORTS); other++) begin
+            for (int i = 0; i < members[other]; i++) begin
+              int member;
+              member = other * int'(LIVE_BOUND) + i;
+              if (!lists[other][i].mask[ref_of_port]) continue;
+              fallback.push_back(member);
+              if (i < n && !reserved.exists(member)) choices.push_back(member);
+            end
+          end
+          if (choices.size() == 0) choices = fallback;
+          group = choices[rnd(choices.size())];
+        end
+        member_port = group / int'(LIVE_BOUND);
+        member_index = group % int'(LIVE_BOUND);
+        source = lists[member_port][member_index];
+        c = new_cand(bank, port, source.mask);
+        c.segid = source.segid;
+        lists[port].push_back(c);
+      end
+    end
+
+    for (int n = 0; n < length; n++) begin
+      for (int port = 0; port < int'(PORTS); port++) cands.push_back(lists[port][n]);
+    end
+    return cands;
+  endfunction
+
+  function automatic void check_bound(bit bank, string label);
+    int live_count;
+    live_count = 0;
+    for (int slot = 0; slot < int'(SLOTS); slot++) live_count += int'(final_live[bank][slot]);
+    checks++;
+    if (live_count != int'(LIVE_BOUND)) begin
+      fail(label, $sformatf("%0d live slots at final, the bound is %0d", live_count, LIVE_BOUND));
+    end
+  endfunction
+
+  function automatic void check_first_accept(bit bank, longint unsigned offered, string label);
+    checks++;
+    if (first_accept[bank] != offered) begin
+      fail(label, $sformatf(
+           "first candidate taken in cycle %0d, offered in %0d", first_accept[bank], offered));
+    end
+  endfunction
+
+  // Opens the next processed event of the bank in the cycle after final rises, and is called at a
+  // falling edge. It returns once the fits of the open cycle are recorded and before a candidate of
+  // the new event can be taken, so the caller checks the event before and then clears its records.
+  task automatic reopen_after_final(bit bank, string label, output longint unsigned rise);
+    longint unsigned start;
+    start = cycle;
+    while (!survivors_final[bank]) begin
+      @(negedge clk);
+      if (cycle - start > FinalTimeout) begin
+        $fatal(1, "%s: bank %0d never became final", label, bank);
+      end
+    end
+    rise = cycle;
+    keep_final_view(bank);
+    @(negedge clk);
+    checks++;
+    if (live[bank] != final_live[bank] || gen[bank] != final_gen[bank]) begin
+      fail(label, "live set or generations changed while final was high");
+    end
+    drive_open(bank);
+    bank_start[bank] = cycle + FirstCandidate;
+    @(negedge clk);
+    ev_open = 1'b0;
+  endtask
+
+  // An event with no candidates, its lanes ended in the cycle after its ev_open
+  task automatic open_empty(bit bank);
+    open_event(bank);
+    push_ends(bank, 0);
+  endtask
+
+  // The arrivals of the bank in one cycle that return a slot: every candidate not live on arrival is
+  // given back, and every live holder that one of them outranks on a shared segment is dropped.
+  function automatic int releases_in(bit bank, longint unsigned when, output int give_backs,
+                                     output int drops);
+    longint unsigned arrival[$];
+    bit taken[$];
+    int count;
+    count = event_cands[bank].size();
+    arrivals(bank, arrival, taken);
+    give_backs = 0;
+    drops = 0;
+    for (int y = 0; y < count; y++) begin
+      if (!taken[y] || arrival[y] != when) continue;
+      for (int x = 0; x < count; x++) begin
+        if (x != y && taken[x] && arrival[x] <= when && ranks_above(
+                event_cands[bank][x], event_cands[bank][y]
+            ) && shares(
+                event_cands[bank][x], event_cands[bank][y]
+            )) begin
+          give_backs++;
+          break;
+        end
+      end
+    end
+
+    // A holder is live in the cycle when it was live on arrival and nothing since outranked it
+    for (int x = 0; x < count; x++) begin
+      bit holder_live;
+      bit outranked_now;
+      if (!taken[x] || arrival[x] >= when) continue;
+      holder_live   = 1;
+      outranked_now = 0;
+      for (int y = 0; y < count && holder_live; y++) begin
+        if (y == x || !taken[y] || arrival[y] > when) continue;
+        if (!ranks_above(event_cands[bank][y], event_cands[bank][x])) continue;
+        if (!shares(event_cands[bank][y], event_cands[bank][x])) continue;
+        if (arrival[y] < when) holder_live = 0;
+        else outranked_now = 1;
+      end
+      if (holder_live && outranked_now) drops++;
+    end
+    return give_backs + drops;
+  endfunction
+
+  // Each of the last arrivals of the bank must return a slot, and final must rise while those
+  // returns are still in R1 to R3 (S2 two cycles after the arrival, then three release stages).
+  function automatic void check_releases_at_final(bit bank, longint unsigned rise, string label);
+    int give_backs;
+    int drops;
+    int released;
+    released = releases_in(bank, last_accept[bank], give_backs, drops);
+    $display("%s: the last candidates, in cycle %0d, give back %0d slots and drop %0d", label,
+             last_accept[bank], give_backs, drops);
+    $display("%s: final in cycle %0d", label, rise);
+    checks++;
+    if (released < int'(PORTS) || give_backs == 0 || drops == 0) begin
+      fail(label, $sformatf(
+           "the last candidates of the event give back %0d slots and drop %0d", give_backs, drops));
+    end
+    if (rise > last_accept[bank] + 5) begin
+      fail(label, $sformatf(
+           "final in cycle %0d, after the returns of cycle %0d left R3", rise, last_accept[bank]));
+    end
+  endfunction
+
+  // An event at the live bound on each bank, then two processed ev_open of one bank. In the first
+  // two rounds they come one cycle apart, so the second clear mark finds the first clear set in R1,
+  // and the event between them is never closed. In the last two the event between them is empty
+  // and closed at once, and the second ev_open comes in the cycle after its final. The other bank
+  // is cleared twice in the same way right after. A full event at the live bound follows on each
+  // bank, the first from the earliest cycle of the front end.
+  task automatic test_clear_twice();
+    for (int round = 0; round < 4; round++) begin
+      bit bank;
+      bit other;
+      int length[2];
+      string label;
+      longint unsigned rise;
+      longint unsigned opened;
+      bank  = 1'(round % 2);
+      other = !bank;
+      label = $sformatf("clear twice %0d", round);
+
+      // Live survivors on both banks
+      open_event_timed(bank);
+      open_event_timed(other);
+      queue_event(bound_event(bank, 0, length[bank]), 0, 0);
+      queue_event(bound_event(other, 0, length[other]), 0, 0);
+      wait_final(bank, label);
+      check_event(bank, $sformatf("%s bank %0d first", label, bank));
+      check_bound(bank, $sformatf("%s bank %0d first", label, bank));
+      wait_final(other, label);
+      check_event(other, $sformatf("%s bank %0d first", label, other));
+      check_bound(other, $sformatf("%s bank %0d first", label, other));
+
+      // Two clears of each bank, then every port busy at the bound
+      stall_cycles = 0;
+      if (round < 2) begin
+        @(negedge clk);
+        drive_open(bank);
+        @(negedge clk);
+        drive_open(bank);
+        bank_start[bank] = cycle + FirstCandidate;
+        @(negedge clk);
+        drive_open(other);
+        @(negedge clk);
+        drive_open(other);
+        bank_start[other] = cycle + FirstCandidate;
+        @(negedge clk);
+        ev_open = 1'b0;
+        new_records(bank);
+        new_records(other);
+        queue_event(bound_event(bank, int'(DEPTH), length[bank]), 0, 0);
+        queue_event(bound_event(other, int'(DEPTH), length[other]), 0, 0);
+      end else begin
+        // The other bank first, because its end items would otherwise wait behind the full event
+        open_empty(other);
+        reopen_after_final(other, label, rise);
+        check_event(other, $sformatf("%s bank %0d empty", label, other));
+        new_records(other);
+        open_empty(bank);
+        opened = cycle - 1;
+        reopen_after_final(bank, label, rise);
+        $display("%s: empty event of bank %0d opened in cycle %0d, final in %0d, reopened in %0d",
+                 label, bank, opened, rise, rise + 1);
+        check_event(bank, $sformatf("%s bank %0d empty", label, bank));
+        new_records(bank);
+        queue_event(bound_event(bank, int'(DEPTH), length[bank]), 0, 0);
+        queue_event(bound_event(other, int'(DEPTH), length[other]), 0, 0);
+      end
+      for (int n = 0; n < 2; n++) begin
+        bit checked;
+        string name;
+        checked = n == 0 ? bank : other;
+        name = $sformatf("%s bank %0d full", label, checked);
+        wait_final(checked, label);
+        check_event(checked, name);
+        check_busy(checked, length[checked], name);
+        check_bound(checked, name);
+        if (n == 0) check_first_accept(checked, bank_start[checked], name);
+      end
+      checks++;
+      if (stall_cycles != 0) fail(label, $sformatf("%0d stall cycles", stall_cycles));
+    end
+  endtask
+
+  // Events at the live bound on one bank, each but the first opened in the cycle after the final of
+  // the one before, while the returns of its last candidates are still in the release pipeline.
+  // Short dense events of the other bank run between them on the same ports and are reopened in the
+  // same way. Each pass tests one bank over three reopens.
+  localparam int ShortLength = 8;
+
+  task automatic test_clear_after_final();
+    for (int pass = 0; pass < 2; pass++) begin
+      bit bank;
+      bit other;
+      int length;
+      longint unsigned rise;
+      bank = 1'(pass);
+      other = !bank;
+      stall_cycles = 0;
+      open_event_timed(bank);
+      queue_event(bound_event(bank, int'(DEPTH), length), 0, 0);
+      open_event_timed(other);
+      queue_event(busy_event(other, ShortLength, int'(SEGS) / 4), 0, 0);
+      for (int round = 0; round < 4; round++) begin
+        string label;
+        int next_length;
+        longint unsigned offered;
+        offered = bank_start[bank];
+        label   = $sformatf("clear after final %0d bank %0d event %0d", pass, bank, round);
+        if (round < 3) begin
+          reopen_after_final(bank, label, rise);
+        end else begin
+          wait_final(bank, label);
+          rise = 0;
+        end
+        check_event(bank, label);
+        check_busy(bank, length, label);
+        check_bound(bank, label);
+        check_first_accept(bank, offered, label);
+        if (round < 3) begin
+          check_releases_at_final(bank, rise, label);
+          new_records(bank);
+          queue_event(bound_event(bank, int'(DEPTH), next_length), 0, 0);
+          length = next_length;
+        end
+
+        label = $sformatf("clear after final %0d bank %0d event %0d", pass, other, round);
+        if (round < 3) reopen_after_final(other, label, rise);
+        else wait_final(other, label);
+        check_event(other, label);
+        check_busy(other, ShortLength, label);
+        if (round < 3) begin
+          new_records(other);
+          queue_event(busy_event(other, ShortLength, int'(SEGS) / 4), 0, 0);
+        end
+      end
+      checks++;
+      if (stall_cycles != 0) begin
+        fail("clear after final", $sformatf("%0d stall cycles", stall_cycles));
+      end
+    end
+  endtask
+
   // MAIN
   string test_name;
   string seed;
@@ -1059,7 +1452,8 @@ module tb_dedup_env
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("seed=%s", seed)) seed = "oak";
     if (!(test_name inside {"all", "ports", "chain", "random", "banks", "dense", "reuse",
-                            "exhaust", "back_to_back", "reset_open"})) begin
+                            "exhaust", "back_to_back", "reset_open", "clear_twice",
+                            "clear_after_final"})) begin
       $fatal(1, "unknown test %s", test_name);
     end
     rng_state = seed_hash(seed) ^ 64'(LAYERS);
@@ -1092,6 +1486,8 @@ module tb_dedup_env
     if (test_name inside {"all", "exhaust"}) test_exhaust();
     if (test_name inside {"all", "back_to_back"}) test_back_to_back();
     if (test_name inside {"all", "reset_open"}) test_reset_open();
+    if (test_name inside {"all", "clear_twice"}) test_clear_twice();
+    if (test_name inside {"all", "clear_after_final"}) test_clear_after_final();
 
     $display("%0d layers: %0d events, %0d checks, %0d errors", LAYERS, events_checked, checks,
              errors);
