@@ -183,7 +183,7 @@ found four more cases, which are listed there with their rule changes.
      - low
      - The pool count had no bullet for the clear set, which sits in R1 to R3 after the clear and was last live in the clear cycle.
      - A bullet covers it. It holds because S2 of the bank is empty from the clear until at least two cycles after the clear mark, which the assertion on the pause after a clear in ``tt_top`` checks.
-     - dedup_back_to_back and dedup_reset_open at four, six and eight layers, the pause assertion in every top-level test
+     - dedup_back_to_back, dedup_reset_open, dedup_clear_twice and dedup_clear_after_final at four, six and eight layers, the pause assertion in every top-level test
 
 Segment exchange
 ----------------

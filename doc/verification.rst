@@ -275,31 +275,47 @@ arrival, and at ``final`` the live set must equal the survivor set, with each su
 and generation of its fit. Each test runs at the three layer counts (``dedup_l4_*``, ``dedup_*``
 and ``dedup_l8_*``).
 
-=================  ===========================================================  ===========
-test               what it does                                                 review
-=================  ===========================================================  ===========
-``ports``          two candidates on one segment, on every pair of ports, up    R2-1
-                   to four cycles apart
-``chain``          three candidates in a chain of shared segments, every        R2-1, R3-2
-                   assignment of ranks to ports and every mix of start delays
-``random``         60 random events with random gaps on small segment pools,    R2-1, R4-1
-                   the next bank opened while the ports still deliver
-``banks``          two events interleaved on every port of both banks
-``dense``          every port busy in every cycle of a full event               R2-5
-``reuse``          a stale claim taken after its slot holds a new survivor      R2-1, R3-2
-``exhaust``        the live bound filled, then every port in every cycle        R3-1
-``back_to_back``   ten events on alternating banks, each queued behind the      R5-2, R5-3
-                   one before, so it starts while that one drains. Every port
-                   is busy in every cycle of the first eight and the last two
-                   have random gaps. Each bank must have a slot live in three
-                   of its events, and no port may wait
-``reset_open``     a reset, then bank 0 opened in cycle 0, 1, 2 or 3 after it   R5-1
-                   and bank 1 in the next cycle, with every port busy from
-                   the earliest cycle. No port may wait, and the first
-                   candidate must be taken in the cycle it is offered
-=================  ===========================================================  ===========
+=====================  ===========================================================  ===========
+test                   what it does                                                 review
+=====================  ===========================================================  ===========
+``ports``              two candidates on one segment, on every pair of ports, up    R2-1
+                       to four cycles apart
+``chain``              three candidates in a chain of shared segments, every        R2-1, R3-2
+                       assignment of ranks to ports and every mix of start delays
+``random``             60 random events with random gaps on small segment pools,    R2-1, R4-1
+                       the next bank opened while the ports still deliver
+``banks``              two events interleaved on every port of both banks
+``dense``              every port busy in every cycle of a full event               R2-5
+``reuse``              a stale claim taken after its slot holds a new survivor      R2-1, R3-2
+``exhaust``            the live bound filled, then every port in every cycle        R3-1
+``back_to_back``       ten events on alternating banks, each queued behind the      R5-2, R5-3
+                       one before, so it starts while that one drains. Every port
+                       is busy in every cycle of the first eight and the last two
+                       have random gaps. Each bank must have a slot live in three
+                       of its events, and no port may wait
+``reset_open``         a reset, then bank 0 opened in cycle 0, 1, 2 or 3 after it   R5-1
+                       and bank 1 in the next cycle, with every port busy from
+                       the earliest cycle. No port may wait, and the first
+                       candidate must be taken in the cycle it is offered
+``clear_twice``        an event at the live bound on each bank, then two clears     R6-5, R6-6
+                       of one bank. In two rounds the two ``ev_open`` come one
+                       cycle apart, and in two the event between them is empty,
+                       closed at once, and the second comes in the cycle after
+                       its ``final``. The other bank is cleared in the same way.
+                       A full event at the live bound follows on each bank. No
+                       port may wait, and the first candidate must be taken in
+                       the cycle it is offered
+``clear_after_final``  four events at the live bound on one bank, each opened in    R6-5, R6-6
+                       the cycle after the ``final`` of the one before. Every
+                       candidate of their last cycle gives its slot back or
+                       drops a holder, and both must occur. ``final`` must rise
+                       while those returns are still in R1 to R3. Short dense
+                       events of the other bank run between them and are
+                       reopened in the same way. Each bank is tested in one
+                       pass
+=====================  ===========================================================  ===========
 
-The last two tests offer the first candidate of an event no sooner than the eighth cycle after
+The last four tests offer the first candidate of an event no sooner than the eighth cycle after
 its ``ev_open``, as the front end does (microarchitecture, section "Slot allocation"). The other
 tests offer it from the second cycle, and a port whose queue is still empty then waits.
 
