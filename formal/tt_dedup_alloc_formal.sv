@@ -1,8 +1,10 @@
-// Formal harness of the remover's slot allocator at three ports and three slot groups per bank.
+// Formal harness of the remover's slot allocator at a reduced port count and pool.
 module tt_dedup_alloc_formal #(
     parameter int unsigned PORTS = 3,
-    parameter int unsigned SLOTS = 20,
-    parameter int unsigned GROUP_SLOTS = 8,
+    parameter int unsigned SLOTS = 19,
+    // Banks driven and checked. At 1 the inputs of bank 1 stay low, and the proof leaves out its
+    // copy of the logic.
+    parameter int unsigned BANKS = 2,
     localparam int unsigned SLOT_IDX_W = $clog2(SLOTS)
 ) (
     input logic                  clk_i,
@@ -12,15 +14,20 @@ module tt_dedup_alloc_formal #(
     input logic [1:0][SLOTS-1:0] release_i
 );
 
+  localparam int unsigned GROUP_SLOTS = 4;
   localparam int unsigned GROUPS = (SLOTS + GROUP_SLOTS - 1) / GROUP_SLOTS;
-  // Slots that the remover holds outside the allocator: live ones and those in S1 and S2
-  localparam int unsigned HELD_BOUND = SLOTS - 3 * PORTS;
-  // Clears of one bank are this many cycles apart at least, and a queue is never empty for longer.
-  localparam int unsigned CLEAR_GAP = 4;
-  localparam int unsigned EMPTY_BOUND = 4;
-  localparam int unsigned AGE_W = 3;
+  localparam int unsigned DEPTH = 2;  // queue entries per port and bank
+  localparam int unsigned COUNT_W = $clog2(SLOTS + 1);
+  // The remover holds its live slots and those of S1 and S2. The pool rule leaves 5P slots of
+  // the pool for the release pipeline and the queues, so that is the most it may hold.
+  localparam int unsigned HELD_LIMIT = SLOTS - 5 * PORTS;
+  // Every port holds a reservation from the third cycle after reset.
+  localparam int unsigned START = 2;
+  localparam int unsigned AGE_W = 2;
 
   typedef logic [SLOT_IDX_W-1:0] slot_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [$clog2(PORTS+1)-1:0] order_t;
 
   logic [1:0][PORTS-1:0]                 rsv_valid;
   logic [1:0][PORTS-1:0][SLOT_IDX_W-1:0] rsv_slot;
@@ -28,9 +35,8 @@ module tt_dedup_alloc_formal #(
   logic [1:0][PORTS-1:0]                 short;
 
   tt_dedup_alloc #(
-      .PORTS      (PORTS),
-      .SLOTS      (SLOTS),
-      .GROUP_SLOTS(GROUP_SLOTS)
+      .PORTS(PORTS),
+      .SLOTS(SLOTS)
   ) u_alloc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -43,13 +49,52 @@ module tt_dedup_alloc_formal #(
       .short_o    (short)
   );
 
+  // ALLOCATOR STATE
+  // Every register of the allocator that a property or lemma reads is copied here, so a change of
+  // the allocator's names touches this section only.
+  logic   [1:0][PORTS-1:0][      1:0]            fill;
+  slot_t  [1:0][PORTS-1:0][DEPTH-1:0]            entry;
+  logic   [1:0][PORTS-1:0]                       request_q;
+  order_t [1:0][PORTS-1:0]                       order_q;
+  order_t [1:0]                                  requests_q;
+  count_t [1:0][GROUPS-1:0]                      prefix;
+  logic   [1:0][SLOTS-1:0]                       r1;
+  count_t [1:0][GROUPS-1:0]                      r2_sum;
+  count_t [1:0][GROUPS-1:0]                      r3_sum;
+  logic   [1:0][PORTS-1:0]                       serve;
+  localparam int unsigned R2_SPAN = 1 << ($clog2(GROUPS) / 2);  // groups summed in R2
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_tap
+    for (genvar port = 0; port < PORTS; port++) begin : g_port
+      assign fill[bank][port] = u_alloc.g_bank[bank].fill_q[port];
+      assign entry[bank][port][0] = u_alloc.g_bank[bank].queue_q[port][0];
+      assign entry[bank][port][1] = u_alloc.g_bank[bank].queue_q[port][1];
+      assign order_q[bank][port] = order_t'(u_alloc.g_bank[bank].order_q[port]);
+    end
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group
+      assign prefix[bank][group] = u_alloc.g_bank[bank].sum_q[group];
+      assign r2_sum[bank][group] = count_t'(u_alloc.g_bank[bank].r2_q[group]);
+      assign r3_sum[bank][group] = u_alloc.g_bank[bank].r3_q[group];
+    end
+    assign request_q[bank] = u_alloc.g_bank[bank].request_q;
+    assign requests_q[bank] = order_t'(u_alloc.g_bank[bank].requests_q);
+    assign r1[bank] = u_alloc.g_bank[bank].r1_q;
+    assign serve[bank] = u_alloc.g_bank[bank].served;
+  end
+
   // GHOST STATE
-  // Per bank: the slots that the remover took and has not released, the cycles since the last
-  // clear and, per port, the cycles for which the queue has been empty.
+  // Per bank: the slots that the remover took and has not released and their number, the slots it
+  // took in each of the last three cycles, and the cycles since reset. The number is counted
+  // rather than read off the set, which keeps the pool counts below free of wide popcounts.
+  typedef logic [COUNT_W:0] total_t;
+
   logic [1:0][SLOTS-1:0] held_q;
   logic [1:0][SLOTS-1:0] taken;
-  logic [1:0][AGE_W-1:0] clear_age_q;
-  logic [1:0][PORTS-1:0][AGE_W-1:0] empty_age_q;
+  logic [1:0][SLOTS-1:0] held_next;
+  total_t [1:0] held_count_q;
+  total_t [1:0] held_count_next;
+  order_t [1:0][2:0] consumed_q;  // takes of cycles t-1, t-2 and t-3
+  logic [AGE_W-1:0] reset_age_q;
 
   always_comb begin
     taken = '0;
@@ -59,128 +104,27 @@ module tt_dedup_alloc_formal #(
           taken[bank][rsv_slot[bank][port]] = 1'b1;
         end
       end
+      held_next[bank] = clear_i[bank] ? '0 : (held_q[bank] & ~release_i[bank]) | taken[bank];
+      held_count_next[bank] = clear_i[bank] ? '0 : held_count_q[bank]
+          + total_t'($countones(consume_i[bank])) - total_t'($countones(release_i[bank]));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q      <= '0;
-      clear_age_q <= '1;
-      empty_age_q <= '0;
+      held_q       <= '0;
+      held_count_q <= '0;
+      consumed_q   <= '0;
+      reset_age_q <= '0;
     end else begin
+      held_q <= held_next;
+      held_count_q <= held_count_next;
       for (int unsigned bank = 0; bank < 2; bank++) begin
-        if (clear_i[bank]) begin
-          held_q[bank]      <= '0;
-          clear_age_q[bank] <= '0;
-        end else begin
-          held_q[bank] <= (held_q[bank] & ~release_i[bank]) | taken[bank];
-          if (clear_age_q[bank] != '1) clear_age_q[bank] <= clear_age_q[bank] + 1'b1;
-        end
-        for (int unsigned port = 0; port < PORTS; port++) begin
-          if (rsv_valid[bank][port]) begin
-            empty_age_q[bank][port] <= '0;
-          end else if (empty_age_q[bank][port] != '1) begin
-            empty_age_q[bank][port] <= empty_age_q[bank][port] + 1'b1;
-          end
-        end
+        consumed_q[bank][0] <= order_t'($countones(consume_i[bank]));
+        consumed_q[bank][1] <= consumed_q[bank][0];
+        consumed_q[bank][2] <= consumed_q[bank][1];
       end
-    end
-  end
-
-  // ALLOCATOR STATE
-  // Slots in the queues and picks of the slot stage, with any slot named twice
-  logic [1:0][SLOTS-1:0] queued;
-  logic [1:0][SLOTS-1:0] picked;
-  logic [1:0] named_twice;
-  logic [1:0] index_range;
-  logic [1:0] counts_match;
-  logic [1:0] ranks_ok;
-  logic [1:0] fill_ok;
-  logic [1:0] refill_ok;
-
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    always_comb begin
-      int unsigned picks_of[GROUPS];
-      logic [GROUPS-1:0][GROUP_SLOTS-1:0] rank_seen;
-      queued[bank] = '0;
-      picked[bank] = '0;
-      named_twice[bank] = 1'b0;
-      index_range[bank] = 1'b1;
-      fill_ok[bank] = 1'b1;
-      for (int unsigned port = 0; port < PORTS; port++) begin
-        for (int unsigned entry = 0; entry < 3; entry++) begin
-          if (2'(entry) < u_alloc.g_bank[bank].fill_q[port]) begin
-            automatic slot_t slot = u_alloc.g_bank[bank].queue_q[port][entry];
-            if (int'(slot) >= SLOTS) index_range[bank] = 1'b0;
-            else if (queued[bank][slot]) named_twice[bank] = 1'b1;
-            else queued[bank][slot] = 1'b1;
-          end
-        end
-        if (3'(u_alloc.g_bank[bank].fill_q[port]) + 3'(u_alloc.g_bank[bank].pending_q[port]) > 3)
-        begin
-          fill_ok[bank] = 1'b0;
-        end
-      end
-      for (int unsigned port = 0; port < PORTS; port++) begin
-        if (u_alloc.g_bank[bank].pending_q[port]) begin
-          automatic slot_t slot = u_alloc.g_bank[bank].picked[port];
-          if (int'(slot) >= SLOTS) index_range[bank] = 1'b0;
-          else if (queued[bank][slot] || picked[bank][slot]) named_twice[bank] = 1'b1;
-          else picked[bank][slot] = 1'b1;
-        end
-      end
-
-      // The picks of a group hold the ranks from 0 up, each once, and the free bits of the group
-      // number its count plus its picks.
-      ranks_ok[bank] = 1'b1;
-      counts_match[bank] = 1'b1;
-      rank_seen = '0;
-      for (int unsigned group = 0; group < GROUPS; group++) begin
-        picks_of[group] = 0;
-        if (int'(u_alloc.g_bank[bank].count_q[group]) > GROUP_SLOTS) counts_match[bank] = 1'b0;
-      end
-      for (int unsigned port = 0; port < PORTS; port++) begin
-        if (u_alloc.g_bank[bank].pending_q[port]) begin
-          automatic int unsigned group = int'(u_alloc.g_bank[bank].pick_group_q[port]);
-          automatic logic [$clog2(GROUP_SLOTS)-1:0] rank = u_alloc.g_bank[bank].pick_rank_q[port];
-          if (group >= GROUPS) begin
-            ranks_ok[bank] = 1'b0;
-          end else begin
-            if (rank_seen[group][rank]) ranks_ok[bank] = 1'b0;
-            rank_seen[group][rank] = 1'b1;
-            picks_of[group] = picks_of[group] + 1;
-          end
-        end
-      end
-      for (int unsigned group = 0; group < GROUPS; group++) begin
-        for (int unsigned rank = 0; rank < GROUP_SLOTS; rank++) begin
-          if (rank_seen[group][rank] && rank >= picks_of[group]) ranks_ok[bank] = 1'b0;
-        end
-        if (!u_alloc.g_bank[bank].cleared_q && int'(u_alloc.g_bank[bank].free_count[group]) !=
-            int'(u_alloc.g_bank[bank].count_q[group]) + int'(picks_of[group])) begin
-          counts_match[bank] = 1'b0;
-        end
-      end
-      if (u_alloc.g_bank[bank].cleared_q && u_alloc.g_bank[bank].pending_q != '0) begin
-        counts_match[bank] = 1'b0;
-      end
-
-      // An empty queue without a pick was emptied in this cycle or had its requests held off by
-      // a clear, and the cycles it has been empty follow from the cycles since that clear.
-      refill_ok[bank] = u_alloc.g_bank[bank].cleared_q == (clear_age_q[bank] == '0);
-      for (int unsigned port = 0; port < PORTS; port++) begin
-        automatic int unsigned empty_age = int'(empty_age_q[bank][port]);
-        automatic int unsigned clear_age = int'(clear_age_q[bank]);
-        if (!rsv_valid[bank][port]) begin
-          if (!u_alloc.g_bank[bank].pending_q[port]) begin
-            if (empty_age != 0 && (clear_age > 1 || empty_age > clear_age + 1)) begin
-              refill_ok[bank] = 1'b0;
-            end
-          end else if (empty_age > 1 && (clear_age > 2 || empty_age > clear_age + 1)) begin
-            refill_ok[bank] = 1'b0;
-          end
-        end
-      end
+      if (reset_age_q != '1) reset_age_q <= reset_age_q + 1'b1;
     end
   end
 
@@ -199,19 +143,21 @@ module tt_dedup_alloc_formal #(
     end
   end
 
-  // A port takes the head of a non-empty queue and one candidate per cycle. The remover releases
-  // only slots it holds, holds at most the live bound and S1 and S2, and neither takes nor
-  // releases a slot of a bank in its clear cycle. Clears of one bank are spaced.
+  // A port takes the head of a non-empty queue, one candidate per cycle. The remover releases
+  // only slots it holds, holds at most HELD_LIMIT, and neither takes nor releases a slot of a bank
+  // in the cycle of its clear mark.
   logic environment_ok;
 
   always_comb begin
     environment_ok = (consume_i[0] & consume_i[1]) == '0;
-    for (int unsigned bank = 0; bank < 2; bank++) begin
+    for (int unsigned bank = BANKS; bank < 2; bank++) begin
+      if (clear_i[bank] || consume_i[bank] != '0 || release_i[bank] != '0) environment_ok = 1'b0;
+    end
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
       if ((consume_i[bank] & ~rsv_valid[bank]) != '0) environment_ok = 1'b0;
       if ((release_i[bank] & ~held_q[bank]) != '0) environment_ok = 1'b0;
-      if ($countones(held_q[bank]) > HELD_BOUND) environment_ok = 1'b0;
-      if (clear_i[bank] && (consume_i[bank] != '0 || release_i[bank] != '0 ||
-                            int'(clear_age_q[bank]) < CLEAR_GAP - 1)) begin
+      if (held_count_next[bank] > total_t'(HELD_LIMIT)) environment_ok = 1'b0;
+      if (clear_i[bank] && (consume_i[bank] != '0 || release_i[bank] != '0)) begin
         environment_ok = 1'b0;
       end
     end
@@ -228,30 +174,137 @@ module tt_dedup_alloc_formal #(
   end
 `endif
 
+  // POOL
+  // Queued slots with any slot named twice, the counts of every group, and the slots outside the
+  // counts (held, in R1, R2 or R3) against the takes of the last three cycles.
+  logic [1:0][SLOTS-1:0] queued;
+  logic [1:0] named_twice;
+  logic [1:0] split_ok;
+  logic [1:0] counts_ok;
+  logic [1:0] pipeline_ok;
+  logic [1:0] conserved;
+  logic [1:0] requests_ok;
+  logic [1:0][PORTS-1:0] room;
+
+  function automatic int unsigned group_size(int unsigned group);
+    return SLOTS - group * GROUP_SLOTS < GROUP_SLOTS ? SLOTS - group * GROUP_SLOTS : GROUP_SLOTS;
+  endfunction
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_pool
+    always_comb begin
+      total_t r2_total;
+      total_t r3_total;
+      total_t outside;
+      total_t allowed;
+      order_t requesters;
+      queued[bank] = '0;
+      named_twice[bank] = 1'b0;
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        for (int unsigned index = 0; index < DEPTH; index++) begin
+          if (2'(index) < fill[bank][port]) begin
+            if (int'(entry[bank][port][index]) >= SLOTS || queued[bank][entry[bank][port][index]])
+            begin
+              named_twice[bank] = 1'b1;
+            end else begin
+              queued[bank][entry[bank][port][index]] = 1'b1;
+            end
+          end
+        end
+      end
+
+      // Free, queued, held and R1 split the pool
+      split_ok[bank] = (avail[bank] & (queued[bank] | held_q[bank] | r1[bank])) == '0
+          && (queued[bank] & (held_q[bank] | r1[bank])) == '0 && (held_q[bank] & r1[bank]) == '0
+          && (avail[bank] | queued[bank] | held_q[bank] | r1[bank]) == '1;
+
+      // The free bits of a group number its counted slots and its slots in R2 and R3. R2 holds
+      // sums over R2_SPAN groups, so its count of a group is found from the groups below.
+      counts_ok[bank] = 1'b1;
+      r2_total = '0;
+      r3_total = '0;
+      for (int unsigned group = 0; group < GROUPS; group++) begin
+        count_t counted;
+        count_t r2_count;
+        count_t r3_count;
+        count_t free_bits;
+        counted = prefix[bank][group] - (group == 0 ? '0 : prefix[bank][group-1]);
+        r3_count = r3_sum[bank][group] - (group == 0 ? '0 : r3_sum[bank][group-1]);
+        r2_count = '0;
+        for (int lower = int'(group); lower >= 0; lower -= R2_SPAN) begin
+          r2_count += r2_sum[bank][lower] - (lower == 0 ? '0 : r2_sum[bank][lower-1]);
+        end
+        free_bits = '0;
+        for (int unsigned slot = 0; slot < GROUP_SLOTS; slot++) begin
+          if (group * GROUP_SLOTS + slot < SLOTS) free_bits += count_t'(avail[bank][group*GROUP_SLOTS+slot]);
+        end
+        if (counted > count_t'(GROUP_SLOTS) || r2_count > count_t'(GROUP_SLOTS)
+            || r3_count > count_t'(GROUP_SLOTS) || free_bits != counted + r2_count + r3_count)
+        begin
+          counts_ok[bank] = 1'b0;
+        end
+        r2_total += total_t'(r2_count);
+        r3_total += total_t'(r3_count);
+      end
+
+      // Held slots and releases in flight stay within the limit and the takes since
+      allowed = total_t'(HELD_LIMIT);
+      outside = held_count_q[bank];
+      pipeline_ok[bank] = outside <= allowed && held_count_q[bank] == total_t'($countones(held_q[bank]));
+      for (int unsigned cycle = 0; cycle < 3; cycle++) begin
+        if (int'(consumed_q[bank][cycle]) > PORTS) pipeline_ok[bank] = 1'b0;
+      end
+      allowed += total_t'(consumed_q[bank][0]);
+      outside += total_t'($countones(r1[bank]));
+      if (outside > allowed) pipeline_ok[bank] = 1'b0;
+      allowed += total_t'(consumed_q[bank][1]);
+      outside += r2_total;
+      if (outside > allowed) pipeline_ok[bank] = 1'b0;
+      allowed += total_t'(consumed_q[bank][2]);
+      outside += r3_total;
+      if (outside > allowed) pipeline_ok[bank] = 1'b0;
+
+      // Counted, queued, held and released slots add up to the pool
+      outside += total_t'(prefix[bank][GROUPS-1]);
+      for (int unsigned port = 0; port < PORTS; port++) outside += total_t'(fill[bank][port]);
+      conserved[bank] = outside == total_t'(SLOTS);
+
+      // The request registers, their numbers and their count agree, and a port holds two slots in
+      // its queue and request together from the third cycle after reset
+      requests_ok[bank] = requests_q[bank] == order_t'($countones(request_q[bank]));
+      requesters = '0;
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (request_q[bank][port] && order_q[bank][port] != requesters) requests_ok[bank] = 1'b0;
+        requesters += order_t'(request_q[bank][port]);
+        if (reset_age_q >= AGE_W'(START) ? 3'(fill[bank][port]) + 3'(request_q[bank][port]) != 3'(DEPTH)
+            : fill[bank][port] != '0 || request_q[bank][port] != (reset_age_q != '0)) begin
+          requests_ok[bank] = 1'b0;
+        end
+        room[bank][port] = fill[bank][port] < 2'(DEPTH);
+      end
+    end
+  end
+
   // PROPERTIES
-  // Each bank's slots are split between the free vector, the queues and the remover, with the
-  // picks of the slot stage inside the free vector.
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
-      for (int unsigned bank = 0; bank < 2; bank++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
         // No slot offered twice
-        assert (index_range[bank] && !named_twice[bank]);
+        assert (!named_twice[bank]);
         assert ((queued[bank] & avail[bank]) == '0);
-        assert ((held_q[bank] & (avail[bank] | queued[bank])) == '0);
-        assert ((picked[bank] & ~avail[bank]) == '0);
-        assert ((avail[bank] | queued[bank] | held_q[bank]) == '1);
-        // No reserved slot released
-        assert ((release_i[bank] & (queued[bank] | picked[bank] | avail[bank])) == '0);
-        // Group counts
-        assert (counts_match[bank] && ranks_ok[bank]);
-        // Requests served, and a queue is refilled within the bound
+        // The pool is split exactly, and the group counts follow the free vector
+        assert (split_ok[bank]);
+        assert (counts_ok[bank]);
+        // Every request is served, and a queue with room gets a slot in the same cycle
         assert (short[bank] == '0);
-        assert (fill_ok[bank]);
-        assert (refill_ok[bank]);
-        for (int unsigned port = 0; port < PORTS; port++) begin
-          assert (rsv_valid[bank][port] || int'(empty_age_q[bank][port]) < EMPTY_BOUND);
+        if (reset_age_q >= AGE_W'(START)) begin
+          assert (rsv_valid[bank] == '1);
+          assert ((room[bank] & ~serve[bank]) == '0);
         end
+        // Lemmas
+        assert (pipeline_ok[bank]);
+        assert (conserved[bank]);
+        assert (requests_ok[bank]);
       end
     end
   end
@@ -263,35 +316,32 @@ module tt_dedup_alloc_formal #(
   default disable iff (!rst_ni);
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_check
-    assert property (index_range[bank] && !named_twice[bank])
-    else $error("bank %0d: a slot is queued or picked twice", bank);
+    assert property (!named_twice[bank] && (queued[bank] & avail[bank]) == '0)
+    else $error("bank %0d: a slot is queued twice or queued and free", bank);
 
-    assert property ((queued[bank] & avail[bank]) == '0 &&
-                     (held_q[bank] & (avail[bank] | queued[bank])) == '0)
-    else $error("bank %0d: a queued or held slot is free", bank);
+    assert property (split_ok[bank])
+    else $error("bank %0d: free, queued, held and R1 do not split the pool", bank);
 
-    assert property ((picked[bank] & ~avail[bank]) == '0)
-    else $error("bank %0d: a pick took a slot that is not free", bank);
+    assert property (counts_ok[bank])
+    else $error("bank %0d: group counts differ from the free vector less R2 and R3", bank);
 
-    assert property ((avail[bank] | queued[bank] | held_q[bank]) == '1)
-    else $error("bank %0d: a slot is neither free, queued nor held", bank);
+    assert property (short[bank] == '0)
+    else $error("bank %0d: a request found no counted slot", bank);
 
-    assert property ((release_i[bank] & (queued[bank] | picked[bank] | avail[bank])) == '0)
-    else $error("bank %0d: a reserved or free slot was released", bank);
+    assert property (reset_age_q >= AGE_W'(START) |-> rsv_valid[bank] == '1)
+    else $error("bank %0d: a reservation queue is empty", bank);
 
-    assert property (counts_match[bank] && ranks_ok[bank])
-    else $error("bank %0d: group counts or pick ranks differ from the free vector", bank);
+    assert property (reset_age_q >= AGE_W'(START) |-> (room[bank] & ~serve[bank]) == '0)
+    else $error("bank %0d: a queue with room got no slot", bank);
 
-    assert property (short[bank] == '0 && fill_ok[bank])
-    else $error("bank %0d: a request was not served", bank);
+    assert property (pipeline_ok[bank])
+    else $error("bank %0d: more slots held or in flight than the takes allow", bank);
 
-    assert property (refill_ok[bank])
-    else $error("bank %0d: an empty queue waits longer than its last clear explains", bank);
+    assert property (conserved[bank])
+    else $error("bank %0d: counted, queued, held and released slots do not add up", bank);
 
-    for (genvar port = 0; port < PORTS; port++) begin : g_port
-      assert property (!rsv_valid[bank][port] |-> int'(empty_age_q[bank][port]) < EMPTY_BOUND)
-      else $error("bank %0d: queue of port %0d empty for %0d cycles", bank, port, EMPTY_BOUND);
-    end
+    assert property (requests_ok[bank])
+    else $error("bank %0d: requests, their numbers and the queues disagree", bank);
   end
 `endif
 

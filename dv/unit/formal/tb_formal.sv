@@ -286,66 +286,102 @@ module tb_formal;
   );
 
   // SLOT ALLOCATOR OF THE REMOVER
-  // The proof's size. Long phases with few releases keep the remover's share at its bound.
-  localparam int unsigned ALLOC_PORTS = 3;
-  localparam int unsigned ALLOC_SLOTS = 20;
-  localparam int unsigned ALLOC_HELD = ALLOC_SLOTS - 3 * ALLOC_PORTS;
+  // Two sizes: the proof's and the default build's (nine ports, 255 slots). Phases with few
+  // releases keep the remover's share at its limit.
+  for (genvar size = 0; size < 2; size++) begin : g_alloc
+    localparam int unsigned PORTS = size == 0 ? 3 : 9;
+    localparam int unsigned SLOTS = size == 0 ? 19 : 255;
+    localparam int unsigned HELD_LIMIT = SLOTS - 5 * PORTS;
+    localparam int unsigned CLEAR_PER_MILLE = size == 0 ? 20 : 4;
 
-  logic [1:0]                  alloc_clear = '0;
-  logic [1:0][ALLOC_PORTS-1:0] alloc_consume = '0;
-  logic [1:0][ALLOC_SLOTS-1:0] alloc_release = '0;
+    logic [1:0]            clear = '0;
+    logic [1:0][PORTS-1:0] consume = '0;
+    logic [1:0][SLOTS-1:0] release_slots = '0;
 
-  tt_dedup_alloc_formal #(
-      .PORTS      (ALLOC_PORTS),
-      .SLOTS      (ALLOC_SLOTS),
-      .GROUP_SLOTS(8)
-  ) u_alloc (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .clear_i  (alloc_clear),
-      .consume_i(alloc_consume),
-      .release_i(alloc_release)
-  );
+    tt_dedup_alloc_formal #(
+        .PORTS(PORTS),
+        .SLOTS(SLOTS)
+    ) u_alloc (
+        .clk_i    (clk),
+        .rst_ni   (rst_n),
+        .clear_i  (clear),
+        .consume_i(consume),
+        .release_i(release_slots)
+    );
 
-  // Clears, takes, cycles at the bound and slots taken again in a later event of their bank, so
-  // a run that reaches none of them fails
-  int unsigned alloc_clears;
-  int unsigned alloc_takes;
-  int unsigned alloc_full;
-  int unsigned alloc_reuses;
-  logic [1:0][ALLOC_SLOTS-1:0] alloc_earlier_q;  // taken in an earlier event of the bank
-  logic [1:0][ALLOC_SLOTS-1:0] alloc_current_q;  // taken since the last clear
+    // Clears, takes, cycles at the limit and slots taken again in a later event of their bank, so
+    // a run that reaches none of them fails
+    int unsigned clears;
+    int unsigned takes;
+    int unsigned full;
+    int unsigned reuses;
+    logic [1:0][SLOTS-1:0] earlier_q;  // taken in an earlier event of the bank
+    logic [1:0][SLOTS-1:0] current_q;  // taken since the last clear
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      alloc_clears    <= 0;
-      alloc_takes     <= 0;
-      alloc_full      <= 0;
-      alloc_reuses    <= 0;
-      alloc_earlier_q <= '0;
-      alloc_current_q <= '0;
-    end else begin
-      automatic int unsigned clears = 0;
-      automatic int unsigned takes = 0;
-      automatic int unsigned full = 0;
-      automatic int unsigned reuses = 0;
-      for (int bank = 0; bank < 2; bank++) begin
-        if (alloc_clear[bank]) begin
-          clears++;
-          alloc_earlier_q[bank] <= alloc_earlier_q[bank] | alloc_current_q[bank];
-          alloc_current_q[bank] <= '0;
-        end else begin
-          alloc_current_q[bank] <= alloc_current_q[bank] | u_alloc.taken[bank];
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        clears    <= 0;
+        takes     <= 0;
+        full      <= 0;
+        reuses    <= 0;
+        earlier_q <= '0;
+        current_q <= '0;
+      end else begin
+        automatic int unsigned cycle_clears = 0;
+        automatic int unsigned cycle_takes = 0;
+        automatic int unsigned cycle_full = 0;
+        automatic int unsigned cycle_reuses = 0;
+        for (int bank = 0; bank < 2; bank++) begin
+          if (clear[bank]) begin
+            cycle_clears++;
+            earlier_q[bank] <= earlier_q[bank] | current_q[bank];
+            current_q[bank] <= '0;
+          end else begin
+            current_q[bank] <= current_q[bank] | u_alloc.taken[bank];
+          end
+          cycle_takes += $countones(consume[bank]);
+          cycle_reuses += $countones(u_alloc.taken[bank] & earlier_q[bank]);
+          if ($countones(u_alloc.held_q[bank]) == HELD_LIMIT) cycle_full++;
         end
-        takes += $countones(alloc_consume[bank]);
-        reuses += $countones(u_alloc.taken[bank] & alloc_earlier_q[bank]);
-        if ($countones(u_alloc.held_q[bank]) == ALLOC_HELD) full++;
+        clears <= clears + cycle_clears;
+        takes  <= takes + cycle_takes;
+        full   <= full + cycle_full;
+        reuses <= reuses + cycle_reuses;
       end
-      alloc_clears <= alloc_clears + clears;
-      alloc_takes  <= alloc_takes + takes;
-      alloc_full   <= alloc_full + full;
-      alloc_reuses <= alloc_reuses + reuses;
     end
+
+    // Model state that the driver reads
+    logic [1:0][SLOTS-1:0] held;
+    logic [1:0][PORTS-1:0] rsv_valid;
+
+    assign held      = u_alloc.held_q;
+    assign rsv_valid = u_alloc.rsv_valid;
+
+    // A clear mark comes now and then, sometimes in two cycles in a row. A port takes from one
+    // bank per cycle while the remover's share is below its limit.
+    task automatic drive();
+      int unsigned release_percent;
+      release_percent = (takes / (40 * PORTS)) % 2 == 0 ? 30 : 1;
+      for (int bank = 0; bank < 2; bank++) begin
+        int unsigned kept;
+        clear[bank] = clear[bank] ? chance(30) : $urandom_range(999) < CLEAR_PER_MILLE;
+        release_slots[bank] = '0;
+        if (!clear[bank]) begin
+          for (int slot = 0; slot < int'(SLOTS); slot++) begin
+            release_slots[bank][slot] = held[bank][slot] && chance(release_percent);
+          end
+        end
+        kept = $countones(held[bank] & ~release_slots[bank]);
+        for (int port = 0; port < int'(PORTS); port++) consume[bank][port] = 1'b0;
+        for (int port = 0; port < int'(PORTS); port++) begin
+          if (!clear[bank] && rsv_valid[bank][port] && kept < HELD_LIMIT
+              && (bank == 0 || !consume[0][port]) && chance(60)) begin
+            consume[bank][port] = 1'b1;
+            kept++;
+          end
+        end
+      end
+    endtask
   end
 
   // DUPLICATE REMOVER
@@ -593,29 +629,8 @@ module tb_formal;
 
   // A port takes the head of one bank's queue, and the held slots stay within the bound.
   task automatic drive_alloc();
-    int unsigned release_percent;
-    release_percent = (alloc_takes / 500) % 2 == 0 ? 30 : 3;
-    for (int bank = 0; bank < 2; bank++) begin
-      int unsigned held;
-      alloc_clear[bank]   = int'(u_alloc.clear_age_q[bank]) >= 3 && chance(2);
-      alloc_release[bank] = '0;
-      if (!alloc_clear[bank]) begin
-        for (int slot = 0; slot < int'(ALLOC_SLOTS); slot++) begin
-          alloc_release[bank][slot] = u_alloc.held_q[bank][slot] && chance(release_percent);
-        end
-      end
-      held = $countones(u_alloc.held_q[bank] & ~alloc_release[bank]);
-      for (int port = 0; port < int'(ALLOC_PORTS); port++) alloc_consume[bank][port] = 1'b0;
-      for (int port = 0; port < int'(ALLOC_PORTS); port++) begin
-        if (!alloc_clear[bank] && u_alloc.rsv_valid[bank][port] && held < ALLOC_HELD
-            && alloc_consume[1-bank][port] == 1'b0 && chance(
-                60
-            )) begin
-          alloc_consume[bank][port] = 1'b1;
-          held++;
-        end
-      end
-    end
+    g_alloc[0].drive();
+    g_alloc[1].drive();
   endtask
 
   task automatic drive_dedup();
@@ -669,10 +684,16 @@ module tb_formal;
       if (link_expiries == 0) $fatal(1, "link: no close at an expiry");
     end
     if (test == "dedup_alloc") begin
-      $display("dedup_alloc: %0d clears, %0d takes, %0d full cycles, %0d takes in a later event",
-               alloc_clears, alloc_takes, alloc_full, alloc_reuses);
-      if (alloc_clears == 0 || alloc_full == 0 || alloc_reuses == 0) begin
-        $fatal(1, "dedup_alloc: no clear, no cycle at the bound or no slot taken again");
+      for (int size = 0; size < 2; size++) begin
+        $display("dedup_alloc size %0d: %0d clears, %0d takes, %0d full cycles, %0d takes in a later event",
+                 size, size == 0 ? g_alloc[0].clears : g_alloc[1].clears,
+                 size == 0 ? g_alloc[0].takes : g_alloc[1].takes,
+                 size == 0 ? g_alloc[0].full : g_alloc[1].full,
+                 size == 0 ? g_alloc[0].reuses : g_alloc[1].reuses);
+      end
+      if (g_alloc[0].clears == 0 || g_alloc[0].full == 0 || g_alloc[0].reuses == 0
+          || g_alloc[1].clears == 0 || g_alloc[1].full == 0 || g_alloc[1].reuses == 0) begin
+        $fatal(1, "dedup_alloc: no clear, no cycle at the limit or no slot taken again");
       end
     end
     if (test == "dedup") begin
