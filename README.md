@@ -52,8 +52,10 @@ target that measured it. The known issues list what is not met or not yet run.
   bound of E plus ceil(E/8) per non-reference layer.
 - Duplicate removal by per-segment claims, independent of arrival order, taking one candidate per
   finder lane and cycle (nine ports at six layers), so no lane waits on it. Candidate slots come
-  from a two-stage allocator (registered group counts, then a pick within one group of 16 slots)
-  into reservation queues of three slots per port and bank.
+  from an allocator that keeps registered prefix sums of the free slots over groups of four and
+  picks in one cycle, with releases and bank clears through a registered pipeline, into
+  reservation queues of two slots per port and bank. The pool is the live bound plus 7 slots per
+  port (255 at the default build).
 - One fit pipeline per remover port: tilted-pad correction, straight-line fit from tables indexed by
   layer mask, and q/pt from the circle through the vertex without a divider.
 - Eight trigger conditions with pt, PID and charge selections, opposite-charge pair mode, masks and
@@ -61,12 +63,15 @@ target that measured it. The known issues list what is not met or not yet run.
 - Merger stream with whole-packet drop and a dropped-packet count, and a multievent buffer with DAQ
   readout at one beat per cycle under backpressure.
 - APB4 register file with active and shadow banks, a commit point that swaps banks between events,
-  and a configuration ID carried by every event.
+  and a configuration ID carried by every event. The address and controls are registered in the
+  setup phase, so every transfer has one wait state or more (three for table entries), as
+  `doc/interface.rst` ("Access timing") gives.
 
 The segment exchange with the neighbour sectors, the first item of the later work, is in progress
 and not part of the block's ports yet. Its specification, design review, Murphi models, reference
 model and three-sector generator are in place, and its collector (`tt_xchg_out`) and receiver
-(`tt_xchg_in`) are built, synthesized, laid out and tested as units. The top does not instantiate
+(`tt_xchg_in`) are built, synthesized, laid out and tested as units, and the receiver's event
+matching and close bound are proved. The top does not instantiate
 them (see Known issues).
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the review
@@ -202,47 +207,52 @@ Each figure names the target that measured it. Targets of the requirements are g
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL | 100.0% of lines and 99.8% of branches (99.0% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points; the two branches not hit are in `tt_xchg_in` and `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
-| formal proofs | 12 jobs: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), remover slots and claims and remover survivor set (bounded, depth 9, not enough), and, in simulation only, the slot allocator of the remover (see Known issues) | | `make formal` (`formal/README.rst`) |
+| formal proofs | 17 jobs: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), remover slots and claims and remover survivor set (bounded, depth 9, not enough), the slot allocator of the remover (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces | | `make formal` (`formal/README.rst`) |
 | mutants | 36 rows, 18 of them in control logic: 32 killed, m09 and m35 proved equivalent by eqy, m03 and m29 waived; 30 rows drawn at release 1.0 and 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in` | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`) |
-| synthesis per unit at the slow corner | every unit meets the clock in the report but `tt_dedup`, which misses by 219 ps (layout estimate +6 ps) on its two-stage slot allocator; `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`tt_dedup`: `make synth-unit-tt_dedup NUM_CORES=2`) |
+| synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate; `tt_dedup` +85 ps (estimate +5 ps) with the allocator of registered prefix sums, `tt_cfg` +262 ps, `tt_event_seq` +443 ps, `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`tt_dedup`: `make synth-unit-tt_dedup NUM_CORES=2`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +443 ps; `tt_finder` +70 ps | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
-| synthesis of the whole default build at the slow corner | 3,050,122 cells, 317,542 registers, 459,287 um2, no latch; -536.3 ps in the report (layout estimate -11 ps); of the 200 endpoints listed, 104 in the slot allocator, 78 in the fit pipelines, 17 in `tt_cfg` and 1 in a finder (`syn/README.rst`) | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
-| layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build), `tt_zsel` and `tt_dedup` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_dedup_small` with the two-stage slot allocator at +661.9 ps setup and +19.3 ps hold slack at worst | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_zsel_small`, `tt_dedup_small` with `NUM_CORES=2`), then `make equiv` (`PNR_TOP=tt_dedup_small`) |
+| synthesis of the whole default build at the slow corner, RTL before the allocator, APB and strobe-match changes | 3,050,122 cells, 317,542 registers, 459,287 um2, no latch; -536.3 ps in the report (layout estimate -11 ps); 10,405 failing endpoints in all: 8,652 in `tt_fit_tables` from `paddr_i`, 768 in the finders, 576 in the fit pipelines, 215 in the slot allocator, 139 in `tt_event_seq`, 34 in `tt_dedup`, 21 in `tt_cfg` (`syn/README.rst`); not yet run on the current RTL | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
+| layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build), `tt_zsel` and `tt_dedup` (small build), RTL before the allocator, APB and strobe-match changes | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_dedup_small` with the two-stage slot allocator at +661.9 ps setup and +19.3 ps hold slack at worst; not yet run on the current RTL of `tt_dedup`, `tt_cfg` and `tt_event_seq` | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_zsel_small`, `tt_dedup_small` with `NUM_CORES=2`), then `make equiv` (`PNR_TOP=tt_dedup_small`) |
 | layout of the exchange units `tt_xchg_out` and `tt_xchg_in` (default build, not yet in the top) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; synthesis +649 ps and +96 ps in the report | routed, no DRC violation, setup and hold met at both corners; 2,600 ps | `make synth-unit-tt_xchg_out`, `make synth-unit-tt_xchg_in`, `make pnr PNR_TOP=tt_xchg_out`, `make pnr PNR_TOP=tt_xchg_in` (`syn/README.rst`) |
 | exchange units against the exchange reference model | 10 collector and 22 receiver tests pass, plus the designers' own smoke and random tests and the model's check against the three-sector generator | | `make test` (`xchg_out_*`, `xchg_in_*`, `xchg_model_ring`) |
 | layout of `tt_fit`, `tt_link_input` (default build, nine read ports), `tt_fit_tables` and `tt_finder` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_fit`, `tt_link_input_default`, `tt_fit_tables_small` and `tt_finder_small`, then `make equiv` |
 | layout of `tt_decision` (small build, three register files) | routed, no DRC violation, setup and hold met at both corners (third run, register files placed by a script), equivalent to RTL; the first two runs left 319 and 655 router DRC violations | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_decision_small`, `make equiv PNR_TOP=tt_decision_small` |
-| gate-level run of the synthesized small build, current RTL | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified); the small build meets 2,600 ps in synthesis (+8.6 ps report, +3 ps estimate) | | `make gls NUM_CORES=2` (`syn/README.rst`) |
+| gate-level run of the synthesized small build, RTL before the allocator, APB and strobe-match changes (not yet run on the current RTL) | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified); the small build meets 2,600 ps in synthesis (+8.6 ps report, +3 ps estimate) | | `make gls NUM_CORES=2` (`syn/README.rst`) |
 | whole suite in the four-state simulator | 130 of 130 tests passed (2,123 s at two jobs), every test but `top_reconfig_pinned` and `top_commit_at_pretrigger`, which were added after the run (`top_commit_at_pretrigger` passed there alone later) | | `make sim-alt TEST_ARGS="-j 2"` |
 
 ## Known issues
 
-- The two-stage slot allocator of the duplicate remover misses 2,600 ps at the slow corner by 219 ps
-  in the synthesis report (`make synth-unit-tt_dedup NUM_CORES=2`), and the layout estimate meets
-  the clock with only 6 ps to spare. The failing paths run from the claim registers of S2 through
-  the drop requests and the count of released slots into the group counts, and around the loop from
-  the group counts through the prefix sums back to them. Two restructurings of the allocator
-  missed as well (-226 ps and -337 ps, `syn/README.rst`).
-- The whole default build (`make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder
-  tt_fit"`) misses 2,600 ps by 536.3 ps in the report and by 11 ps in the layout estimate. Of the
-  200 endpoints the report lists, all failing, 104 are in the slot allocator (worst -536.3 ps, 34 of
-  them reached from the event sequencer's `ev_open` through the hold-off of requests around a bank
-  clear, a path that the unit alone does not show), 78 in the fit pipelines (worst -254.8 ps), 17 in
-  `tt_cfg` from `paddr_i` (worst -327.1 ps) and 1 in a finder (-227.8 ps). The fit, configuration and
-  finder paths meet the clock in their own unit runs. None of them has been fixed in the RTL yet.
-  The next step for the allocator is to register the release vector before the group counts and
-  the free vector (one more cycle of release, P more slots in the pool), to keep the group counts as
-  registered prefix sums so that their loop holds one subtraction, and to register the clear
-  hold-off.
+- The whole default build has not been synthesized on the current RTL, so it is not known to meet
+  2,600 ps. On the RTL before the changes below, `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input
+  tt_zsel tt_finder tt_fit"` missed by 536.3 ps in the report and by 11 ps in the layout estimate,
+  with 10,405 failing endpoints (`syn/README.rst`). Since then the slot allocator keeps registered
+  prefix sums, the remover registers its clear before the allocator, `tt_cfg` registers the APB
+  request (which also drives the table bus into `tt_fit_tables` from registers), and the strobe
+  match of `tt_event_seq` is a parallel prefix, and each of these units meets the clock alone. Two
+  runs of the whole build on the new RTL did not finish on the shared machine, one stopped for want
+  of memory and one stopped for time.
+- The fit pipelines (576 endpoints, worst -254.8 ps) and the finder lanes (768 endpoints, worst
+  -227.8 ps) are not yet fixed. Both meet the clock alone but not in the whole build, whose timing
+  report loads every wire for the area of the whole design. The next step is to take the fit's
+  products as two half products and its sums two words at a time (fit latency 14 to 18 cycles,
+  which takes the exchange's latency budget past 192 cycles at five, six and seven layers unless
+  `EDGE_SEGS` drops), and to form the finder lane's view for both outcomes of the step decision.
+- The layout of `tt_dedup_small` and the gate-level run (`make pnr PNR_TOP=tt_dedup_small`,
+  `make equiv`, `make gls`) have not been run on the current RTL of the remover, `tt_cfg` and
+  `tt_event_seq`.
 - The formal proofs of the duplicate remover that no slot is live twice, that no two live
   candidates share a segment and that the live set at final is the survivor set are bounded at
   depth 9, which reaches one event per bank and no slot reused across events. Slot reuse is
-  checked in simulation only. The final flag bound is proved. An assume-guarantee split, with the
-  allocator replaced by its contract so that these proofs can be made unbounded, was started and has
-  not landed. The slot allocator's own properties (no slot offered twice, the pool split exactly,
-  group counts consistent, every request served) run as SVA in simulation (`formal_dedup_alloc`)
-  and have no proof: a k-induction had not finished after 15 minutes and a bounded run needed
-  more than five minutes for its seventh step (`formal/README.rst`).
+  checked in simulation only. The final flag bound is proved. The slot allocator's own properties
+  (no slot offered twice, the pool split exactly, the counts consistent with the free vector, every
+  request served in the cycle) are proved by induction at 3 ports and 19 slots and at 2 ports and
+  16 slots (`dedup_alloc_ports3`, `dedup_alloc_ports2`), but the remover's jobs do not yet use that
+  contract in place of the allocator (assume-guarantee), so they stay bounded.
+- The allocator's prefix sums have nine bits at builds of the test sweep with more than 255 slots
+  (eight layers at 64 segments per link) and ten at the `large` build (617 slots), against eight at
+  the default build.
+- The bounded configuration-lock proof (`cfg_lock`, depth 10) reaches fewer APB transfers than
+  before, because every transfer now takes at least three cycles.
 - Event queue entries are freed in event order. An event held at L2 keeps `busy_o` high once
   `2 * EVENTS` later events have arrived, even with free buffer slots, until its L2 strobe (or a
   later one that marks it lost) arrives.
