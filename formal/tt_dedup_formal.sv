@@ -331,7 +331,8 @@ module tt_dedup_formal
           assume (int'(cand_segid_i[port][layer].index) < SEGS);
         end
         if (cand_valid_i[port]) begin
-          assume (open_q[cand_bank_i[port]] && !clear[cand_bank_i[port]]);
+          assume (open_q[cand_bank_i[port]] && !clear[cand_bank_i[port]] &&
+                  !clear_q[cand_bank_i[port]]);
           assume (!ended_q[cand_bank_i[port]][port/LANES]);
           assume (int'(arrivals_q[cand_bank_i[port]][port]) < DEPTH);
         end

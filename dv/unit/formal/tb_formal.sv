@@ -448,7 +448,10 @@ module tb_formal;
     logic [1:0][MAX_CHANNELS-1:0] ended;
     logic [1:0][DEDUP_PORTS-1:0][ARRIVAL_W-1:0] arrivals;
 
+    logic [1:0] cleared;
+
     assign open       = u_dedup.open_q;
+    assign cleared    = u_dedup.clear_q;
     assign final_flag = u_dedup.final_flag;
     assign waiting    = u_dedup.waiting_q;
     assign ended      = u_dedup.ended_q;
@@ -466,8 +469,8 @@ module tb_formal;
         if (!waiting[port]) begin
           bank = 1'($urandom);
           dedup_bank[size][port] = bank;
-          dedup_valid[size][port] = open[bank] && !dedup_open && !ended[bank][port]
-              && int'(arrivals[bank][port]) < DEPTH && chance(percent);
+          dedup_valid[size][port] = open[bank] && !dedup_open && !cleared[bank]
+              && !ended[bank][port] && int'(arrivals[bank][port]) < DEPTH && chance(percent);
           for (int layer = 0; layer < int'(DEDUP_LAYERS); layer++) begin
             dedup_segid[size][port][layer] = '{
                 half: 1'($urandom),
