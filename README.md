@@ -175,20 +175,27 @@ on the unchanged RTL, then rebuilds one testbench per mutant through `ccache`, o
 The runner follows a row's line through the history of the RTL when it has moved, and falls back
 to the row's text when the history is shallow.
 
-A clean-clone run of `.ci/run` with an empty HOME on the 8-core machine took these times. The
-machine was not quiet: the formal solvers of two other jobs ran during the whole run, and a
-gate-level run (`make gls`) during part of the test step. The clone had the allocator's proof job
-removed, as the tree has it now.
+The current tree has not had a complete clean-clone run of `.ci/run`. The last one, before the
+slot allocator, APB and strobe-match changes, passed in 2,458 s (lint 193 s, 178 tests in 1,662 s,
+coverage 5 s, elab 7 s, twelve formal jobs in 222 s, 36 mutant rows in 365 s, 32 killed, 2 proved
+and 2 waived). On the current RTL we ran the steps in two clean clones with an empty HOME, while
+the formal solvers and test builds of other jobs loaded the machine (load average 15 to 20 on
+eight cores):
 
 | step | result | time | measured by |
 |---|---|---|---|
-| lint, six builds and the two exchange units | passed | 193 s | `.ci/run` |
-| test, 178 tests with coverage counters | 178 passed | 1,662 s | `.ci/run` |
-| coverage | passed | 5 s | `.ci/run` |
-| elab | passed | 7 s | `.ci/run` |
-| formal, twelve jobs | passed | 222 s | `.ci/run` |
-| mutants, 36 rows | 32 killed, 2 proved, 2 waived | 365 s | `.ci/run` |
-| total | passed | 2,458 s | `.ci/run` |
+| lint, six builds and the two exchange units | passed | 377 s | `.ci/run` |
+| test, with coverage counters | not finished: after 26 minutes the builds of the 25 testbenches had not ended and no test had run, and we stopped it for the landing | | `.ci/run` |
+| coverage | not run, because it reads the data of the test step | | |
+| elab | passed | | `make elab` |
+| formal, 17 jobs | passed | about 15 minutes of wall time | `make formal` |
+| mutants, 36 rows | MUTANTS_RESULT | | `make mutants` |
+
+The remover's formal harness was changed after those runs, so that its candidates keep out of the
+clear mark cycle, and `formal_dedup`, `formal_dedup_alloc` and the five remover jobs passed again
+on it (`python3 dv/run_tests.py --filter '^formal_dedup'`, `make formal FORMAL_ARGS='--filter
+dedup'`). The unit and top-level tests that the changes touch passed in the runs of each change
+(`doc/verification.rst`), but the whole suite has not run on the merged tree.
 
 The test step dominates, and its builds dominate it (see above). The release run, before the
 larger C++ files, took 2,544 s for the test step of 130 tests and 3,588 s in all.
@@ -206,7 +213,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | efficiency, pt >= 3 GeV/c, five or more layers, 200 noise segments per event | 97.86% (504 of 515, misses printed) | 95% | `make test` (`physics_noise200`) |
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
-| line and branch coverage of the RTL | 100.0% of lines and 99.8% of branches (99.0% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points; the two branches not hit are in `tt_xchg_in` and `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
+| line and branch coverage of the RTL, before the allocator, APB and strobe-match changes (not yet measured on the current RTL) | 100.0% of lines and 99.8% of branches (99.0% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points; the two branches not hit are in `tt_xchg_in` and `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
 | formal proofs | 17 jobs: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), remover slots and claims and remover survivor set (bounded, depth 9, not enough), the slot allocator of the remover (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces | | `make formal` (`formal/README.rst`) |
 | mutants | 36 rows, 18 of them in control logic: 32 killed, m09 and m35 proved equivalent by eqy, m03 and m29 waived; 30 rows drawn at release 1.0 and 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in` | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`) |
 | synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate; `tt_dedup` +85 ps (estimate +5 ps) with the allocator of registered prefix sums, `tt_cfg` +262 ps, `tt_event_seq` +443 ps, `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`tt_dedup`: `make synth-unit-tt_dedup NUM_CORES=2`) |
@@ -218,7 +225,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | layout of `tt_fit`, `tt_link_input` (default build, nine read ports), `tt_fit_tables` and `tt_finder` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_fit`, `tt_link_input_default`, `tt_fit_tables_small` and `tt_finder_small`, then `make equiv` |
 | layout of `tt_decision` (small build, three register files) | routed, no DRC violation, setup and hold met at both corners (third run, register files placed by a script), equivalent to RTL; the first two runs left 319 and 655 router DRC violations | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_decision_small`, `make equiv PNR_TOP=tt_decision_small` |
 | gate-level run of the synthesized small build, RTL before the allocator, APB and strobe-match changes (not yet run on the current RTL) | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified); the small build meets 2,600 ps in synthesis (+8.6 ps report, +3 ps estimate) | | `make gls NUM_CORES=2` (`syn/README.rst`) |
-| whole suite in the four-state simulator | 130 of 130 tests passed (2,123 s at two jobs), every test but `top_reconfig_pinned` and `top_commit_at_pretrigger`, which were added after the run (`top_commit_at_pretrigger` passed there alone later) | | `make sim-alt TEST_ARGS="-j 2"` |
+| whole suite in the four-state simulator, on the release RTL | 130 of 130 tests passed (2,123 s at two jobs), every test but `top_reconfig_pinned` and `top_commit_at_pretrigger`, which were added after the run (`top_commit_at_pretrigger` passed there alone later) | | `make sim-alt TEST_ARGS="-j 2"` |
 
 ## Known issues
 
@@ -240,6 +247,8 @@ Each figure names the target that measured it. Targets of the requirements are g
 - The layout of `tt_dedup_small` and the gate-level run (`make pnr PNR_TOP=tt_dedup_small`,
   `make equiv`, `make gls`) have not been run on the current RTL of the remover, `tt_cfg` and
   `tt_event_seq`.
+- The whole test suite, line and branch coverage and the cover points have not been run on the
+  merged tree of this landing (see CI above). The tests of each change passed on that change.
 - The formal proofs of the duplicate remover that no slot is live twice, that no two live
   candidates share a segment and that the live set at final is the survivor set are bounded at
   depth 9, which reaches one event per bank and no slot reused across events. Slot reuse is
