@@ -189,7 +189,7 @@ eight cores):
 | coverage | not run, because it reads the data of the test step | | |
 | elab | passed | | `make elab` |
 | formal, 17 jobs | passed | about 15 minutes of wall time | `make formal` |
-| mutants, 36 rows | MUTANTS_RESULT | | `make mutants` |
+| mutants, 36 rows | 32 killed, 2 proved, 2 waived | 1,057 s | `make mutants` |
 
 The remover's formal harness was changed after those runs, so that its candidates keep out of the
 clear mark cycle, and `formal_dedup`, `formal_dedup_alloc` and the five remover jobs passed again
