@@ -195,7 +195,11 @@ The remover's formal harness was changed after those runs, so that its candidate
 clear mark cycle, and `formal_dedup`, `formal_dedup_alloc` and the five remover jobs passed again
 on it (`python3 dv/run_tests.py --filter '^formal_dedup'`, `make formal FORMAL_ARGS='--filter
 dedup'`). The unit and top-level tests that the changes touch passed in the runs of each change
-(`doc/verification.rst`), but the whole suite has not run on the merged tree.
+(`doc/verification.rst`), but the whole suite has not run on the merged tree. On the merged tree
+we ran ten top-level tests without coverage counters, and all passed: `top_smoke`,
+`top_apb_wait_states`, `top_apb_after_reset`, `top_reconfig_quick`, `top_dr2_early_l1` and
+`top_commit_at_pretrigger` at the default build, and `top_l4_smoke`, `top_l5_r2_dense_lanes`,
+`top_l7_r2_dense_lanes` and `top_l8_smoke` (`python3 dv/run_tests.py --filter ...`).
 
 The test step dominates, and its builds dominate it (see above). The release run, before the
 larger C++ files, took 2,544 s for the test step of 130 tests and 3,588 s in all.
