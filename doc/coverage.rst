@@ -100,8 +100,8 @@ point                        arm    reason
                                     counted by the simulator
 ``tt_fit.sv:43``             if     ``sat16`` saturating low, taken by ``fit_extreme`` but not
                                     counted by the simulator
-``tt_dedup_alloc.sv:191``    else   unreachable, the group counts cover every request because the
-                                    pool holds ``LINKS * SEGS_PER_LINK / 4 + 5P`` slots, and the
+``tt_dedup_alloc.sv:211``    else   unreachable, the prefix sums cover every request because the
+                                    pool holds ``LINKS * SEGS_PER_LINK / 4 + 7P`` slots, and the
                                     assertion on ``short`` checks it
 ===========================  =====  ===========================================================
 
