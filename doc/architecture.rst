@@ -404,7 +404,8 @@ layers   W     latency bound (link input 5, close and prefetch 4, queue 1, remov
 8        120   142 + F
 =======  ====  ==================================================================
 
-With F = 14 to 16 every row is below 192. ``top_r2_dense_lanes`` and its four-, five-, seven- and
+The fit latency is F = 18 (section "Clock budget"), so the bound runs from 128 cycles at four layers
+to 160 at eight and every row is below 192. ``top_r2_dense_lanes`` and its four-, five-, seven- and
 eight-layer versions measure it.
 
 Cost and clock
@@ -417,8 +418,9 @@ slot.
 
 Around the remover, P sets the size of four more units:
 
-* ``P`` fit pipelines, each with ``2 x LAYERS + 7`` multiplies (19 at six layers, 23 at eight).
-  That is 171 multipliers at the default build and 345 at eight layers.
+* ``P`` fit pipelines, each with three 16x16 multiplies and ``4 x LAYERS + 8`` products of 16 by 8
+  or 9 bits (32 at six layers, 40 at eight). That is 27 and 288 at the default build, and 45 and 600
+  at eight layers.
 * ``P`` read ports on each of the link segment stores (12 stores of 2 x 64 x 25 bits at the default
   build).
 * ``P`` read ports on the fit tables (``2^LAYERS x (2 x LAYERS + 2) x 16`` bits per bank, 28,672
@@ -449,9 +451,9 @@ link input (parity, projection)  5
 last insert, close, prefetch     4
 finder walk                      104
 lane queue and remover           5
-fit pipeline                     14
+fit pipeline                     18
 decision and contribution port   8
-total                            140
+total                            144
 ===============================  ======
 
 Because the remover never stalls a lane, the last candidate enters the claims a fixed number of
@@ -460,11 +462,46 @@ cycles after the walk ends, at every layer count.
 Clock budget
 ------------
 
-Each pipeline stage holds at most one 16x16 multiply or one 32-bit add at the slow corner. The fit
-pipeline reads its coefficients one cycle before it needs them and registers them itself, so no
-multiply starts from the table read mux, and it takes the q/pt product as two shorter products
-that the next stage adds. The loops that set the clock are the finder lane step, the sorter insert with its broadcast to every entry, and
-the claim look-up with its same-cycle conflicts between channels.
+Each pipeline stage holds at most one 16x16 multiply or one 32-bit add at the slow corner. The loops
+that set the clock are the finder lane step, the sorter insert with its broadcast to every entry,
+and the claim look-up with its same-cycle conflicts between channels.
+
+The fit pipeline reads its coefficients one cycle before it needs them and registers them itself, so
+no multiply starts from the table read mux. In synthesis of the whole block, whose timing report
+loads every wire for the area of the whole block, single-stage products of 16 by 14 and 16 by 16
+bits missed the clock by up to 255 ps and the sum of four products by 103 ps, although the unit
+alone met it. The pipeline therefore takes most of its products as two products with the signed high
+byte and the unsigned low byte of one operand, which the next stage adds, and it adds two words per
+stage. Only the squares and the slope correction product stay whole. This gives F = 18:
+
+=====  =====================================================================================
+stage  work
+=====  =====================================================================================
+0      segment store read
+1      hit select, tilt and coefficient reads
+2      tilt correction (one copy for ``A``, one for ``B``), PID sum, coefficient registers
+3      half products of ``A`` and ``B`` with the corrected positions
+4      products
+5, 6   sums of two and of four products
+7      ``a`` and ``b``: last sum, shift and saturation
+8      ``a * a`` and ``b * b``
+9      ``b2``, half products of ``t1`` and ``aa * b``
+10     ``t1`` and ``ab``
+11     half products of ``ab * C2``
+12     ``t2``
+13     ``s = t1 + t2``
+14     ``s * (b2 >>> 1)``
+15     ``p``
+16     half products of ``p * K``
+17     ``qpt``
+=====  =====================================================================================
+
+In the finder lane, every view entry is compared with the windows of both the reference and the
+next reference, and the view, its valid bits and its position are formed for a holding and for a
+stepping reference. The step decision then only picks one of the two. These outcomes are kept nets,
+because synthesis otherwise shares one compare and one select per entry and drives them from the
+step decision, and that loop missed the clock by 228 ps in the whole block. A hit needs an aligned
+layer, so the hold decision counts once the layers that have a hit or are not aligned yet.
 
 Segment exchange
 ----------------
@@ -736,13 +773,15 @@ insertion tail, ``EDGE_SEGS``                    12   10   8    6    4
 last insert, close, prefetch                     4    4    4    4    4
 finder walk W, ``E = 64 + 2 * EDGE_SEGS``        121  128  130  136  135
 lane queue and remover                           5    5    5    5    5
-fit pipeline                                     14   14   14   14   14
+fit pipeline                                     18   18   18   18   18
 decision and contribution port                   8    8    8    8    8
-total                                            188  191  189  191  186
+total                                            192  195  193  195  190
 ===============================================  ===  ===  ===  ===  ===
 
-One more edge word per layer and side adds a cycle each of forwarding and tail and at least two
-cycles of walk, which takes every column to 195 cycles or more.
+With the fit pipeline at 18 cycles the five-, six- and seven-layer columns pass 192 cycles, so
+their ``EDGE_SEGS`` must drop to 9, 7 and 5, which gives 191, 189 and 191 cycles. The four- and
+eight-layer columns keep 12 and 4. One more edge word per layer and side adds a cycle each of
+forwarding and tail and at least two cycles of walk, which takes every column past 192 cycles.
 
 Cost and clock
 ~~~~~~~~~~~~~~

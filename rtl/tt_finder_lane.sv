@@ -56,6 +56,15 @@ module tt_finder_lane
     return sub < window_sub || (sub == window_sub && BOUND_W'(yproj) < window_lo);
   endfunction
 
+  // One-hot skip distance: the number of leading view entries that lie below a window
+  function automatic logic [VIEW:0] skip_of(logic [VIEW-1:0] below_window);
+    logic [VIEW:0] skip;
+    for (int m = 0; m <= VIEW; m++) begin
+      skip[m] = (m == 0 || below_window[m-1]) && (m == VIEW || !below_window[m]);
+    end
+    return skip;
+  endfunction
+
   // REFERENCE
   tt_entry_t              ref_q;
   tt_entry_t              next_q;
@@ -121,8 +130,6 @@ module tt_finder_lane
       tt_ptr_t    [    VIEW:0] pos_step;
       logic       [  VIEW-1:0] below_ref;
       logic       [  VIEW-1:0] below_next;
-      logic       [  VIEW-1:0] below_any;
-      logic       [    VIEW:0] advance;  // one-hot skip distance
       logic       [       1:0] in_window;
       logic       [       1:0] near;
       tt_entry_t               view_d                              [  VIEW];
@@ -202,37 +209,41 @@ module tt_finder_lane
           '{half: view_q[1].half, index: view_q[1].index};
 
       // Advance
-      // Skip the entries below the reference while it waits, or below the next one when it steps.
-      assign below_any = step ? below_next : below_ref;
+      // Skip the entries below the reference while it holds, or below the next one when it steps.
+      // Both outcomes are built from registers and the step picks one at the end. They are kept
+      // nets, because synthesis otherwise shares one select and one window compare per entry and
+      // drives them from the step decision, which made this loop the slowest path of the block.
+      logic [1:0][VIEW:0] skip;  // one-hot skip distance, holding and stepping
+      (* keep *) tt_entry_t moved[2][VIEW];
+      (* keep *) logic [1:0][VIEW-1:0] moved_valid;
+      (* keep *) tt_ptr_t [1:0] moved_pos;
+
+      assign skip[0] = skip_of(below_ref);
+      assign skip[1] = skip_of(below_next);
 
       always_comb begin
-        for (int m = 0; m <= VIEW; m++) begin
-          logic lower;
-          logic upper;
-          lower = m == 0 ? 1'b1 : below_any[m-1];
-          upper = m == VIEW ? 1'b0 : below_any[m];
-          advance[m] = run && lower && !upper;
-        end
-        if (!run) begin
-          advance[0] = 1'b1;
-        end
-        for (int k = 0; k < VIEW; k++) begin
-          tt_entry_t picked;
-          logic      picked_valid;
-          picked       = '0;
-          picked_valid = 1'b0;
-          for (int m = 0; m <= VIEW; m++) begin
-            picked |= {$bits(tt_entry_t) {advance[m]}} & span[m+k];
-            picked_valid |= advance[m] & span_valid[m+k];
+        for (int choice = 0; choice < 2; choice++) begin
+          for (int k = 0; k < VIEW; k++) begin
+            moved[choice][k]       = '0;
+            moved_valid[choice][k] = 1'b0;
+            for (int m = 0; m <= VIEW; m++) begin
+              moved[choice][k] |= {$bits(tt_entry_t) {skip[choice][m]}} & span[m+k];
+              moved_valid[choice][k] |= skip[choice][m] & span_valid[m+k];
+            end
           end
-          view_d[k]       = picked;
-          view_valid_d[k] = picked_valid;
-        end
-        pos_d = '0;
-        for (int m = 0; m <= VIEW; m++) begin
-          pos_d |= {PTR_W{advance[m]}} & pos_step[m];
+          moved_pos[choice] = '0;
+          for (int m = 0; m <= VIEW; m++) begin
+            moved_pos[choice] |= {PTR_W{skip[choice][m]}} & pos_step[m];
+          end
         end
       end
+
+      for (genvar k = 0; k < VIEW; k++) begin : g_move
+        assign view_d[k] = step ? moved[1][k] : moved[0][k];
+      end
+
+      assign view_valid_d = step ? moved_valid[1] : moved_valid[0];
+      assign pos_d        = step ? moved_pos[1] : moved_pos[0];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -263,20 +274,22 @@ module tt_finder_lane
 
   // STEP DECISION
   // The reference waits only for a layer that is not aligned yet and could still complete a track.
+  // A hit needs an aligned layer, so a layer counts once in hits + pending, and the hold takes a
+  // single count of the layers that have a hit or are not aligned.
   logic [3:0] hits;
-  logic [3:0] pending;
+  logic [3:0] reach;  // hits + pending
 
   always_comb begin
-    hits    = 4'd1;
-    pending = '0;
+    hits  = 4'd1;
+    reach = 4'd1;
     for (int layer = 0; layer < LAYERS; layer++) begin
       hits += 4'(hit[layer]);
-      pending += 4'(!aligned[layer]);
+      reach += 4'(hit[layer] || !aligned[layer]);
     end
   end
 
   assign run   = ref_valid_q && cand_ready_i;
-  assign hold  = pending != '0 && hits + pending >= 4'(BUILD.min_layers);
+  assign hold  = !(&aligned) && reach >= 4'(BUILD.min_layers);
   assign step  = run && !hold;
   assign found = step && hits >= 4'(BUILD.min_layers);
 

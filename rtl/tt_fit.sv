@@ -28,11 +28,11 @@ module tt_fit
 
   localparam logic [MAX_LAYERS-1:0] LAYER_MASK = MAX_LAYERS'((1 << LAYERS) - 1);
   localparam int unsigned LANES = tt_lanes(BUILD);
-  localparam int unsigned STAGES = 14;
+  localparam int unsigned STAGES = 18;
   localparam int unsigned TERMS = 8;  // adder tree inputs, layers padded with zero
   localparam int unsigned PROD_W = 30;
   localparam int unsigned SUM_W = 34;
-  localparam int unsigned QPT_PART_W = 25;  // 16-bit by 9-bit signed product
+  localparam int unsigned PART_W = 25;  // 16-bit by 9-bit signed product
 
   typedef logic signed [15:0] word_t;
   typedef logic signed [31:0] prod_t;
@@ -132,13 +132,14 @@ module tt_fit
 
   // STAGE 2: TILT CORRECTION, PID SUM AND COEFFICIENT REGISTER
   // The coefficients are read a cycle ahead and registered here, so the products of stage 3 start
-  // from local flops rather than from the table read mux.
-  logic signed [YPROJ_W-1:0] yp_q[TERMS];
+  // from local flops rather than from the table read mux. The corrected positions are registered
+  // once for A and once for B and kept apart in synthesis, which halves the load on their bits.
+  (* keep *) logic signed [YPROJ_W-1:0] yp_q[2][LAYERS];
   logic [PIDSUM_W-1:0] pid_sum;
   word_t coef_a_q[TERMS];
   word_t coef_b_q[TERMS];
-  word_t k_q[3:12];
-  word_t c2_q[3:8];
+  word_t k_q[3:16];
+  word_t c2_q[3:11];
 
   always_comb begin
     pid_sum = '0;
@@ -156,49 +157,77 @@ module tt_fit
     k_q[3]                   <= coef_i.k;
     c2_q[3]                  <= coef_i.c2;
     for (int unsigned term = 0; term < TERMS; term++) begin
-      yp_q[term]     <= '0;
       coef_a_q[term] <= '0;
       coef_b_q[term] <= '0;
       if (term < LAYERS) begin
         coef_a_q[term] <= coef_i.a[term];
         coef_b_q[term] <= coef_i.b[term];
-        if (info_q[2].record.mask[term]) begin
-          yp_q[term] <= YPROJ_W'(YPROJ_W'(y_q[term]) + tilt_i[term][YPROJ_W-1:0]);
+        for (int unsigned copy = 0; copy < 2; copy++) begin
+          yp_q[copy][term] <= '0;
+          if (info_q[2].record.mask[term]) begin
+            yp_q[copy][term] <= YPROJ_W'(YPROJ_W'(y_q[term]) + tilt_i[term][YPROJ_W-1:0]);
+          end
         end
       end
     end
   end
 
-  // STAGE 3: PRODUCTS
-  logic signed [PROD_W-1:0] prod_a_q[TERMS];
-  logic signed [PROD_W-1:0] prod_b_q[TERMS];
+  // STAGE 3: HALF PRODUCTS
+  // The products of the line fit, of the curvature terms and of q/pt are each taken as two short
+  // products with the signed high byte and the unsigned low byte of one operand, which the next
+  // stage adds. Whole 16x16 products missed the clock under the wire loads of the full block.
+  logic signed [PART_W-1:0] part_a_high_q[TERMS];
+  logic signed [PART_W-1:0] part_a_low_q [TERMS];
+  logic signed [PART_W-1:0] part_b_high_q[TERMS];
+  logic signed [PART_W-1:0] part_b_low_q [TERMS];
 
   always_ff @(posedge clk_i) begin
     info_q[4] <= info_q[3];
     k_q[4]    <= k_q[3];
     c2_q[4]   <= c2_q[3];
     for (int unsigned term = 0; term < TERMS; term++) begin
-      prod_a_q[term] <= PROD_W'(coef_a_q[term] * yp_q[term]);
-      prod_b_q[term] <= PROD_W'(coef_b_q[term] * yp_q[term]);
+      part_a_high_q[term] <= '0;
+      part_a_low_q[term]  <= '0;
+      part_b_high_q[term] <= '0;
+      part_b_low_q[term]  <= '0;
+      if (term < LAYERS) begin
+        part_a_high_q[term] <= PART_W'(yp_q[0][term] * $signed(coef_a_q[term][15:8]));
+        part_a_low_q[term]  <= PART_W'(yp_q[0][term] * $signed({1'b0, coef_a_q[term][7:0]}));
+        part_b_high_q[term] <= PART_W'(yp_q[1][term] * $signed(coef_b_q[term][15:8]));
+        part_b_low_q[term]  <= PART_W'(yp_q[1][term] * $signed({1'b0, coef_b_q[term][7:0]}));
+      end
     end
   end
 
-  // STAGES 4 AND 5: SUMS
-  // Stage 4 adds four products at once. The carry-save rows in front of its carry-propagate add
-  // cost less than a multiply, and the stage saved this way goes to the q/pt saturation.
+  // STAGE 4: PRODUCTS
+  logic signed [PROD_W-1:0] prod_a_q[TERMS];
+  logic signed [PROD_W-1:0] prod_b_q[TERMS];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned term = 0; term < TERMS; term++) begin
+      prod_a_q[term] <= PROD_W'((sum_t'(part_a_high_q[term]) <<< 8) + sum_t'(part_a_low_q[term]));
+      prod_b_q[term] <= PROD_W'((sum_t'(part_b_high_q[term]) <<< 8) + sum_t'(part_b_low_q[term]));
+    end
+  end
+
+  // STAGES 5 TO 7: SUMS
+  sum_t sum_a4_q[4];
+  sum_t sum_b4_q[4];
   sum_t sum_a2_q[2];
   sum_t sum_b2_q[2];
   sum_t sum_a;
   sum_t sum_b;
-  word_t a_q[6:7];
-  word_t b_q[6:7];
+  word_t a_q[8:9];
+  word_t b_q[8:9];
 
   always_ff @(posedge clk_i) begin
+    for (int unsigned pair = 0; pair < 4; pair++) begin
+      sum_a4_q[pair] <= sum_t'(prod_a_q[2*pair]) + sum_t'(prod_a_q[2*pair+1]);
+      sum_b4_q[pair] <= sum_t'(prod_b_q[2*pair]) + sum_t'(prod_b_q[2*pair+1]);
+    end
     for (int unsigned half = 0; half < 2; half++) begin
-      sum_a2_q[half] <= sum_t'(prod_a_q[4*half]) + sum_t'(prod_a_q[4*half+1]) +
-          sum_t'(prod_a_q[4*half+2]) + sum_t'(prod_a_q[4*half+3]);
-      sum_b2_q[half] <= sum_t'(prod_b_q[4*half]) + sum_t'(prod_b_q[4*half+1]) +
-          sum_t'(prod_b_q[4*half+2]) + sum_t'(prod_b_q[4*half+3]);
+      sum_a2_q[half] <= sum_a4_q[2*half] + sum_a4_q[2*half+1];
+      sum_b2_q[half] <= sum_b4_q[2*half] + sum_b4_q[2*half+1];
     end
   end
 
@@ -206,11 +235,11 @@ module tt_fit
   assign sum_b = sum_b2_q[0] + sum_b2_q[1];
 
   always_ff @(posedge clk_i) begin
-    a_q[6] <= sat16(sum_a >>> 11);
-    b_q[6] <= sat16(sum_b >>> 10);
+    a_q[8] <= sat16(sum_a >>> 11);
+    b_q[8] <= sat16(sum_b >>> 10);
   end
 
-  // STAGE 6: SQUARES
+  // STAGE 8: SQUARES
   /* verilator lint_off UNUSEDSIGNAL */  // only the shifted bits of the squares are kept
   prod_t bb;
   prod_t aa_full;
@@ -218,117 +247,137 @@ module tt_fit
   logic [30:15] bb_q;
   word_t aa_q;
 
-  assign bb      = b_q[6] * b_q[6];
-  assign aa_full = a_q[6] * a_q[6];
+  assign bb      = b_q[8] * b_q[8];
+  assign aa_full = a_q[8] * a_q[8];
 
   always_ff @(posedge clk_i) begin
-    a_q[7] <= a_q[6];
-    b_q[7] <= b_q[6];
+    a_q[9] <= a_q[8];
+    b_q[9] <= b_q[8];
     bb_q   <= bb[30:15];
     aa_q   <= aa_full[31:16];
   end
 
-  // STAGE 7: CURVATURE TERMS
+  // STAGE 9: CURVATURE HALF PRODUCTS
   // b*b >>> 15 exceeds 32767 only for b = -32768, where bit 30 of the square is set.
-  // a*a >>> 16 is at most 16384, so aa*b >>> 15 always fits in 16 bits and is kept without
-  // saturation. This leaves stage 8 with a bare multiply.
   logic [14:0] b2;
   word_t b2_minus;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the shifted bits of the product are kept
-  prod_t ab_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  prod_t t1_full_q;
-  word_t ab_q;
-  logic [14:0] b2_q[8:10];
+  logic signed [PART_W-1:0] t1_high_q;
+  logic signed [PART_W-1:0] t1_low_q;
+  logic signed [PART_W-1:0] ab_high_q;
+  logic signed [PART_W-1:0] ab_low_q;
+  logic [14:0] b2_q[10:14];
 
   assign b2       = bb_q[30] ? 15'h7fff : bb_q[29:15];
   assign b2_minus = {1'b1, b2};
-  assign ab_full  = aa_q * b_q[7];
 
   always_ff @(posedge clk_i) begin
-    b2_q[8]   <= b2;
-    t1_full_q <= a_q[7] * b2_minus;
-    ab_q      <= ab_full[30:15];
+    b2_q[10]  <= b2;
+    t1_high_q <= PART_W'(a_q[9] * $signed(b2_minus[15:8]));
+    t1_low_q  <= PART_W'(a_q[9] * $signed({1'b0, b2_minus[7:0]}));
+    ab_high_q <= PART_W'(aa_q * $signed(b_q[9][15:8]));
+    ab_low_q  <= PART_W'(aa_q * $signed({1'b0, b_q[9][7:0]}));
   end
 
-  // STAGE 8: SECOND ORDER TERM
-  word_t t1_q;
-  prod_t t2_full_q;
+  // STAGE 10: CURVATURE TERMS
+  // a*a >>> 16 is at most 16384, so aa*b >>> 15 always fits in 16 bits and is kept without
+  // saturation.
+  sum_t t1_full;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the shifted bits of the product are kept
+  sum_t ab_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  word_t t1_q[11:13];
+  word_t ab_q;
+
+  assign t1_full = (sum_t'(t1_high_q) <<< 8) + sum_t'(t1_low_q);
+  assign ab_full = (sum_t'(ab_high_q) <<< 8) + sum_t'(ab_low_q);
 
   always_ff @(posedge clk_i) begin
-    b2_q[9]   <= b2_q[8];
-    t1_q      <= sat16(sum_t'(t1_full_q) >>> 15);
-    t2_full_q <= ab_q * c2_q[8];
+    b2_q[11] <= b2_q[10];
+    t1_q[11] <= sat16(t1_full >>> 15);
+    ab_q     <= ab_full[30:15];
   end
 
-  // STAGE 9: SERIES SUM
-  word_t s_q[10:11];
-  word_t t2;
-
-  assign t2 = sat16(sum_t'(t2_full_q) >>> 12);
+  // STAGE 11: SECOND ORDER HALF PRODUCTS
+  logic signed [PART_W-1:0] t2_high_q;
+  logic signed [PART_W-1:0] t2_low_q;
 
   always_ff @(posedge clk_i) begin
-    b2_q[10] <= b2_q[9];
-    s_q[10]  <= sat16(sum_t'(t1_q) + sum_t'(t2));
+    b2_q[12]  <= b2_q[11];
+    t1_q[12]  <= t1_q[11];
+    t2_high_q <= PART_W'(ab_q * $signed(c2_q[11][15:8]));
+    t2_low_q  <= PART_W'(ab_q * $signed({1'b0, c2_q[11][7:0]}));
   end
 
-  // STAGE 10: SLOPE CORRECTION PRODUCT
+  // STAGE 12: SECOND ORDER TERM
+  sum_t  t2_full;
+  word_t t2_q;
+
+  assign t2_full = (sum_t'(t2_high_q) <<< 8) + sum_t'(t2_low_q);
+
+  always_ff @(posedge clk_i) begin
+    b2_q[13] <= b2_q[12];
+    t1_q[13] <= t1_q[12];
+    t2_q     <= sat16(t2_full >>> 12);
+  end
+
+  // STAGE 13: SERIES SUM
+  word_t s_q[14:15];
+
+  always_ff @(posedge clk_i) begin
+    b2_q[14] <= b2_q[13];
+    s_q[14]  <= sat16(sum_t'(t1_q[13]) + sum_t'(t2_q));
+  end
+
+  // STAGE 14: SLOPE CORRECTION PRODUCT
   // b2 >> 1 is below 16384, so s*(b2 >> 1) >>> 15 always fits in 16 bits.
   /* verilator lint_off UNUSEDSIGNAL */  // only the shifted bits of the product are kept
   prod_t sb;
   /* verilator lint_on UNUSEDSIGNAL */
   word_t sb_q;
 
-  assign sb = s_q[10] * $signed({2'b00, b2_q[10][14:1]});
+  assign sb = s_q[14] * $signed({2'b00, b2_q[14][14:1]});
 
   always_ff @(posedge clk_i) begin
-    s_q[11] <= s_q[10];
+    s_q[15] <= s_q[14];
     sb_q    <= sb[30:15];
   end
 
-  // STAGE 11: SLOPE CORRECTION
+  // STAGE 15: SLOPE CORRECTION
   // p = s - sb lies roughly between s/2 and s, so the 16-bit difference never overflows.
   word_t p_q;
 
   always_ff @(posedge clk_i) begin
-    p_q <= s_q[11] - sb_q;
+    p_q <= s_q[15] - sb_q;
   end
 
-  // STAGE 12: Q/PT PARTIAL PRODUCTS
-  // K is split into a signed high byte and an unsigned low byte. The two short products are faster
-  // than one 16x16 multiply, and stage 13 has room for their add ahead of the saturation.
-  logic signed [QPT_PART_W-1:0] qpt_high_q;
-  logic signed [QPT_PART_W-1:0] qpt_low_q;
-  logic signed [7:0] k_high;
-  logic signed [8:0] k_low;
-
-  assign k_high = k_q[12][15:8];
-  assign k_low  = $signed({1'b0, k_q[12][7:0]});
+  // STAGE 16: Q/PT HALF PRODUCTS
+  logic signed [PART_W-1:0] qpt_high_q;
+  logic signed [PART_W-1:0] qpt_low_q;
 
   always_ff @(posedge clk_i) begin
-    qpt_high_q <= QPT_PART_W'(p_q * k_high);
-    qpt_low_q  <= QPT_PART_W'(p_q * k_low);
+    qpt_high_q <= PART_W'(p_q * $signed(k_q[16][15:8]));
+    qpt_low_q  <= PART_W'(p_q * $signed({1'b0, k_q[16][7:0]}));
   end
 
-  // STAGE 13: Q/PT
+  // STAGE 17: Q/PT
   sum_t qpt_full;
 
   assign qpt_full = (sum_t'(qpt_high_q) <<< 8) + sum_t'(qpt_low_q);
 
   always_ff @(posedge clk_i) begin
-    info_q[14]            <= info_q[13];
-    info_q[14].record.qpt <= sat16(qpt_full >>> 14);
+    info_q[18]            <= info_q[17];
+    info_q[18].record.qpt <= sat16(qpt_full >>> 14);
   end
 
   // COEFFICIENT AND RECORD DELAY LINES
   always_ff @(posedge clk_i) begin
-    for (int unsigned stage = 5; stage <= 13; stage++) begin
+    for (int unsigned stage = 5; stage <= 17; stage++) begin
       info_q[stage] <= info_q[stage-1];
     end
-    for (int unsigned stage = 5; stage <= 12; stage++) begin
+    for (int unsigned stage = 5; stage <= 16; stage++) begin
       k_q[stage] <= k_q[stage-1];
     end
-    for (int unsigned stage = 5; stage <= 8; stage++) begin
+    for (int unsigned stage = 5; stage <= 11; stage++) begin
       c2_q[stage] <= c2_q[stage-1];
     end
   end

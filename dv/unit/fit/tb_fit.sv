@@ -8,7 +8,7 @@ module tb_fit;
   localparam int unsigned SEGS = BUILD.segs_per_link;
   localparam int unsigned PIPES = MAX_CHANNELS;
   localparam int unsigned MASKS = 2 ** LAYERS;
-  localparam int unsigned LATENCY = 14;
+  localparam int unsigned LATENCY = 18;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned SeedTables = 32'h7ab1_e5e5;
   localparam int unsigned SeedRandom = 32'h0f17_0001;
