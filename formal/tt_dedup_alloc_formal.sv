@@ -52,16 +52,16 @@ module tt_dedup_alloc_formal #(
   // ALLOCATOR STATE
   // Every register of the allocator that a property or lemma reads is copied here, so a change of
   // the allocator's names touches this section only.
-  logic   [1:0][PORTS-1:0][      1:0]            fill;
-  slot_t  [1:0][PORTS-1:0][DEPTH-1:0]            entry;
-  logic   [1:0][PORTS-1:0]                       request_q;
-  order_t [1:0][PORTS-1:0]                       order_q;
-  order_t [1:0]                                  requests_q;
-  count_t [1:0][GROUPS-1:0]                      prefix;
-  logic   [1:0][SLOTS-1:0]                       r1;
-  count_t [1:0][GROUPS-1:0]                      r2_sum;
-  count_t [1:0][GROUPS-1:0]                      r3_sum;
-  logic   [1:0][PORTS-1:0]                       serve;
+  logic   [1:0][ PORTS-1:0][      1:0] fill;
+  slot_t  [1:0][ PORTS-1:0][DEPTH-1:0] entry;
+  logic   [1:0][ PORTS-1:0]            request_q;
+  order_t [1:0][ PORTS-1:0]            order_q;
+  order_t [1:0]                        requests_q;
+  count_t [1:0][GROUPS-1:0]            prefix;
+  logic   [1:0][ SLOTS-1:0]            r1;
+  count_t [1:0][GROUPS-1:0]            r2_sum;
+  count_t [1:0][GROUPS-1:0]            r3_sum;
+  logic   [1:0][ PORTS-1:0]            serve;
   localparam int unsigned R2_SPAN = 1 << ($clog2(GROUPS) / 2);  // groups summed in R2
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_tap
@@ -105,8 +105,8 @@ module tt_dedup_alloc_formal #(
         end
       end
       held_next[bank] = clear_i[bank] ? '0 : (held_q[bank] & ~release_i[bank]) | taken[bank];
-      held_count_next[bank] = clear_i[bank] ? '0 : held_count_q[bank]
-          + total_t'($countones(consume_i[bank])) - total_t'($countones(release_i[bank]));
+      held_count_next[bank] = clear_i[bank] ? '0 : held_count_q[bank] +
+          total_t'($countones(consume_i[bank])) - total_t'($countones(release_i[bank]));
     end
   end
 
@@ -115,7 +115,7 @@ module tt_dedup_alloc_formal #(
       held_q       <= '0;
       held_count_q <= '0;
       consumed_q   <= '0;
-      reset_age_q <= '0;
+      reset_age_q  <= '0;
     end else begin
       held_q <= held_next;
       held_count_q <= held_count_next;
@@ -227,7 +227,7 @@ module tt_dedup_alloc_formal #(
         count_t r2_count;
         count_t r3_count;
         count_t free_bits;
-        counted = prefix[bank][group] - (group == 0 ? '0 : prefix[bank][group-1]);
+        counted  = prefix[bank][group] - (group == 0 ? '0 : prefix[bank][group-1]);
         r3_count = r3_sum[bank][group] - (group == 0 ? '0 : r3_sum[bank][group-1]);
         r2_count = '0;
         for (int lower = int'(group); lower >= 0; lower -= R2_SPAN) begin
@@ -235,7 +235,8 @@ module tt_dedup_alloc_formal #(
         end
         free_bits = '0;
         for (int unsigned slot = 0; slot < GROUP_SLOTS; slot++) begin
-          if (group * GROUP_SLOTS + slot < SLOTS) free_bits += count_t'(avail[bank][group*GROUP_SLOTS+slot]);
+          if (group * GROUP_SLOTS + slot < SLOTS)
+            free_bits += count_t'(avail[bank][group*GROUP_SLOTS+slot]);
         end
         if (counted > count_t'(GROUP_SLOTS) || r2_count > count_t'(GROUP_SLOTS)
             || r3_count > count_t'(GROUP_SLOTS) || free_bits != counted + r2_count + r3_count)
@@ -249,7 +250,8 @@ module tt_dedup_alloc_formal #(
       // Held slots and releases in flight stay within the limit and the takes since
       allowed = total_t'(HELD_LIMIT);
       outside = held_count_q[bank];
-      pipeline_ok[bank] = outside <= allowed && held_count_q[bank] == total_t'($countones(held_q[bank]));
+      pipeline_ok[bank] = outside <= allowed &&
+          held_count_q[bank] == total_t'($countones(held_q[bank]));
       for (int unsigned cycle = 0; cycle < 3; cycle++) begin
         if (int'(consumed_q[bank][cycle]) > PORTS) pipeline_ok[bank] = 1'b0;
       end
@@ -275,8 +277,10 @@ module tt_dedup_alloc_formal #(
       for (int unsigned port = 0; port < PORTS; port++) begin
         if (request_q[bank][port] && order_q[bank][port] != requesters) requests_ok[bank] = 1'b0;
         requesters += order_t'(request_q[bank][port]);
-        if (reset_age_q >= AGE_W'(START) ? 3'(fill[bank][port]) + 3'(request_q[bank][port]) != 3'(DEPTH)
-            : fill[bank][port] != '0 || request_q[bank][port] != (reset_age_q != '0)) begin
+        if (reset_age_q >= AGE_W'(START)) begin
+          if (3'(fill[bank][port]) + 3'(request_q[bank][port]) != 3'(DEPTH))
+            requests_ok[bank] = 1'b0;
+        end else if (fill[bank][port] != '0 || request_q[bank][port] != (reset_age_q != '0)) begin
           requests_ok[bank] = 1'b0;
         end
         room[bank][port] = fill[bank][port] < 2'(DEPTH);

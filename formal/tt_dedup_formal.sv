@@ -3,7 +3,9 @@ module tt_dedup_formal
   import tt_pkg::*;
 #(
     parameter int unsigned SEGS = 2,
-    // 0 every property, 1 slots, 2 final flag, 3 survivor set, 4 slots with the induction lemmas
+    // 0 every property, 1 shared segments, 2 final flag, 3 survivor set, 4 slots and claims with
+    // every induction lemma, 5 slot bookkeeping with its own lemmas, 6 shared segments with the
+    // slot and store lemmas, 7 survivor set with every induction lemma and the claim lemmas
     parameter int unsigned CHECK = 0,
     localparam tt_build_t BUILD = '{
         layers: 4,
@@ -27,6 +29,7 @@ module tt_dedup_formal
 );
 
   localparam int unsigned SLOTS = tt_cand_slots(BUILD);
+  localparam int unsigned LIVE_BOUND = tt_links(BUILD) * SEGS / 4;
   localparam int unsigned DEPTH = tt_stream_depth(BUILD);  // candidates of one port and event
   localparam int unsigned LANES = tt_lanes(BUILD);
   localparam int unsigned ENTRIES = PORTS * DEPTH;
@@ -233,11 +236,14 @@ module tt_dedup_formal
   end
 
   // SLOT GHOST STATE
-  // The entry that each slot was last issued for, and the outputs of the previous cycle.
+  // The entry and segments that each slot was last issued for, and the outputs of the previous
+  // cycle.
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
 
   logic [ENTRY_W-1:0] holder_q[2][SLOTS];
   logic [ENTRY_W-1:0] holder[2][SLOTS];
+  segs_t slot_segs_q[2][SLOTS];
+  segs_t slot_segs[2][SLOTS];
   logic [1:0][SLOTS-1:0] live_q;
   logic [1:0][SLOTS-1:0][GEN_W-1:0] gen_q;
   logic [1:0] final_q;
@@ -255,10 +261,16 @@ module tt_dedup_formal
           + int'(fit_req[port].cand.lane) * DEPTH + int'(fit_req[port].cand.ref_yproj[INDEX_BITS-1:0]));
     end
     for (int unsigned bank = 0; bank < 2; bank++) begin
-      for (int unsigned slot = 0; slot < SLOTS; slot++) holder[bank][slot] = holder_q[bank][slot];
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        holder[bank][slot] = holder_q[bank][slot];
+        slot_segs[bank][slot] = slot_segs_q[bank][slot];
+      end
     end
     for (int unsigned port = 0; port < PORTS; port++) begin
-      if (fit_valid[port]) holder[fit_bank[port]][fit_slot[port]] = fit_entry[port];
+      if (fit_valid[port]) begin
+        holder[fit_bank[port]][fit_slot[port]] = fit_entry[port];
+        slot_segs[fit_bank[port]][fit_slot[port]] = segs_of(fit_req[port].cand.segid[LAYERS-1:0]);
+      end
     end
     live_entry = '0;
     for (int unsigned bank = 0; bank < 2; bank++) begin
@@ -291,7 +303,11 @@ module tt_dedup_formal
 
   always_ff @(posedge clk_i) begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      if (fit_valid[port]) holder_q[fit_bank[port]][fit_slot[port]] <= fit_entry[port];
+      if (fit_valid[port]) begin
+        holder_q[fit_bank[port]][fit_slot[port]] <= fit_entry[port];
+        slot_segs_q[fit_bank[port]][fit_slot[port]] <=
+            segs_of(fit_req[port].cand.segid[LAYERS-1:0]);
+      end
     end
   end
 
@@ -319,8 +335,9 @@ module tt_dedup_formal
   end
 
   // A bank takes a new event once the last one is final. A port sends candidates of an open event
-  // that its channel has not ended, at most one per reference entry, and holds a waiting one. A
-  // channel ends an event once, after the last intake of its lanes.
+  // that its channel has not ended, at most one per reference entry, not in the clear cycle of the
+  // bank or the clear mark cycle after it, and holds a waiting one. A channel ends an event once,
+  // after the last intake of its lanes.
   always @(posedge clk_i) begin
     if (rst_ni) begin
       for (int unsigned bank = 0; bank < 2; bank++) begin
@@ -332,6 +349,7 @@ module tt_dedup_formal
         end
         if (cand_valid_i[port]) begin
           assume (open_q[cand_bank_i[port]] && !clear[cand_bank_i[port]]);
+          assume (!clear_q[cand_bank_i[port]]);
           assume (!ended_q[cand_bank_i[port]][port/LANES]);
           assume (int'(arrivals_q[cand_bank_i[port]][port]) < DEPTH);
         end
@@ -354,14 +372,86 @@ module tt_dedup_formal
     end
   end
 
+  // ALLOCATOR CONTRACT
+  // The proofs replace the allocator by a cut point, so its outputs are free. They are held to
+  // what the allocator's own proof (dedup_alloc) shows: a reservation names a slot of the pool
+  // that no other port of the bank has at its head and that the remover holds neither live nor in
+  // S1 or S2. The remover in turn keeps the allocator's contract, which the slot job asserts. In
+  // simulation the allocator is real and the assumptions check its outputs.
+  logic [1:0][SLOTS-1:0] held_q;  // taken and not released since the last clear mark
+  logic [1:0][SLOTS-1:0] taken;
+  logic [1:0][SLOTS-1:0] released;
+  logic [1:0] clear_mark;
+  logic [1:0][SLOTS-1:0] staged;  // slots in S1 and S2
+  logic [1:0] heads_ok;
+
+  always_comb begin
+    taken = '0;
+    staged = '0;
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      released[bank] = u_dedup.drop[bank] | u_dedup.give_back[bank];
+      clear_mark[bank] = u_dedup.clear_mark_q[bank];
+      heads_ok[bank] = 1'b1;
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (u_dedup.consume[bank][port] && int'(u_dedup.rsv_slot[bank][port]) < SLOTS) begin
+          taken[bank][u_dedup.rsv_slot[bank][port]] = 1'b1;
+        end
+        if (u_dedup.rsv_valid[bank][port]) begin
+          if (int'(u_dedup.rsv_slot[bank][port]) >= SLOTS
+              || held_q[bank][u_dedup.rsv_slot[bank][port]]) begin
+            heads_ok[bank] = 1'b0;
+          end
+          for (int unsigned other = port + 1; other < PORTS; other++) begin
+            if (u_dedup.rsv_valid[bank][other]
+                && u_dedup.rsv_slot[bank][other] == u_dedup.rsv_slot[bank][port]) begin
+              heads_ok[bank] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (u_dedup.s1_valid_q[port] && int'(u_dedup.s1_q[port].slot) < SLOTS) begin
+        staged[u_dedup.s1_q[port].cand.be_bank][u_dedup.s1_q[port].slot] = 1'b1;
+      end
+      if (u_dedup.s2_valid_q[port] && int'(u_dedup.s2_q[port].slot) < SLOTS) begin
+        staged[u_dedup.s2_q[port].cand.be_bank][u_dedup.s2_q[port].slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        held_q[bank] <= clear_mark[bank] ? '0 : (held_q[bank] & ~released[bank]) | taken[bank];
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+`else
+  always @(posedge clk_i) begin
+`endif
+    if (rst_ni) begin
+      for (int unsigned bank = 0; bank < 2; bank++) assume (heads_ok[bank]);
+    end
+  end
+
   // PROPERTIES
   logic check_slots;
+  logic check_claims;
+  logic check_live_bound;
   logic check_final;
   logic check_survivors;
 
-  assign check_slots = CHECK == 0 || CHECK == 1 || CHECK == 4;
+  assign check_slots = CHECK == 0 || CHECK >= 4;
+  assign check_claims = CHECK == 0 || CHECK == 1 || CHECK == 4 || CHECK == 6;
+  assign check_live_bound = CHECK == 0 || CHECK == 1 || CHECK == 4;
   assign check_final = CHECK == 0 || CHECK == 2;
-  assign check_survivors = CHECK == 0 || CHECK == 3;
+  assign check_survivors = CHECK == 0 || CHECK == 3 || CHECK == 7;
 
   logic [1:0][SLOTS-1:0] rise;
   logic [1:0][SLOTS-1:0] issue;
@@ -387,10 +477,10 @@ module tt_dedup_formal
       final_due[bank] = open_q[bank] && all_ended[bank] && int'(ended_age_q[bank]) >= DONE_BOUND - 1
           && int'(intake_age_q[bank]) >= FINAL_BOUND - 1;
       final_allowed[bank] = open_q[bank] && all_ended[bank] && int'(intake_age_q[bank]) >= SETTLE - 1;
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        for (int unsigned other = entry + 1; other < ENTRIES; other++) begin
-          if (live_entry[bank][entry] && live_entry[bank][other] && shares(
-                  segs_q[bank][entry], segs_q[bank][other]
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        for (int unsigned other = slot + 1; other < SLOTS; other++) begin
+          if (live[bank][slot] && live[bank][other] && shares(
+                  slot_segs[bank][slot], slot_segs[bank][other]
               )) begin
             shared_live[bank] = 1'b1;
           end
@@ -425,8 +515,21 @@ module tt_dedup_formal
               assert (gen[bank][slot] == gen_q[bank][slot]);
             end
           end
-          // Two live candidates of one event share no segment
+          // The allocator's contract: only held slots are released, nothing is taken or released
+          // in the clear mark cycle, and the remover holds its live slots and S1 and S2 only
+          assert ((released[bank] & ~held_q[bank]) == '0);
+          if (clear_mark[bank]) assert (u_dedup.consume[bank] == '0 && released[bank] == '0);
+          if (clear_mark[bank]) assert ((held_q[bank] & ~live_q[bank]) == '0);
+          else assert ((held_q[bank] & ~(live[bank] | staged[bank])) == '0);
+        end
+      end
+
+      if (check_claims) begin
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          // Two live candidates of one event share no segment, so no more than the live bound
+          // are live
           assert (!shared_live[bank]);
+          if (check_live_bound) assert ($countones(live[bank]) <= LIVE_BOUND);
         end
       end
 
@@ -463,11 +566,14 @@ module tt_dedup_formal
   end
 
   // INDUCTION INVARIANTS
-  // An induction of the slot properties needs the remover's state tied to the ghost state. These lemmas name registers of tt_dedup and the reservations that its allocator
-  // hands it, so they follow any change of those names. The properties above use ports only.
+  // An induction needs the remover's state tied to the ghost state. These lemmas name registers of
+  // tt_dedup and the reservations that its allocator hands it, so they follow any change of those
+  // names. The properties above use ports only.
+  logic check_slot_lemmas;
   logic check_lemmas;
 
-  assign check_lemmas = CHECK == 0 || CHECK == 4;
+  assign check_slot_lemmas = CHECK == 0 || CHECK >= 4;
+  assign check_lemmas = CHECK == 0 || CHECK == 4 || CHECK == 7;
 
   typedef logic [$clog2(4 * SEGS)-1:0] address_t;
 
@@ -514,21 +620,47 @@ module tt_dedup_formal
 `else
   always @(posedge clk_i) begin
 `endif
-    if (rst_ni && check_lemmas) begin
+    if (rst_ni && check_slot_lemmas) begin
       for (int unsigned bank = 0; bank < 2; bank++) begin
-        // Reserved and in-flight slots are distinct, neither live nor free
+        // Reserved and in-flight slots are distinct and not live, and every live or in-flight slot
+        // is held
         assert (!busy_twice[bank]);
-        assert ((busy[bank] & (u_dedup.live_q[bank] | u_dedup.avail[bank])) == '0);
-        assert ((u_dedup.live_q[bank] & u_dedup.avail[bank]) == '0);
+        assert ((busy[bank] & u_dedup.live_q[bank]) == '0);
+        assert (((u_dedup.live_q[bank] | staged[bank]) & ~held_q[bank]) == '0);
+        // Nothing of a bank is in flight or live in its clear mark cycle, and nothing is in flight
+        // while it is final
+        assert (clear_mark[bank] == clear_q[bank]);
+        if (clear_mark[bank]) assert (staged[bank] == '0 && u_dedup.live_q[bank] == '0);
+        if (final_flag[bank]) assert (staged[bank] == '0);
         // The remover's channel ends and final flag follow the events
         assert (u_dedup.done_q[bank] == ended_q[bank]);
+        if (final_flag[bank]) assert (open_q[bank] && all_ended[bank]);
+        if (!open_q[bank]) assert (u_dedup.live_q[bank] == '0 && ended_q[bank] == '0);
+      end
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        // In-flight slots are of the pool, of an open event that is not final, and S2 holds the
+        // generation of its slot
+        if (u_dedup.s1_valid_q[port]) begin
+          assert (int'(u_dedup.s1_q[port].slot) < SLOTS);
+          assert (open_q[u_dedup.s1_q[port].cand.be_bank]);
+          assert (!u_dedup.final_q[u_dedup.s1_q[port].cand.be_bank]);
+        end
+        if (u_dedup.s2_valid_q[port]) begin
+          assert (int'(u_dedup.s2_q[port].slot) < SLOTS);
+          assert (open_q[u_dedup.s2_q[port].cand.be_bank]);
+          assert (!u_dedup.final_q[u_dedup.s2_q[port].cand.be_bank]);
+          assert (u_dedup.s2_gen_q[port] == u_dedup.gen_q[u_dedup.s2_q[port].cand.be_bank][u_dedup.s2_q[port].slot]);
+        end
+      end
+    end
+
+    if (rst_ni && check_lemmas) begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
         // The entries of a port are its first arrivals
         assert ((issued_q[bank] & ~present_q[bank]) == '0);
         for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
           assert (present_q[bank][entry] == (entry % DEPTH < int'(arrivals_q[bank][entry/DEPTH])));
         end
-        if (final_flag[bank]) assert (open_q[bank] && all_ended[bank]);
-        if (!open_q[bank]) assert (u_dedup.live_q[bank] == '0 && ended_q[bank] == '0);
         // Every live slot holds the claim of each of its segments with its own generation
         for (int unsigned slot = 0; slot < SLOTS; slot++) begin
           if (u_dedup.live_q[bank][slot]) begin
@@ -553,7 +685,6 @@ module tt_dedup_formal
         end
         // Candidates in S1 and S2 are accepted entries of their own port, in arrival order
         if (u_dedup.s1_valid_q[port]) begin
-          assert (int'(u_dedup.s1_q[port].slot) < SLOTS);
           assert (u_dedup.s1_q[port].cand.channel == CHANNEL_W'(port / LANES));
           assert (u_dedup.s1_q[port].cand.lane == LANE_W'(port % LANES));
           assert (int'($unsigned(u_dedup.s1_q[port].cand.ref_yproj)) < DEPTH);
@@ -566,12 +697,9 @@ module tt_dedup_formal
           assert (segs_of(
               u_dedup.s1_q[port].cand.segid[LAYERS-1:0]
           ) == segs_q[u_dedup.s1_q[port].cand.be_bank][s1_entry[port]]);
-          assert (open_q[u_dedup.s1_q[port].cand.be_bank]);
-          assert (!u_dedup.final_q[u_dedup.s1_q[port].cand.be_bank]);
           assert (!ended_q[u_dedup.s1_q[port].cand.be_bank][port/LANES]);
         end
         if (u_dedup.s2_valid_q[port]) begin
-          assert (int'(u_dedup.s2_q[port].slot) < SLOTS);
           assert (u_dedup.s2_q[port].cand.channel == CHANNEL_W'(port / LANES));
           assert (u_dedup.s2_q[port].cand.lane == LANE_W'(port % LANES));
           assert (int'($unsigned(u_dedup.s2_q[port].cand.ref_yproj)) < DEPTH);
@@ -584,36 +712,9 @@ module tt_dedup_formal
           assert (segs_of(
               u_dedup.s2_q[port].cand.segid[LAYERS-1:0]
           ) == segs_q[u_dedup.s2_q[port].cand.be_bank][s2_entry[port]]);
-          assert (u_dedup.s2_gen_q[port] == u_dedup.gen_q[u_dedup.s2_q[port].cand.be_bank][u_dedup.s2_q[port].slot]);
-          assert (open_q[u_dedup.s2_q[port].cand.be_bank]);
-          assert (!u_dedup.final_q[u_dedup.s2_q[port].cand.be_bank]);
           if (u_dedup.s1_valid_q[port]
               && u_dedup.s1_q[port].cand.be_bank == u_dedup.s2_q[port].cand.be_bank) begin
             assert (u_dedup.s1_q[port].cand.ref_yproj > u_dedup.s2_q[port].cand.ref_yproj);
-          end
-          // The claims read in S1 are still the claims of the store
-          for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-            automatic
-            address_t
-            address = claim_address(
-                u_dedup.s2_q[port].cand.be_bank,
-                segs_q[u_dedup.s2_q[port].cand.be_bank][s2_entry[port]][layer]
-            );
-            assert (u_dedup.s2_claim_valid_q[port][layer] == u_dedup.claim_valid[layer][address]);
-            if (u_dedup.s2_claim_valid_q[port][layer]) begin
-              assert (u_dedup.s2_claim_q[port][layer] == u_dedup.claim[layer][address]);
-            end
-          end
-          for (int unsigned other = 0; other < PORTS; other++) begin
-            if (u_dedup.s2_valid_q[other]) begin
-              assert (u_dedup.s2_above_q[port][other] == (u_dedup.s2_q[port].rank > u_dedup.s2_q[other].rank));
-            end
-            for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-              assert (u_dedup.s2_share_q[port][other][layer] == (port != other
-                  && u_dedup.s2_valid_q[other]
-                  && u_dedup.s2_q[port].cand.be_bank == u_dedup.s2_q[other].cand.be_bank
-                  && u_dedup.s2_q[port].cand.segid[layer] == u_dedup.s2_q[other].cand.segid[layer]));
-            end
           end
         end
         if (fit_valid[port]) begin
@@ -632,6 +733,189 @@ module tt_dedup_formal
           assert (segs_of(
               fit_req[port].cand.segid[LAYERS-1:0]
           ) == segs_q[fit_bank[port]][fit_entry[port]]);
+        end
+      end
+    end
+  end
+
+  // STORE LEMMAS
+  // Every live slot holds the claim of each of the segments it was issued with, under its own slot
+  // and generation. S2 holds the claims of the store and the pairwise compares of its peers.
+  logic check_store_lemmas;
+
+  assign check_store_lemmas = CHECK == 0 || CHECK >= 4;
+
+`ifdef FORMAL
+  always_comb begin
+`else
+  always @(posedge clk_i) begin
+`endif
+    if (rst_ni && check_store_lemmas) begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+          if (u_dedup.live_q[bank][slot]) begin
+            for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+              automatic address_t address = claim_address(1'(bank), slot_segs[bank][slot][layer]);
+              assert (u_dedup.claim_valid[layer][address]);
+              assert (int'(u_dedup.claim[layer][address].slot) == slot);
+              assert (u_dedup.claim[layer][address].gen == u_dedup.gen_q[bank][slot]);
+            end
+          end
+        end
+      end
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (u_dedup.s1_valid_q[port]) begin
+          assert (u_dedup.s1_q[port].cand.mask == MAX_LAYERS'((1 << LAYERS) - 1));
+          for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+            assert (int'(u_dedup.s1_q[port].cand.segid[layer].index) < SEGS);
+          end
+        end
+        if (u_dedup.s2_valid_q[port]) begin
+          assert (u_dedup.s2_q[port].cand.mask == MAX_LAYERS'((1 << LAYERS) - 1));
+          for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+            assert (int'(u_dedup.s2_q[port].cand.segid[layer].index) < SEGS);
+          end
+        end
+        if (u_dedup.s2_valid_q[port]) begin
+          for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+            automatic address_t address = claim_address(
+                u_dedup.s2_q[port].cand.be_bank,
+                {
+                  u_dedup.s2_q[port].cand.segid[layer].half,
+                  u_dedup.s2_q[port].cand.segid[layer].index[SEG_W-1:0]
+                }
+            );
+            assert (u_dedup.s2_claim_valid_q[port][layer] == u_dedup.claim_valid[layer][address]);
+            if (u_dedup.s2_claim_valid_q[port][layer]) begin
+              assert (u_dedup.s2_claim_q[port][layer] == u_dedup.claim[layer][address]);
+            end
+          end
+          for (int unsigned other = 0; other < PORTS; other++) begin
+            if (u_dedup.s2_valid_q[other]) begin
+              assert (u_dedup.s2_above_q[port][other] == (u_dedup.s2_q[port].rank > u_dedup.s2_q[other].rank));
+            end
+            for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+              assert (u_dedup.s2_share_q[port][other][layer] == (port != other
+                  && u_dedup.s2_valid_q[other]
+                  && u_dedup.s2_q[port].cand.be_bank == u_dedup.s2_q[other].cand.be_bank
+                  && u_dedup.s2_q[port].cand.segid[layer] == u_dedup.s2_q[other].cand.segid[layer]));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // CLAIM LEMMAS
+  // A settled entry has left S2. Every claim holds the highest-ranked settled entry of its segment
+  // (the lowest entry number), and a settled entry is live exactly when it holds every claim of its
+  // segments. A claim that still names a live slot with its generation names that entry's slot.
+  localparam int unsigned VALUES = 2 * SEGS;  // segment values per layer and bank
+  localparam int unsigned SEQ_W = $clog2(DEPTH);
+
+  logic check_claim_lemmas;
+
+  assign check_claim_lemmas = CHECK == 0 || CHECK == 7;
+
+  function automatic logic [4+CHANNEL_W+LANE_W+SEQ_W-1:0] rank_of(int unsigned entry);
+    int unsigned port;
+    port = entry / DEPTH;
+    return {4'(LAYERS), ~CHANNEL_W'(port / LANES), ~LANE_W'(port % LANES), ~SEQ_W'(entry % DEPTH)};
+  endfunction
+
+  logic [1:0][ENTRIES-1:0] in_flight_entry;
+  logic [1:0][ENTRIES-1:0] settled;
+  logic [1:0][LAYERS-1:0][VALUES-1:0] used;
+  logic [ENTRY_W-1:0] top[2][LAYERS][VALUES];
+  logic [1:0][ENTRIES-1:0] on_top;  // holds every claim of its segments
+  logic [1:0][ENTRIES-1:0] beaten_rule;
+  logic [1:0][ENTRIES-1:0] issued_now;
+
+  always_comb begin
+    issued_now = issued_q;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (fit_valid[port]) issued_now[fit_bank[port]][fit_entry[port]] = 1'b1;
+    end
+    in_flight_entry = '0;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (u_dedup.s1_valid_q[port]) begin
+        in_flight_entry[u_dedup.s1_q[port].cand.be_bank][s1_entry[port]] = 1'b1;
+      end
+      if (u_dedup.s2_valid_q[port]) begin
+        in_flight_entry[u_dedup.s2_q[port].cand.be_bank][s2_entry[port]] = 1'b1;
+      end
+    end
+    settled = present_q & ~in_flight_entry;
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+        for (int unsigned value = 0; value < VALUES; value++) begin
+          used[bank][layer][value] = 1'b0;
+          top[bank][layer][value] = '0;
+          for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+            if (settled[bank][entry] && int'(segs_q[bank][entry][layer]) == value) begin
+              used[bank][layer][value] = 1'b1;
+              top[bank][layer][value] = ENTRY_W'(entry);
+            end
+          end
+        end
+      end
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        on_top[bank][entry] = 1'b1;
+        for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+          if (int'(top[bank][layer][segs_q[bank][entry][layer]]) != entry) begin
+            on_top[bank][entry] = 1'b0;
+          end
+        end
+        beaten_rule[bank][entry] = 1'b0;
+        for (int unsigned other = 0; other < entry; other++) begin
+          if (present_q[bank][other] && shares(segs_q[bank][other], segs_q[bank][entry])) begin
+            beaten_rule[bank][entry] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+`else
+  always @(posedge clk_i) begin
+`endif
+    if (rst_ni && check_claim_lemmas) begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        // The model's beaten flags follow the rule, and live slots hold issued entries
+        assert (((beaten_q[bank] ^ beaten_rule[bank]) & present_q[bank]) == '0);
+        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+          if (u_dedup.live_q[bank][slot]) assert (issued_now[bank][holder[bank][slot]]);
+        end
+        for (int unsigned port = 0; port < PORTS; port++) begin
+          assert (int'(u_dedup.seq_q[bank][port]) == int'(arrivals_q[bank][port]) % DEPTH);
+        end
+        for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+          for (int unsigned value = 0; value < VALUES; value++) begin
+            automatic address_t address = claim_address(1'(bank), (SEG_W + 1)'(value));
+            automatic int unsigned slot = int'(u_dedup.claim[layer][address].slot);
+            assert (u_dedup.claim_valid[layer][address] == used[bank][layer][value]);
+            if (used[bank][layer][value]) begin
+              assert (u_dedup.claim[layer][address].rank == rank_of(int'(top[bank][layer][value])));
+              if (slot < SLOTS && u_dedup.live_q[bank][slot]
+                  && u_dedup.gen_q[bank][slot] == u_dedup.claim[layer][address].gen) begin
+                assert (holder[bank][slot] == top[bank][layer][value]);
+              end
+            end
+          end
+        end
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          if (settled[bank][entry]) assert (live_entry[bank][entry] == on_top[bank][entry]);
+          else assert (!live_entry[bank][entry]);
+        end
+      end
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (u_dedup.s1_valid_q[port]) begin
+          assert (u_dedup.s1_q[port].rank == rank_of(int'(s1_entry[port])));
+        end
+        if (u_dedup.s2_valid_q[port]) begin
+          assert (u_dedup.s2_q[port].rank == rank_of(int'(s2_entry[port])));
         end
       end
     end
@@ -692,6 +976,19 @@ module tt_dedup_formal
 
     assert property (final_flag[bank] |-> live_entry[bank] == survivors[bank])
     else $error("bank %0d: live set at final differs from the survivor set", bank);
+
+    assert property ((released[bank] & ~held_q[bank]) == '0)
+    else $error("bank %0d: released a slot that the remover does not hold", bank);
+
+    assert property (clear_mark[bank] |-> u_dedup.consume[bank] == '0 && released[bank] == '0)
+    else $error("bank %0d: slot taken or released in the clear mark cycle", bank);
+
+    assert property (clear_mark[bank] ? (held_q[bank] & ~live_q[bank]) == '0
+                                      : (held_q[bank] & ~(live[bank] | staged[bank])) == '0)
+    else $error("bank %0d: a held slot is neither live nor in S1 or S2", bank);
+
+    assert property ($countones(live[bank]) <= LIVE_BOUND)
+    else $error("bank %0d: more than %0d live candidates", bank, LIVE_BOUND);
   end
 `endif
 

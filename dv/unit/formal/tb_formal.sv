@@ -375,7 +375,9 @@ module tb_formal;
         for (int port = 0; port < int'(PORTS); port++) consume[bank][port] = 1'b0;
         for (int port = 0; port < int'(PORTS); port++) begin
           if (!clear[bank] && rsv_valid[bank][port] && kept < HELD_LIMIT
-              && (bank == 0 || !consume[0][port]) && chance(60)) begin
+              && (bank == 0 || !consume[0][port]) && chance(
+                  60
+              )) begin
             consume[bank][port] = 1'b1;
             kept++;
           end
@@ -448,7 +450,10 @@ module tb_formal;
     logic [1:0][MAX_CHANNELS-1:0] ended;
     logic [1:0][DEDUP_PORTS-1:0][ARRIVAL_W-1:0] arrivals;
 
+    logic [1:0] cleared;
+
     assign open       = u_dedup.open_q;
+    assign cleared    = u_dedup.clear_q;
     assign final_flag = u_dedup.final_flag;
     assign waiting    = u_dedup.waiting_q;
     assign ended      = u_dedup.ended_q;
@@ -466,8 +471,8 @@ module tb_formal;
         if (!waiting[port]) begin
           bank = 1'($urandom);
           dedup_bank[size][port] = bank;
-          dedup_valid[size][port] = open[bank] && !dedup_open && !ended[bank][port]
-              && int'(arrivals[bank][port]) < DEPTH && chance(percent);
+          dedup_valid[size][port] = open[bank] && !dedup_open && !cleared[bank]
+              && !ended[bank][port] && int'(arrivals[bank][port]) < DEPTH && chance(percent);
           for (int layer = 0; layer < int'(DEDUP_LAYERS); layer++) begin
             dedup_segid[size][port][layer] = '{
                 half: 1'($urandom),
@@ -685,7 +690,7 @@ module tb_formal;
     end
     if (test == "dedup_alloc") begin
       for (int size = 0; size < 2; size++) begin
-        $display("dedup_alloc size %0d: %0d clears, %0d takes, %0d full cycles, %0d takes in a later event",
+        $display("dedup_alloc size %0d: %0d clears, %0d takes, %0d cycles full, %0d taken again",
                  size, size == 0 ? g_alloc[0].clears : g_alloc[1].clears,
                  size == 0 ? g_alloc[0].takes : g_alloc[1].takes,
                  size == 0 ? g_alloc[0].full : g_alloc[1].full,

@@ -202,7 +202,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL | 100.0% of lines and 99.8% of branches (99.0% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points; the two branches not hit are in `tt_xchg_in` and `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
-| formal proofs | 12 jobs: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), remover slots and claims and remover survivor set (bounded, depth 9, not enough), and, in simulation only, the slot allocator of the remover (see Known issues) | | `make formal` (`formal/README.rst`) |
+| formal proofs | 15 jobs: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), remover slot bookkeeping (unbounded), remover claims and survivor set (bounded, depth 9, not enough), and the slot allocator of the remover at two sizes (unbounded, k-induction) | | `make formal` (`formal/README.rst`) |
 | mutants | 36 rows, 18 of them in control logic: 32 killed, m09 and m35 proved equivalent by eqy, m03 and m29 waived; 30 rows drawn at release 1.0 and 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in` | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`) |
 | synthesis per unit at the slow corner | every unit meets the clock in the report but `tt_dedup`, which misses by 219 ps (layout estimate +6 ps) on its two-stage slot allocator; `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`tt_dedup`: `make synth-unit-tt_dedup NUM_CORES=2`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +443 ps; `tt_finder` +70 ps | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
@@ -234,15 +234,14 @@ Each figure names the target that measured it. Targets of the requirements are g
   the free vector (one more cycle of release, P more slots in the pool), to keep the group counts as
   registered prefix sums so that their loop holds one subtraction, and to register the clear
   hold-off.
-- The formal proofs of the duplicate remover that no slot is live twice, that no two live
-  candidates share a segment and that the live set at final is the survivor set are bounded at
-  depth 9, which reaches one event per bank and no slot reused across events. Slot reuse is
-  checked in simulation only. The final flag bound is proved. An assume-guarantee split, with the
-  allocator replaced by its contract so that these proofs can be made unbounded, was started and has
-  not landed. The slot allocator's own properties (no slot offered twice, the pool split exactly,
-  group counts consistent, every request served) run as SVA in simulation (`formal_dedup_alloc`)
-  and have no proof: a k-induction had not finished after 15 minutes and a bounded run needed
-  more than five minutes for its seventh step (`formal/README.rst`).
+- The formal proofs of the duplicate remover that no two live candidates share a segment and that
+  the live set at final is the survivor set are bounded at depth 9, which reaches one event per
+  bank and no slot reused across events. Those properties across events are checked in simulation
+  only. The slot bookkeeping (no slot live twice, a live slot keeps its generation, the remover
+  keeps the allocator's contract) and the final flag bound are proved, with the allocator replaced
+  by its contract. The slot allocator's own properties (no slot offered twice, the pool split
+  exactly, group counts consistent, every request served at once) are proved at three ports and 19
+  slots and at two ports and 16 slots (`formal/README.rst`).
 - Event queue entries are freed in event order. An event held at L2 keeps `busy_o` high once
   `2 * EVENTS` later events have arrived, even with free buffer slots, until its L2 strobe (or a
   later one that marks it lost) arrives.
