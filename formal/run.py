@@ -11,7 +11,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 FORMAL = ROOT / "formal"
-REQUIRED = ("sby", "yosys", "yosys-abc", "yosys-smtbmc")
+REQUIRED = ("sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "bitwuzla")
 
 
 # SOURCES

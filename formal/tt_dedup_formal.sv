@@ -376,8 +376,9 @@ module tt_dedup_formal
   // The proofs replace the allocator by a cut point, so its outputs are free. They are held to
   // what the allocator's own proof (dedup_alloc) shows: a reservation names a slot of the pool
   // that no other port of the bank has at its head and that the remover holds neither live nor in
-  // S1 or S2. The remover in turn keeps the allocator's contract, which the slot job asserts. In
-  // simulation the allocator is real and the assumptions check its outputs.
+  // S1 or S2. The remover in turn keeps the allocator's contract on the allocator's own inputs,
+  // which the slot job asserts. In simulation the allocator is real and the assumptions check its
+  // outputs.
   logic [1:0][SLOTS-1:0] held_q;  // taken and not released since the last clear mark
   logic [1:0][SLOTS-1:0] taken;
   logic [1:0][SLOTS-1:0] released;
@@ -389,11 +390,12 @@ module tt_dedup_formal
     taken = '0;
     staged = '0;
     for (int unsigned bank = 0; bank < 2; bank++) begin
-      released[bank] = u_dedup.drop[bank] | u_dedup.give_back[bank];
-      clear_mark[bank] = u_dedup.clear_mark_q[bank];
+      released[bank] = u_dedup.u_alloc.release_i[bank];
+      clear_mark[bank] = u_dedup.u_alloc.clear_i[bank];
       heads_ok[bank] = 1'b1;
       for (int unsigned port = 0; port < PORTS; port++) begin
-        if (u_dedup.consume[bank][port] && int'(u_dedup.rsv_slot[bank][port]) < SLOTS) begin
+        if (u_dedup.u_alloc.consume_i[bank][port]
+            && int'(u_dedup.rsv_slot[bank][port]) < SLOTS) begin
           taken[bank][u_dedup.rsv_slot[bank][port]] = 1'b1;
         end
         if (u_dedup.rsv_valid[bank][port]) begin
@@ -518,7 +520,9 @@ module tt_dedup_formal
           // The allocator's contract: only held slots are released, nothing is taken or released
           // in the clear mark cycle, and the remover holds its live slots and S1 and S2 only
           assert ((released[bank] & ~held_q[bank]) == '0);
-          if (clear_mark[bank]) assert (u_dedup.consume[bank] == '0 && released[bank] == '0);
+          if (clear_mark[bank]) begin
+            assert (u_dedup.u_alloc.consume_i[bank] == '0 && released[bank] == '0);
+          end
           if (clear_mark[bank]) assert ((held_q[bank] & ~live_q[bank]) == '0);
           else assert ((held_q[bank] & ~(live[bank] | staged[bank])) == '0);
         end
@@ -980,7 +984,8 @@ module tt_dedup_formal
     assert property ((released[bank] & ~held_q[bank]) == '0)
     else $error("bank %0d: released a slot that the remover does not hold", bank);
 
-    assert property (clear_mark[bank] |-> u_dedup.consume[bank] == '0 && released[bank] == '0)
+    assert property (clear_mark[bank] |->
+        u_dedup.u_alloc.consume_i[bank] == '0 && released[bank] == '0)
     else $error("bank %0d: slot taken or released in the clear mark cycle", bank);
 
     assert property (clear_mark[bank] ? (held_q[bank] & ~live_q[bank]) == '0
