@@ -375,7 +375,9 @@ module tb_formal;
         for (int port = 0; port < int'(PORTS); port++) consume[bank][port] = 1'b0;
         for (int port = 0; port < int'(PORTS); port++) begin
           if (!clear[bank] && rsv_valid[bank][port] && kept < HELD_LIMIT
-              && (bank == 0 || !consume[0][port]) && chance(60)) begin
+              && (bank == 0 || !consume[0][port]) && chance(
+                  60
+              )) begin
             consume[bank][port] = 1'b1;
             kept++;
           end
@@ -688,7 +690,7 @@ module tb_formal;
     end
     if (test == "dedup_alloc") begin
       for (int size = 0; size < 2; size++) begin
-        $display("dedup_alloc size %0d: %0d clears, %0d takes, %0d full cycles, %0d takes in a later event",
+        $display("dedup_alloc size %0d: %0d clears, %0d takes, %0d cycles full, %0d taken again",
                  size, size == 0 ? g_alloc[0].clears : g_alloc[1].clears,
                  size == 0 ? g_alloc[0].takes : g_alloc[1].takes,
                  size == 0 ? g_alloc[0].full : g_alloc[1].full,
