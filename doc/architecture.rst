@@ -645,7 +645,7 @@ A few details of the receiver as built:
 * The offset is added before the shift, as ``(B * y + (A << K)) >>> K``, which equals
   ``A + ((B * y) >>> K)`` and lets the adder join the product.
 * The import store is in flops. Every fit pipeline reads every layer in the same cycle, which no
-  RAM macro of the kit serves, and a side holds only 2,496 bits at the default build.
+  RAM macro of the kit serves, and a side holds only 2,184 bits at the default build.
 
 Insertion of imports
 ~~~~~~~~~~~~~~~~~~~~
@@ -737,19 +737,19 @@ live bound plus the in-flight margin of section "Slot allocation", which is ``7P
 =====================  ========================================================  =========================
 size                   value                                                     default build
 =====================  ========================================================  =========================
-stream depth           ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS``                     144 (128)
-stream entry           subchannel, yproj, alpha, source 2, index, forwarding 5   43 bits (37)
-live bound             ``(LINKS * SEGS_PER_LINK + 2 * LAYERS * EDGE_SEGS) / 4``  216 (192)
-candidate slot pool    live bound plus the in-flight margin                      279 (255)
-claim store            ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS`` per layer and bank  2 banks x 864 (768)
+stream depth           ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS``                     142 (128)
+stream entry           subchannel, yproj, alpha, source 2, index, forwarding 6   44 bits (37)
+live bound             ``(LINKS * SEGS_PER_LINK + 2 * LAYERS * EDGE_SEGS) / 4``  213 (192)
+candidate slot pool    live bound plus the in-flight margin                      276 (255)
+claim store            ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS`` per layer and bank  2 banks x 852 (768)
 arrival count ``seq``  ``ceil(log2(2 * SEGS_PER_LINK))``                         7 bits (7)
 rank position          ``ceil(log2(2 * SEGS_PER_LINK + 4 * EDGE_SEGS))``         8 bits (7)
 compact rank           hits 4, channel 2, lane 3, position                       17 bits (16)
 claim                  compact rank, slot, generation                            37 bits (35)
-record files           2 banks x slot pool, one register file per port           2 x 279 x 64 bits
-track ring slot        slot pool rounded up to even                              280 records (256)
-merger queue           slot pool plus 3, at least 200                            264 beats
-import stores          2 sides x 2 banks x ``LAYERS * EDGE_SEGS`` x 26 bits      2 x 2 x 48 entries
+record files           2 banks x slot pool, one register file per port           2 x 276 x 64 bits
+track ring slot        slot pool rounded up to even                              276 records (256)
+merger queue           slot pool plus 3, at least 200                            279 beats
+import stores          2 sides x 2 banks x ``LAYERS * EDGE_SEGS`` x 26 bits      2 x 2 x 42 entries
 =====================  ========================================================  =========================
 
 Figures in parentheses are those of the released build. The generation counts past ``P`` times the
@@ -766,29 +766,30 @@ tail overlaps the forwarding in practice.
 ===============================================  ===  ===  ===  ===  ===
 stage, at layers                                 4    5    6    7    8
 ===============================================  ===  ===  ===  ===  ===
-``EDGE_SEGS``                                    12   10   8    6    4
-forwarding, ``5 + EDGE_SEGS``                    17   15   13   11   9
+``EDGE_SEGS``                                    12   9    7    5    4
+forwarding, ``5 + EDGE_SEGS``                    17   14   12   10   9
 receiver (checks, transform, projection, queue)  7    7    7    7    7
-insertion tail, ``EDGE_SEGS``                    12   10   8    6    4
+insertion tail, ``EDGE_SEGS``                    12   9    7    5    4
 last insert, close, prefetch                     4    4    4    4    4
-finder walk W, ``E = 64 + 2 * EDGE_SEGS``        121  128  130  136  135
+finder walk W, ``E = 64 + 2 * EDGE_SEGS``        121  126  128  134  135
 lane queue and remover                           5    5    5    5    5
 fit pipeline                                     18   18   18   18   18
 decision and contribution port                   8    8    8    8    8
-total                                            192  195  193  195  190
+total                                            192  191  189  191  190
 ===============================================  ===  ===  ===  ===  ===
 
-With the fit pipeline at 18 cycles the five-, six- and seven-layer columns pass 192 cycles, so
-their ``EDGE_SEGS`` must drop to 9, 7 and 5, which gives 191, 189 and 191 cycles. The four- and
-eight-layer columns keep 12 and 4. One more edge word per layer and side adds a cycle each of
-forwarding and tail and at least two cycles of walk, which takes every column past 192 cycles.
+The fit pipeline of 18 cycles (section "Clock budget") set these values. With the 14 cycles it had
+before, ``EDGE_SEGS = 20 - 2 * LAYERS`` fitted, and the longer fit took the five-, six- and
+seven-layer columns to 195, 193 and 195 cycles. One more edge word per layer and side adds a cycle
+each of forwarding and tail and at least two cycles of walk, which takes every column past 192
+cycles.
 
 Cost and clock
 ~~~~~~~~~~~~~~
 
 Each receiver lane has one 16 x 13 multiply for the transform and the two multiplies of
 ``tt_projection``, which is 36 multipliers at the default build. The sorter depth grows from 128 to
-144 entries at the default build, which lengthens the insert broadcast, one of the loops that set
-the clock. The claim read of S1 grows from 256 to 288 claims per layer. Both must be timed again
+142 entries at the default build, which lengthens the insert broadcast, one of the loops that set
+the clock. The claim read of S1 grows from 256 to 284 claims per layer. Both must be timed again
 before the exchange is built. The import stores add ``P`` read ports per side, and the fit's hit
 select grows from two to four words per layer.

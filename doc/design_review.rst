@@ -216,7 +216,7 @@ test that passes. Every other test there is owed and not yet built.
    * - XR-2
      - high
      - With one beat per cycle and side, the twelve links of a neighbour put 48 upper-edge words into their last four cycles. The marker arrives about 54 cycles later, and with the imports in the streams (E = 80) the decision leaves about 222 cycles after the last front-end word. At eight layers the budget fails even before forwarding.
-     - One lane per layer and side, a forwarding bound of ``5 + EDGE_SEGS`` cycles, and ``EDGE_SEGS = 20 - 2 * LAYERS``, the largest value whose budget meets 192 cycles from the last front-end word of the block or of either neighbour (section "Segment exchange" of the microarchitecture).
+     - One lane per layer and side, a forwarding bound of ``5 + EDGE_SEGS`` cycles, and ``EDGE_SEGS`` set per layer count to the largest value whose budget meets 192 cycles from the last front-end word of the block or of either neighbour (section "Segment exchange" of the microarchitecture). It was ``20 - 2 * LAYERS`` with a fit of 14 cycles and is 12, 9, 7, 5 and 4 at four to eight layers with the fit of 18.
      - Owed, not yet built: top_l4_xr2_edge_latency, top_xr2_edge_latency and top_l8_xr2_edge_latency (full edge bands, latency from the last front-end word of three sectors), top_xr2_forward_delay (the bound measured at the ports).
    * - XR-3
      - high

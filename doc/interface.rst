@@ -544,25 +544,25 @@ at ``xout_hi`` of sector s in cycle t is present at ``xin_lo`` of sector s+1 in 
 Edge capacity
 ~~~~~~~~~~~~~
 
-At most ``EDGE_SEGS`` words per layer, side and event are forwarded. It is fixed by the layer count,
-``EDGE_SEGS = 20 - 2 * LAYERS``, and ``BUILD[27:24]`` reads it.
+At most ``EDGE_SEGS`` words per layer, side and event are forwarded. It is fixed by the layer count
+as the table below gives it, and ``BUILD[27:24]`` reads it.
 
 With up to 32 segments per link and up to ``EDGE_SEGS`` edge words per layer and side, the
 contribution word of every block must leave within 192 cycles of the last word or marker of the
 event on any enabled link of the block or of its two neighbours. ``EDGE_SEGS`` is the largest value
 whose budget meets this. The budget adds the forwarding bound below, the receiver pipeline (7), an
 insertion tail of ``EDGE_SEGS`` cycles, the walk ``W = E + (LAYERS - 1) * ceil(E/8)`` over the longer
-streams (``E = 64 + 2 * EDGE_SEGS``) and the remaining stages of the released pipeline (31). Section
-"Segment exchange" of the microarchitecture lists the stages.
+streams (``E = 64 + 2 * EDGE_SEGS``) and the remaining stages of the pipeline (35, of which the fit
+takes 18). Section "Segment exchange" of the microarchitecture lists the stages.
 
 ======  =============  ==========  ===  ===  ======
 layers  ``EDGE_SEGS``  forwarding  E    W    budget
 ======  =============  ==========  ===  ===  ======
-4       12             17          88   121  188
-5       10             15          84   128  191
-6       8              13          80   130  189
-7       6              11          76   136  191
-8       4              9           72   135  186
+4       12             17          88   121  192
+5       9              14          82   126  191
+6       7              12          78   128  189
+7       5              10          74   134  191
+8       4              9           72   135  190
 ======  =============  ==========  ===  ===  ======
 
 Ports

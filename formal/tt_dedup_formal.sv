@@ -58,7 +58,7 @@ module tt_dedup_formal
   function automatic segs_t segs_of(tt_segid_t [LAYERS-1:0] segid);
     segs_t segs;
     for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-      segs[layer] = {segid[layer].half, segid[layer].index[SEG_W-1:0]};
+      segs[layer] = {segid[layer].source[0], segid[layer].index[SEG_W-1:0]};
     end
     return segs;
   endfunction
@@ -346,6 +346,7 @@ module tt_dedup_formal
       for (int unsigned port = 0; port < PORTS; port++) begin
         for (int unsigned layer = 0; layer < LAYERS; layer++) begin
           assume (int'(cand_segid_i[port][layer].index) < SEGS);
+          assume (!cand_segid_i[port][layer].source[1]);
         end
         if (cand_valid_i[port]) begin
           assume (open_q[cand_bank_i[port]] && !clear[cand_bank_i[port]]);
@@ -785,7 +786,7 @@ module tt_dedup_formal
             automatic address_t address = claim_address(
                 u_dedup.s2_q[port].cand.be_bank,
                 {
-                  u_dedup.s2_q[port].cand.segid[layer].half,
+                  u_dedup.s2_q[port].cand.segid[layer].source[0],
                   u_dedup.s2_q[port].cand.segid[layer].index[SEG_W-1:0]
                 }
             );

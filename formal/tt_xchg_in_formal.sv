@@ -28,7 +28,7 @@ module tt_xchg_in_formal
     input logic    [        1:0][CFGID_W-1:0] cfg_id_i
 );
 
-  localparam int unsigned EDGE_SEGS = 20 - 2 * LAYERS;
+  localparam int unsigned EDGE_SEGS = LAYERS <= 4 ? 12 : LAYERS == 5 ? 9 : LAYERS == 6 ? 7 : LAYERS == 7 ? 5 : 4;
   localparam int unsigned QUEUE_DEPTH = 2 * EVENTS;
   localparam int unsigned D_FWD = 5 + EDGE_SEGS;
   localparam int unsigned D_MAX = D_FWD + 2 * QUEUE_DEPTH + EDGE_SEGS;

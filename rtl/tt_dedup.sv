@@ -67,7 +67,7 @@ module tt_dedup
   } stage_t;
 
   function automatic entry_t claim_entry(logic bank, tt_segid_t segid);
-    return {bank, segid.half, segid.index[SEG_W-1:0]};
+    return {bank, segid.source[0], segid.index[SEG_W-1:0]};
   endfunction
 
   function automatic logic [CHANNEL_W-1:0] port_channel(int unsigned port);
@@ -564,7 +564,7 @@ module tt_dedup
 
   function automatic tt_key_t reference_key(logic [SUB_W-1:0] sub, logic [YPROJ_W-1:0] yproj,
                                             tt_segid_t segid);
-    return {sub, ~yproj[YPROJ_W-1], yproj[YPROJ_W-2:0], segid.half, segid.index};
+    return {sub, ~yproj[YPROJ_W-1], yproj[YPROJ_W-2:0], segid.source, segid.index};
   endfunction
 
   tt_key_t key_in[PORTS];
@@ -591,6 +591,11 @@ module tt_dedup
       for (int unsigned port = 0; port < PORTS; port++) begin
         for (int unsigned bank = 0; bank < 2; bank++) begin
           if (consume[bank][port]) begin
+            // Claims are addressed by half-chamber until the imports reach the back end.
+            for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+              assert (!cand_i[port].mask[layer] || !cand_i[port].segid[layer].source[1])
+              else $error("import on port %0d layer %0d", port, layer);
+            end
             assert (!seen_q[bank][port] || key_in[port] > last_key_q[bank][port])
             else $error("reference keys of port %0d do not rise", port);
             assert (arrivals_q[bank][port] < tt_stream_depth(BUILD))

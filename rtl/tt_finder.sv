@@ -207,7 +207,7 @@ module tt_finder
       cand_o[lane].ref_sub,
       ~cand_o[lane].ref_yproj[YPROJ_W-1],
       cand_o[lane].ref_yproj[YPROJ_W-2:0],
-      cand_o[lane].segid[REF].half,
+      cand_o[lane].segid[REF].source,
       cand_o[lane].segid[REF].index
     };
 

@@ -205,8 +205,8 @@ module tt_finder_lane
       assign hit[layer] = aligned[layer]
           && ((in_window[0] && near[0]) || (in_window[1] && near[1]));
       assign hit_segid[layer] = in_window[0] && near[0] ?
-          '{half: view_q[0].half, index: view_q[0].index} :
-          '{half: view_q[1].half, index: view_q[1].index};
+          '{source: view_q[0].source, index: view_q[0].index} :
+          '{source: view_q[1].source, index: view_q[1].index};
 
       // Advance
       // Skip the entries below the reference while it holds, or below the next one when it steps.
@@ -301,6 +301,7 @@ module tt_finder_lane
     cand_o.lane      = LANE_W'(LANE);
     cand_o.ref_sub   = ref_q.sub;
     cand_o.ref_yproj = ref_q.yproj;
+    cand_o.ref_fwd   = ref_q.fwd;
     for (int layer = 0; layer < LAYERS; layer++) begin
       if (hit[layer]) begin
         cand_o.mask[layer]  = 1'b1;
@@ -308,7 +309,7 @@ module tt_finder_lane
       end
     end
     cand_o.mask[REF]  = 1'b1;
-    cand_o.segid[REF] = '{half: ref_q.half, index: ref_q.index};
+    cand_o.segid[REF] = '{source: ref_q.source, index: ref_q.index};
   end
 
   assign cand_valid_o = found;

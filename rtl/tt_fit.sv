@@ -85,7 +85,7 @@ module tt_fit
     info_in.record.mask      = fit_req_i.cand.mask;
     info_in.record.channel   = fit_req_i.cand.channel;
     info_in.record.lane      = fit_req_i.cand.lane;
-    info_in.record.ref_half  = ref_segid.half;
+    info_in.record.ref_half  = ref_segid.source[0];
     info_in.record.ref_index = ref_segid.index;
     info_in.record.ref_yproj = fit_req_i.cand.ref_yproj;
   end
@@ -103,7 +103,7 @@ module tt_fit
     info_q[1]  <= info_in;
     cfg_bank_q <= be_cfg_bank_i[fit_req_i.cand.be_bank];
     for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-      half_q[layer] <= fit_req_i.cand.segid[layer].half;
+      half_q[layer] <= fit_req_i.cand.segid[layer].source[0];
     end
   end
 

@@ -311,7 +311,8 @@ module tt_link_input
       .proj_tag_o  (proj_tag)
   );
 
-  assign proj_o.half   = HALF;
+  assign proj_o.source = HALF ? SOURCE_HALF1 : SOURCE_HALF0;
+  assign proj_o.fwd    = '{side: FWD_NONE, number: '0};
   assign proj_o.index  = proj_tag.index;
   assign proj_o.padrow = proj_tag.padrow;
 

@@ -172,33 +172,57 @@ package tt_pkg;
     logic [31:0]        word;
   } tt_raw_wr_t;
 
+  // SEGMENT SOURCE
+  typedef enum logic [1:0] {
+    SOURCE_HALF0 = 2'd0,
+    SOURCE_HALF1 = 2'd1,
+    SOURCE_LOWER = 2'd2,  // import from the lower neighbour
+    SOURCE_UPPER = 2'd3   // import from the upper neighbour
+  } tt_source_e;
+
+  localparam int unsigned XIDX_W = 4;  // import index and forwarding number, below the largest EDGE_SEGS (12)
+
+  typedef enum logic [1:0] {
+    FWD_NONE  = 2'd0,
+    FWD_LOWER = 2'd1,  // forwarded to the lower neighbour
+    FWD_UPPER = 2'd2   // forwarded to the upper neighbour
+  } tt_fwd_side_e;
+
+  // Forwarding of a local word, for the rank position
+  typedef struct packed {
+    tt_fwd_side_e      side;
+    logic [XIDX_W-1:0] number;
+  } tt_fwd_t;
+
   // PROJECTED SEGMENT AND STREAM ENTRY
   typedef struct packed {
     logic signed [YPROJ_W-1:0] yproj;
     logic signed [ALPHA_W-1:0] alpha;
-    logic                      half;
+    tt_source_e                source;
     logic [INDEX_W-1:0]        index;
     logic [PADROW_W-1:0]       padrow;
+    tt_fwd_t                   fwd;
   } tt_proj_t;
 
   typedef struct packed {
     logic [SUB_W-1:0]          sub;
     logic signed [YPROJ_W-1:0] yproj;
     logic signed [ALPHA_W-1:0] alpha;
-    logic                      half;
+    tt_source_e                source;
     logic [INDEX_W-1:0]        index;
+    tt_fwd_t                   fwd;
   } tt_entry_t;
 
-  // Sort key: subchannel, y_proj as offset binary, half-chamber, index
-  typedef logic [SUB_W+YPROJ_W+1+INDEX_W-1:0] tt_key_t;
+  // Sort key: subchannel, y_proj as offset binary, source, index
+  typedef logic [SUB_W+YPROJ_W+2+INDEX_W-1:0] tt_key_t;
 
   function automatic tt_key_t tt_entry_key(tt_entry_t entry);
-    return {entry.sub, ~entry.yproj[YPROJ_W-1], entry.yproj[YPROJ_W-2:0], entry.half, entry.index};
+    return {entry.sub, ~entry.yproj[YPROJ_W-1], entry.yproj[YPROJ_W-2:0], entry.source, entry.index};
   endfunction
 
   // CANDIDATE
   typedef struct packed {
-    logic               half;
+    tt_source_e         source;
     logic [INDEX_W-1:0] index;
   } tt_segid_t;
 
@@ -210,6 +234,7 @@ package tt_pkg;
     tt_segid_t [MAX_LAYERS-1:0] segid;
     logic [SUB_W-1:0]           ref_sub;
     logic signed [YPROJ_W-1:0]  ref_yproj;
+    tt_fwd_t                    ref_fwd;
   } tt_cand_t;
 
   // Larger value ranks higher: more layers, lower channel, lower lane, lower reference key
@@ -224,7 +249,7 @@ package tt_pkg;
       cand.ref_sub,
       ~cand.ref_yproj[YPROJ_W-1],
       cand.ref_yproj[YPROJ_W-2:0],
-      cand.segid[ref_layer].half,
+      cand.segid[ref_layer].source,
       cand.segid[ref_layer].index
     };
     return {hits, ~cand.channel, ~cand.lane, ~ref_key};
@@ -429,15 +454,14 @@ package tt_pkg;
   // SEGMENT EXCHANGE
   // Edge words forwarded per layer, side and event, the most that keeps the 192-cycle budget
   function automatic int unsigned tt_edge_segs(tt_build_t build);
-    return 20 - 2 * build.layers;
+    case (build.layers)
+      1, 2, 3, 4: return 12;  // below four layers only in reduced proofs
+      5:          return 9;
+      6:          return 7;
+      7:          return 5;
+      default:    return 4;
+    endcase
   endfunction
-
-  typedef enum logic [1:0] {
-    SOURCE_HALF0 = 2'd0,
-    SOURCE_HALF1 = 2'd1,
-    SOURCE_LOWER = 2'd2,  // import from the lower neighbour
-    SOURCE_UPPER = 2'd3   // import from the upper neighbour
-  } tt_source_e;
 
   // One lane beat without its valid. Data beats carry the segment word with the sign of y cleared.
   typedef struct packed {
@@ -480,8 +504,6 @@ package tt_pkg;
     logic [1:0][MAX_LAYERS-1:0][3:0]         xform_k;
     logic signed [1:0][MAX_LAYERS-1:0][7:0]  xform_c;
   } tt_xchg_cfg_t;
-
-  localparam int unsigned XIDX_W = 4;  // import index, below the largest EDGE_SEGS (12)
 
   // Projected import of one layer, to the z-channel selector
   typedef struct packed {

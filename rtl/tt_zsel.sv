@@ -45,7 +45,8 @@ module tt_zsel
             evcfg_i[fe_cfg_bank_i].zsel[LAYER][proj_i[link].padrow][channel].sub;
         word_q[channel][link].yproj <= proj_i[link].yproj;
         word_q[channel][link].alpha <= proj_i[link].alpha;
-        word_q[channel][link].half <= proj_i[link].half;
+        word_q[channel][link].source <= proj_i[link].source;
+        word_q[channel][link].fwd <= proj_i[link].fwd;
         word_q[channel][link].index <= proj_i[link].index;
       end
     end

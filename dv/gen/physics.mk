@@ -47,7 +47,7 @@ cases:
 # THREE-SECTOR EXCHANGE CASE
 RING_GEN := dv/gen/tt_ring.py
 RING_CASES := exchange_ring
-CASE_exchange_ring := --events 7 --tracks 3 --noise 40 --crossing 3 --dense-event 2 --late-event 4 --busy-event 3 \
+CASE_exchange_ring := --events 7 --tracks 3 --noise 40 --crossing 4 --dense-event 2 --late-event 4 --busy-event 3 \
   --limit-event 0 --open-event 6 --closing-event 5 --first-event 11259902
 
 define ring_case_rule

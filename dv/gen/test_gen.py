@@ -467,7 +467,7 @@ def ring_lane_expectations(case):
     """Hand-counted outcomes of the receiver lane cases."""
     limit = tt_ring.edge_segs(case.layers)
     order, loss = case.lanes["order"], case.lanes["loss"]
-    assert order[3] == [39, 3, 0, 1, 2, 1, 0, 0, 0, 0, 0, 1], order[3]
+    assert order[3] == [31 + limit, 3, 0, 1, 2, 1, 0, 0, 0, 0, 0, 1], order[3]
     assert [close[1:3] for close in order[1]] == [
         (110, tt_ring.CLOSE_TRUNCATED), (412 + limit + 2, tt_ring.CLOSE_CAPACITY), (710, tt_ring.CLOSE_COUNT),
         (1010, tt_ring.CLOSE_PARITY), (1303, tt_ring.CLOSE_NOT_PROCESSED), (1605, tt_ring.CLOSE_PARITY),

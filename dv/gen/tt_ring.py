@@ -58,8 +58,11 @@ FIRST_PRETRIGGER = 100
 GENERATOR = "dv/gen/tt_ring.py"
 
 
+EDGE_SEGS = {4: 12, 5: 9, 6: 7, 7: 5, 8: 4}  # doc/interface.rst, section "Edge capacity"
+
+
 def edge_segs(layers):
-    return 20 - 2 * layers
+    return EDGE_SEGS[layers]
 
 
 def forward_bound(layers):

@@ -50,8 +50,15 @@ package tt_xchg_model_pkg;
   } tt_xchg_close_t;
 
   // SIZES OF A BUILD
+  // Doc/interface.rst, section "Edge capacity"
   function automatic int edge_segs(int layers);
-    return 20 - 2 * layers;
+    case (layers)
+      1, 2, 3, 4: return 12;
+      5: return 9;
+      6: return 7;
+      7: return 5;
+      default: return 4;
+    endcase
   endfunction
 
   function automatic int forward_bound(int layers);

@@ -13,10 +13,10 @@ package tb_stream_pkg;
     return hash == 0 ? 64'd1 : hash;
   endfunction
 
-  // Subchannel, signed projected y, half-chamber, index; the offset keeps y signed
+  // Subchannel, signed projected y, source, index; the offset keeps y signed
   function automatic longint entry_key(tt_entry_t entry);
-    return (longint'(entry.sub) << 24) + ((longint'(entry.yproj) + longint'(8192)) << 8) +
-        (longint'(entry.half) << 7) + longint'(entry.index);
+    return (longint'(entry.sub) << 25) + ((longint'(entry.yproj) + longint'(8192)) << 9) +
+        (longint'(entry.source) << 7) + longint'(entry.index);
   endfunction
 
   function automatic bit entry_before(tt_entry_t a, tt_entry_t b);

@@ -104,7 +104,7 @@ module tb_dedup_env
     if (x.ref_yproj != y.ref_yproj) return $signed(x.ref_yproj) < $signed(y.ref_yproj);
     x_ref = x.segid[ref_layer(int'(x.lane))];
     y_ref = y.segid[ref_layer(int'(y.lane))];
-    if (x_ref.half != y_ref.half) return x_ref.half < y_ref.half;
+    if (x_ref.source != y_ref.source) return x_ref.source < y_ref.source;
     return x_ref.index < y_ref.index;
   endfunction
 
@@ -772,9 +772,9 @@ module tb_dedup_env
     found = 0;
     for (int position = 0; position < 2 * int'(SEGS); position++) begin
       tt_segid_t segid;
-      segid = '{half: 1'(position / int'(SEGS)), index: INDEX_W'(position % int'(SEGS))};
+      segid = '{source: tt_source_e'(position / int'(SEGS)), index: INDEX_W'(position % int'(SEGS))};
       if (segid.index == INDEX_W'(layer)) continue;
-      if (segid.half && segid.index == INDEX_W'(int'(SEGS) - 1 - layer)) continue;
+      if (segid.source == SOURCE_HALF1 && segid.index == INDEX_W'(int'(SEGS) - 1 - layer)) continue;
       if (found == n) return segid;
       found++;
     end

@@ -120,7 +120,7 @@ module tb_finder_env
     entry.sub   = SUB_W'(sub);
     entry.yproj = YPROJ_W'(clamp(yproj, -8192, 8191));
     entry.alpha = ALPHA_W'(clamp(alpha, -2048, 2047));
-    entry.half  = half[0];
+    entry.source = half[0] ? SOURCE_HALF1 : SOURCE_HALF0;
     entry.index = INDEX_W'(free_ids[layer][half].pop_front());
     build[layer].push_back(entry);
   endfunction
@@ -333,8 +333,9 @@ module tb_finder_env
         candidate.lane = LANE_W'(lane);
         candidate.ref_sub = ref_entry.sub;
         candidate.ref_yproj = ref_entry.yproj;
+        candidate.ref_fwd = ref_entry.fwd;
         candidate.mask[reference] = 1'b1;
-        candidate.segid[reference] = '{half: ref_entry.half, index: ref_entry.index};
+        candidate.segid[reference] = '{source: ref_entry.source, index: ref_entry.index};
         layers = 1;
         for (int layer = 0; layer < LAYERS; layer++) begin
           int seen;
@@ -349,7 +350,7 @@ module tb_finder_env
               seen++;
               if (distance(int'(entry.alpha), int'(ref_entry.alpha)) <= int'(next_da[layer])) begin
                 candidate.mask[layer]  = 1'b1;
-                candidate.segid[layer] = '{half: entry.half, index: entry.index};
+                candidate.segid[layer] = '{source: entry.source, index: entry.index};
                 layers++;
                 break;
               end
@@ -372,7 +373,7 @@ module tb_finder_env
     reference = '0;
     reference.sub = candidate.ref_sub;
     reference.yproj = candidate.ref_yproj;
-    reference.half = candidate.segid[model_ref_layer(lane)].half;
+    reference.source = candidate.segid[model_ref_layer(lane)].source;
     reference.index = candidate.segid[model_ref_layer(lane)].index;
     key = entry_key(reference);
     if (int'(candidate.lane) != lane) begin

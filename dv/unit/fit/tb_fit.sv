@@ -305,7 +305,7 @@ module tb_fit;
     for (int layer = 0; layer < int'(LAYERS); layer++) begin
       if (req.cand.mask[layer]) begin
         tt_stored_seg_t seg;
-        seg = store[req.cand.be_bank][2*layer+int'(req.cand.segid[layer].half)][req.cand.segid[layer].index[$clog2(
+        seg = store[req.cand.be_bank][2*layer+int'(req.cand.segid[layer].source[0])][req.cand.segid[layer].index[$clog2(
             SEGS)-1:0]];
         yp = wrap14(longint'($signed(seg.y)) + longint'(tilt_m[cfg_bank][layer][seg.padrow]));
         sum_a += longint'(fit_m[cfg_bank][mask][layer]) * yp;
@@ -337,7 +337,7 @@ module tb_fit;
     result.record.mask      = req.cand.mask;
     result.record.channel   = req.cand.channel;
     result.record.lane      = req.cand.lane;
-    result.record.ref_half  = ref_seg.half;
+    result.record.ref_half  = ref_seg.source[0];
     result.record.ref_index = ref_seg.index;
     result.record.ref_yproj = req.cand.ref_yproj;
     return result;
@@ -401,7 +401,7 @@ module tb_fit;
     req.cand.lane = LANE_W'(lanes[$urandom_range(0, lanes.size()-1)]);
     for (int layer = 0; layer < int'(LAYERS); layer++) begin
       if (mask[layer]) begin
-        req.cand.segid[layer].half  = 1'($urandom);
+        req.cand.segid[layer].source = $urandom_range(0, 1) ? SOURCE_HALF1 : SOURCE_HALF0;
         req.cand.segid[layer].index = INDEX_W'($urandom_range(0, SEGS - 1));
       end
     end

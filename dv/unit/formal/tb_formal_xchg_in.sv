@@ -50,7 +50,7 @@ module tb_formal_xchg_in;
 
   for (genvar size = 0; size < SIZES; size++) begin : g_size
     localparam int unsigned LAYERS = SIZE_LAYERS[size];
-    localparam int unsigned EDGE_SEGS = 20 - 2 * LAYERS;
+    localparam int unsigned EDGE_SEGS = LAYERS <= 4 ? 12 : LAYERS == 5 ? 9 : LAYERS == 6 ? 7 : LAYERS == 7 ? 5 : 4;
     localparam int unsigned DEADLINE_MAX = SIZE_DEADLINE[size];
 
     logic    [ LAYERS-1:0]              xin_valid = '0;

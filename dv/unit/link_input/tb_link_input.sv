@@ -168,7 +168,7 @@ module tb_link_input;
     defl = int'(segment.defl);
     result.yproj = YPROJ_W'(y + ((c_yproj * defl + 32) >>> 6));
     result.alpha = ALPHA_W'(sat12(defl + ((c_alpha * y + 2048) >>> 12)));
-    result.half = LINK % 2 == 1;
+    result.source = LINK % 2 == 1 ? SOURCE_HALF1 : SOURCE_HALF0;
     result.index = INDEX_W'(index);
     result.padrow = segment.padrow;
     return result;

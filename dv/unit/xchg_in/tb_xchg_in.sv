@@ -6,7 +6,7 @@ module tb_xchg_in;
 
   localparam tt_build_t Build = TT_BUILD_DEFAULT;
   localparam int Layers = Build.layers;
-  localparam int Limit = 20 - 2 * Layers;
+  localparam int Limit = edge_segs(Layers);
   localparam int Ports = tt_ports(Build);
   localparam int Deadline = 40;
   localparam int Spacing = 220;  // cycles between pretriggers, past the timeout

@@ -9,7 +9,7 @@ module tb_xchg_out;
   localparam tt_build_t Build = TT_BUILD_DEFAULT;
   localparam int Layers = Build.layers;
   localparam int Links = 2 * Layers;
-  localparam int Limit = 20 - 2 * Layers;
+  localparam int Limit = edge_segs(Layers);
   localparam int EdgeLo = -3000;
   localparam int EdgeHi = 3000;
   localparam int Spacing = 260;

@@ -119,8 +119,8 @@ module tb_zsel;
               lookup = evcfg[cfg_bank].zsel[LAYER][proj[link].padrow][channel];
               if (proj_valid[link] && lookup.member) begin
                 staged[channel].push_back('{sub: lookup.sub, yproj: proj[link].yproj,
-                                          alpha: proj[link].alpha, half: proj[link].half,
-                                          index: proj[link].index});
+                                          alpha: proj[link].alpha, source: proj[link].source,
+                                          index: proj[link].index, fwd: proj[link].fwd});
               end
             end
           end
@@ -179,7 +179,8 @@ module tb_zsel;
           proj_valid[link]  <= 1'b1;
           proj[link].yproj  <= YPROJ_W'(rnd_between(-y_span, y_span));
           proj[link].alpha  <= ALPHA_W'(rnd_between(-2048, 2047));
-          proj[link].half   <= link[0];
+          proj[link].source <= link[0] ? SOURCE_HALF1 : SOURCE_HALF0;
+          proj[link].fwd    <= '0;
           proj[link].index  <= INDEX_W'(order[link][sent[link]]);
           proj[link].padrow <= PADROW_W'(rnd(NUM_PADROWS));
           sent[link]++;
