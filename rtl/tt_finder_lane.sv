@@ -29,7 +29,10 @@ module tt_finder_lane
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
   localparam int unsigned BOUND_W = 16;
 
+  localparam int unsigned ROW_W = PTR_W - 3;
+
   typedef logic [PTR_W-1:0] tt_ptr_t;
+  typedef logic [ROW_W-1:0] tt_row_t;
 
   typedef struct packed {
     logic signed [BOUND_W-1:0] y_lo;
@@ -135,7 +138,6 @@ module tt_finder_lane
       tt_entry_t               view_d                              [  VIEW];
       logic       [  VIEW-1:0] view_valid_d;
       tt_ptr_t                 pos_d;
-      logic       [ PTR_W-4:0] row;
       tt_window_t              ref_window_q;
       tt_window_t              next_window_q;
 
@@ -157,15 +159,23 @@ module tt_finder_lane
 
       // Prefetch the next eight entries from the registered position
       // Two aligned rows are read and rotated, which is far smaller than eight full-depth selects.
-      assign row = pos_q[PTR_W-1:3] + 1'b1;
+      // The row numbers and the rotation are registers of their own, set with the position, so the
+      // row select starts from flops and not from an add on the position.
+      (* keep *) tt_row_t [1:0] row_q;  // rows after the one of pos_q
+      (* keep *) logic [1:0] row_valid_q;
+      (* keep *) logic [2:0] turn_q;  // pos_q[2:0]
+      tt_row_t [VIEW:0][1:0] row_step;
+      logic [VIEW:0][1:0] row_step_valid;
+      tt_row_t [1:0][1:0] moved_row;
+      logic [1:0][1:0] moved_row_valid;
+      tt_row_t [1:0] row_d;
+      logic [1:0] row_valid_d;
 
       always_comb begin
         for (int half = 0; half < 2; half++) begin
-          logic [PTR_W-4:0] line;
-          line = row + (PTR_W - 3)'(half);
           for (int k = 0; k < VIEW; k++) begin
-            rows[half*VIEW+k] = 32'(line) < ROWS ?
-                stream_i[layer][{line[INDEX_BITS-4:0], 3'(k)}] : '0;
+            rows[half*VIEW+k] = row_valid_q[half] ?
+                stream_i[layer][{row_q[half][INDEX_BITS-4:0], 3'(k)}] : '0;
           end
         end
       end
@@ -174,11 +184,15 @@ module tt_finder_lane
         for (int k = 0; k < VIEW; k++) begin
           span[k]            = view_q[k];
           span_valid[k]      = view_valid_q[k];
-          span[VIEW+k]       = rows[32'(pos_q[2:0])+k];
+          span[VIEW+k]       = rows[32'(turn_q)+k];
           span_valid[VIEW+k] = pos_q + PTR_W'(VIEW + k) < count_i[layer];
         end
         for (int m = 0; m <= VIEW; m++) begin
           pos_step[m] = pos_q + PTR_W'(m);
+          for (int half = 0; half < 2; half++) begin
+            row_step[m][half] = pos_step[m][PTR_W-1:3] + ROW_W'(half + 1);
+            row_step_valid[m][half] = 32'(row_step[m][half]) < ROWS;
+          end
         end
       end
 
@@ -232,8 +246,12 @@ module tt_finder_lane
             end
           end
           moved_pos[choice] = '0;
+          moved_row[choice] = '0;
+          moved_row_valid[choice] = '0;
           for (int m = 0; m <= VIEW; m++) begin
             moved_pos[choice] |= {PTR_W{skip[choice][m]}} & pos_step[m];
+            moved_row[choice] |= {2 * ROW_W{skip[choice][m]}} & row_step[m];
+            moved_row_valid[choice] |= {2{skip[choice][m]}} & row_step_valid[m];
           end
         end
       end
@@ -244,21 +262,44 @@ module tt_finder_lane
 
       assign view_valid_d = step ? moved_valid[1] : moved_valid[0];
       assign pos_d        = step ? moved_pos[1] : moved_pos[0];
+      assign row_d        = step ? moved_row[1] : moved_row[0];
+      assign row_valid_d  = step ? moved_row_valid[1] : moved_row_valid[0];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           view_valid_q <= '0;
           pos_q        <= '0;
+          row_q        <= '0;
+          row_valid_q  <= '0;
+          turn_q       <= '0;
         end else if (launch_i) begin
           for (int k = 0; k < VIEW; k++) begin
             view_valid_q[k] <= PTR_W'(k) < count_i[layer];
           end
           pos_q <= '0;
+          for (int half = 0; half < 2; half++) begin
+            row_q[half]       <= ROW_W'(half + 1);
+            row_valid_q[half] <= half + 1 < ROWS;
+          end
+          turn_q <= '0;
         end else if (run) begin
           view_valid_q <= view_valid_d;
           pos_q        <= pos_d;
+          row_q        <= row_d;
+          row_valid_q  <= row_valid_d;
+          turn_q       <= pos_d[2:0];
         end
       end
+
+`ifndef SYNTHESIS
+      // The row registers follow the position
+      for (genvar half = 0; half < 2; half++) begin : g_row_check
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            row_q[half] == pos_q[PTR_W-1:3] + ROW_W'(half + 1) && turn_q == pos_q[2:0] &&
+            row_valid_q[half] == (32'(row_q[half]) < ROWS))
+        else $error("row %0d of layer %0d does not follow the position", half, layer);
+      end
+`endif
 
       always_ff @(posedge clk_i) begin
         if (launch_i) begin

@@ -91,7 +91,21 @@ module tt_fit
   end
 
   // STAGE 0: SEGMENT READ
-  logic cfg_bank_q;
+  // The read banks come straight from flops, one per table, because each selects between the
+  // banks of every coefficient word. The bank is low between tracks, so the read mux never sees
+  // an unknown select.
+  (* keep *) logic coef_bank_q;
+  (* keep *) logic tilt_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_bank_q <= 1'b0;
+      tilt_bank_q <= 1'b0;
+    end else begin
+      coef_bank_q <= fit_valid_i && be_cfg_bank_i[fit_req_i.cand.be_bank];
+      tilt_bank_q <= fit_valid_i && be_cfg_bank_i[fit_req_i.cand.be_bank];
+    end
+  end
   logic [LAYERS-1:0] half_q;
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_seg_rd
@@ -101,7 +115,6 @@ module tt_fit
 
   always_ff @(posedge clk_i) begin
     info_q[1]  <= info_in;
-    cfg_bank_q <= be_cfg_bank_i[fit_req_i.cand.be_bank];
     for (int unsigned layer = 0; layer < LAYERS; layer++) begin
       half_q[layer] <= fit_req_i.cand.segid[layer].source[0];
     end
@@ -117,9 +130,8 @@ module tt_fit
     assign tilt_rd_padrow_o[layer] = hit[layer].padrow;
   end
 
-  // The bank is forced low between tracks so the table read mux never sees an unknown select
-  assign tilt_rd_bank_o = valid_q[1] && cfg_bank_q;
-  assign coef_rd_bank_o = valid_q[1] && cfg_bank_q;
+  assign tilt_rd_bank_o = tilt_bank_q;
+  assign coef_rd_bank_o = coef_bank_q;
   assign coef_rd_mask_o = info_q[1].record.mask;
 
   always_ff @(posedge clk_i) begin

@@ -314,7 +314,7 @@ module tb_dedup_env
     next_yproj[bank][port] += rnd_between(1, 3);
     for (int layer = 0; layer < int'(LAYERS); layer++) begin
       if (mask[layer]) begin
-        c.segid[layer] = '{half: 1'(rnd(2)), index: INDEX_W'(rnd(SEGS))};
+        c.segid[layer] = '{source: tt_source_e'(rnd(2)), index: INDEX_W'(rnd(SEGS))};
       end
     end
     return c;
@@ -633,7 +633,7 @@ module tb_dedup_env
             ports[i] = triples[t][roles[r][i]];
             chain[i] = new_cand(bank, ports[i], draw_mask(ports[i], int'(LAYERS)));
             for (int l = 0; l < int'(LAYERS); l++) begin
-              chain[i].segid[l] = '{half: 1'(i % 2), index: INDEX_W'(3 * l + i)};
+              chain[i].segid[l] = '{source: tt_source_e'(i % 2), index: INDEX_W'(3 * l + i)};
             end
           end
           shared[0] = int'(rnd(LAYERS));
@@ -655,7 +655,7 @@ module tb_dedup_env
         tt_cand_t c;
         c = new_cand(bank, port, draw_mask(port, int'(BUILD.min_layers)));
         for (int l = 0; l < int'(LAYERS); l++)
-        c.segid[l] = '{half: 1'(i % 2), index: INDEX_W'(l)};
+        c.segid[l] = '{source: tt_source_e'(i % 2), index: INDEX_W'(l)};
         cands.push_back(c);
       end
       run_event(cands, bank, port % 3, $sformatf("chain port %0d", port));
@@ -801,13 +801,13 @@ module tb_dedup_env
       open_event(bank);
       @(posedge clk);
       low = new_cand(bank, low_port, draw_mask(low_port, int'(LAYERS)));
-      for (int l = 0; l < int'(LAYERS); l++) low.segid[l] = '{half: 1'b0, index: INDEX_W'(l)};
+      for (int l = 0; l < int'(LAYERS); l++) low.segid[l] = '{source: SOURCE_HALF0, index: INDEX_W'(l)};
       push_cand(low, 0);
       wait_fits(bank, 1);
       slot = int'(fits[bank][0].req.cslot);
       // Drop it through its reference layer only
       high = new_cand(bank, high_port, draw_mask(high_port, int'(LAYERS)));
-      for (int l = 0; l < int'(LAYERS); l++) high.segid[l] = '{half: 1'b1, index: INDEX_W'(l)};
+      for (int l = 0; l < int'(LAYERS); l++) high.segid[l] = '{source: SOURCE_HALF1, index: INDEX_W'(l)};
       high.segid[ref_layer(low_port%int'(LANES))] = low.segid[ref_layer(low_port%int'(LANES))];
       push_cand(high, 0);
       wait_fits(bank, 2);
@@ -832,7 +832,7 @@ module tb_dedup_env
         seen++;
         taker = new_cand(bank, high_port, draw_mask(high_port, int'(LAYERS)));
         for (int l = 0; l < int'(LAYERS); l++) begin
-          taker.segid[l] = '{half: 1'b1, index: INDEX_W'(SEGS - 1 - l)};
+          taker.segid[l] = '{source: SOURCE_HALF1, index: INDEX_W'(SEGS - 1 - l)};
         end
         do layer = int'(rnd(LAYERS)); while (layer == ref_layer(low_port % int'(LANES)));
         taker.segid[layer] = low.segid[layer];
@@ -883,7 +883,7 @@ module tb_dedup_env
       for (int layer = 0; layer < int'(LAYERS); layer++) begin
         if (mask[layer]) begin
           c.segid[layer] = '{
-              half: 1'(used[layer] / int'(SEGS)),
+              source: tt_source_e'(used[layer] / int'(SEGS)),
               index: INDEX_W'(used[layer] % int'(SEGS))
           };
           used[layer]++;
@@ -1108,7 +1108,7 @@ module tb_dedup_env
           int position;
           position = order[layer][used[layer]];
           c.segid[layer] = '{
-              half: 1'(position / int'(SEGS)),
+              source: tt_source_e'(position / int'(SEGS)),
               index: INDEX_W'(position % int'(SEGS))
           };
           used[layer]++;

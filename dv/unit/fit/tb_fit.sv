@@ -401,7 +401,7 @@ module tb_fit;
     req.cand.lane = LANE_W'(lanes[$urandom_range(0, lanes.size()-1)]);
     for (int layer = 0; layer < int'(LAYERS); layer++) begin
       if (mask[layer]) begin
-        req.cand.segid[layer].source = $urandom_range(0, 1) ? SOURCE_HALF1 : SOURCE_HALF0;
+        req.cand.segid[layer].source = $urandom_range(0, 1) == 1 ? SOURCE_HALF1 : SOURCE_HALF0;
         req.cand.segid[layer].index = INDEX_W'($urandom_range(0, SEGS - 1));
       end
     end

@@ -225,8 +225,8 @@ module tb_xchg_out;
           item = new_event(p);
           // Both links of every layer send band words in the same cycles
           for (int link = 0; link < Links; link++) begin
-            // One single word first, so a pair meets the last forward place
-            if (link % 2 == 0) add_word(item, link, p + 3, n % 2);
+            // With an even limit one single word first, so a pair meets the last forward place
+            if (link % 2 == 0 && Limit % 2 == 0) add_word(item, link, p + 3, n % 2);
             for (int k = 0; k < Limit + 2; k++) add_word(item, link, p + 4 + 2 * k, n % 2);
             item.marker_at[link] = p + 4 + 2 * (Limit + 2);
           end

@@ -284,15 +284,14 @@ module tb_xchg_out_smoke;
     for (int step = 0; step < 6; step++) begin
       give(0, step, 1'b1, 1'b0);
       give(1, step, 1'b1, 1'b0);
-      if (step < 4) begin
-        expected[0].push_back(data_beat(0, 0, step));
-        expected[0].push_back(data_beat(0, 1, step));
+      for (int half = 0; half < 2; half++) begin
+        if (2 * step + half < int'(EDGE_SEGS)) expected[0].push_back(data_beat(0, half, step));
       end
       if (step < 5) give(3, step, step % 2 == 0, 1'b0);
       if (step < 5 && step % 2 == 0) expected[1].push_back(data_beat(1, 1, step));
       tick();
-      check_reply(0, step >= 4, step < 4, 2 * step);
-      check_reply(1, step >= 4, step < 4, 2 * step + 1);
+      check_reply(0, 2 * step >= int'(EDGE_SEGS), 2 * step < int'(EDGE_SEGS), 2 * step);
+      check_reply(1, 2 * step + 1 >= int'(EDGE_SEGS), 2 * step + 1 < int'(EDGE_SEGS), 2 * step + 1);
       check_reply(3, 1'b0, step < 5 && step % 2 == 0, step / 2);
     end
     expected[0].push_back('{half: 1'b0, word: marker(1'b0, 1'b0, 1'b1, 1'b0, EDGE_SEGS)});
