@@ -6,7 +6,8 @@ and the plan. Each finding below was worked as a concrete case through the plan,
 plan before the RTL was written. A second reading of the plan added the R2 rows. Later readings of
 the remover at the lane rate and of its slot allocation added the R3 and R4 rows, a reading of
 the two-stage slot allocator added the R5 rows, and a reading of the allocator with registered
-prefix sums added the R6 rows. The last column
+prefix sums added the R6 rows, and a reading of the three timing changes that followed the first
+synthesis of the whole block on that RTL added the R7 rows. The last column
 names the test or run that covers the case. The lifecycle models (``doc/lifecycle_model.rst``)
 found four more cases, which are listed there with their rule changes.
 
@@ -184,6 +185,31 @@ found four more cases, which are listed there with their rule changes.
      - The pool count had no bullet for the clear set, which sits in R1 to R3 after the clear and was last live in the clear cycle.
      - A bullet covers it. It holds because S2 of the bank is empty from the clear until at least two cycles after the clear mark, which the assertion on the pause after a clear in ``tt_top`` checks.
      - dedup_back_to_back, dedup_reset_open, dedup_clear_twice and dedup_clear_after_final at four, six and eight layers, the pause assertion in every top-level test
+   * - R7-1
+     - low
+     - The remover was to raise the generation of a released slot one cycle after S2, from a registered copy of the release vector. If the final flag could rise in the cycle after the last candidate left S2, the generations would change while it is high, which the interface forbids.
+     - The change was withdrawn. The final flag does rise only two cycles after the last S2 cycle, but the induction of ``dedup_slots`` failed with the delayed raise, so the generation rises in S2 as before, and the path from the holder check into the generations stays (``syn/README.rst``).
+     - ``make formal`` (``dedup_slots``), the stable-while-final assertion of the remover
+   * - R7-2
+     - low
+     - The same change added a register that the register and loop tables did not list, and which the gate-level run would start at an unknown value.
+     - Withdrawn with R7-1.
+     - none needed
+   * - R7-3
+     - high
+     - With registered stream rows in the finder lane, a row number held in too few bits would wrap past the last row (16 rows at a depth of 128, while the row after the view can reach 19) and alias row 0. A depth that is not a multiple of eight, as planned with the imports (142), leaves the last row short.
+     - The row number has the width of the position less three bits, so it does not wrap, and its in-range bit compares the whole number with the row count, as the select from the position did. The depth of the streams with imports is not yet built, and the lane must take a short last row when it is.
+     - the finder tests at four, six and eight layers, and an assertion in every lane that the row registers, their in-range bits and the rotation equal what the position gives
+   * - R7-4
+     - medium
+     - Rows loaded once at launch would keep an image of the stream from before its last insert, because the last word can enter the stream one cycle after ``fe_start``.
+     - Only the row numbers and the rotation are registers. The entries are read from the stream in every cycle, as before.
+     - the same lane assertion, top_smoke and the dense-lane latency tests
+   * - R7-5
+     - low
+     - The fit's read-bank flops must be loaded from stage 0, or the first track after idle reads bank 0, which is hidden whenever the banks are equal.
+     - Both flops are loaded from the stage-0 valid and the bank of the request, and reset to 0, so they equal the stage-1 valid AND the bank in every cycle.
+     - fit_tables, fit_random and fit_extreme (requests of both banks), top_reconfig_quick (tables rewritten in the shadow bank while events run)
 
 Segment exchange
 ----------------

@@ -773,12 +773,14 @@ module tt_dedup_formal
           assert (u_dedup.s1_q[port].cand.mask == MAX_LAYERS'((1 << LAYERS) - 1));
           for (int unsigned layer = 0; layer < LAYERS; layer++) begin
             assert (int'(u_dedup.s1_q[port].cand.segid[layer].index) < SEGS);
+            assert (!u_dedup.s1_q[port].cand.segid[layer].source[1]);
           end
         end
         if (u_dedup.s2_valid_q[port]) begin
           assert (u_dedup.s2_q[port].cand.mask == MAX_LAYERS'((1 << LAYERS) - 1));
           for (int unsigned layer = 0; layer < LAYERS; layer++) begin
             assert (int'(u_dedup.s2_q[port].cand.segid[layer].index) < SEGS);
+            assert (!u_dedup.s2_q[port].cand.segid[layer].source[1]);
           end
         end
         if (u_dedup.s2_valid_q[port]) begin
