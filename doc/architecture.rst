@@ -211,7 +211,8 @@ write matches an S1 read, and the forward is a one-hot select.
 
 A stale claim (its writer was dropped on another segment, or was not live on arrival) cannot drop a
 later occupant of the slot. A claim carries the writer's generation, and a slot's generation is
-raised whenever the slot returns to the pool, on a drop and on a give-back alike. A drop request
+raised whenever the slot returns to the pool, on a drop and on a give-back alike (one cycle after
+S2, see "Release pipeline" below). A drop request
 is applied only when the slot is live and its generation still matches. The generation counts past
 the largest number of candidates of one event and does not wrap within an event. It has 11 bits at
 the default build and 12 at the ``large`` build, whose events have up to 3,840 candidates. A taker drops a
@@ -285,8 +286,13 @@ in the next cycle.
 Release pipeline. S2 gives back the slot of every port that is not live and requests drops of live
 holders, several of them naming one slot, for example when five candidates each take a claim of
 the same holder. All of them are ORed into one release vector, so a slot is returned once however
-many requests named it. S2 raises the generation of each of these slots by one, as before. The
-vector is registered in R1, and at the end of the R1 cycle it sets its free bits. R2 counts the released
+many requests named it. The generation of each of these slots rises by one at the end of the R1
+cycle, from a registered copy of the vector, so the decode of the drop requests does not feed the
+generations in the same cycle as the holder check that reads them. By then the slot is no longer
+live, so no holder check of that cycle can match it, and it returns to the free vector at the end
+of that same cycle, so it reaches S1 again only after the raise. The final flag rises two cycles
+after the last candidate of the bank leaves S2, so the generations are stable when the decision
+reads them. The copy is reset to zero. The vector is registered in R1, and at the end of the R1 cycle it sets its free bits. R2 counts the released
 slots of each group and adds up the first half of the prefix over the groups, and R3 the second
 half. The sums of R3 enter the prefix sums at the end of the R3 cycle.
 

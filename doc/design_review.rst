@@ -187,14 +187,14 @@ found four more cases, which are listed there with their rule changes.
      - dedup_back_to_back, dedup_reset_open, dedup_clear_twice and dedup_clear_after_final at four, six and eight layers, the pause assertion in every top-level test
    * - R7-1
      - low
-     - The remover was to raise the generation of a released slot one cycle after S2, from a registered copy of the release vector. If the final flag could rise in the cycle after the last candidate left S2, the generations would change while it is high, which the interface forbids.
-     - The change was withdrawn. The final flag does rise only two cycles after the last S2 cycle, but the induction of ``dedup_slots`` failed with the delayed raise, so the generation rises in S2 as before, and the path from the holder check into the generations stays (``syn/README.rst``).
-     - ``make formal`` (``dedup_slots``), the stable-while-final assertion of the remover
+     - The remover raises the generation of a released slot one cycle after S2, from a registered copy of the release vector. If the final flag could rise in the cycle after the last candidate left S2, the generations would change while it is high, which the interface forbids.
+     - The final flag is registered one cycle after the last S2 cycle of the bank, so it is high two cycles after it, when the raise is done. The section states this. The slot proof holds the copy disjoint from the live slots and from S1 and S2 as an invariant.
+     - the stable-while-final assertion of the remover in every remover and top-level test, ``make formal`` (``dedup_slots`` by induction, ``dedup_final``)
    * - R7-2
      - low
-     - The same change added a register that the register and loop tables did not list, and which the gate-level run would start at an unknown value.
-     - Withdrawn with R7-1.
-     - none needed
+     - The same change adds a register, and the gate-level run starts every register at an unknown value.
+     - The copy is reset to zero, which the section states. It is the release vector of the previous cycle and holds no state of its own.
+     - ``make gls`` (reset check and smoke test from unknown state)
    * - R7-3
      - high
      - With registered stream rows in the finder lane, a row number held in too few bits would wrap past the last row (16 rows at a depth of 128, while the row after the view can reach 19) and alias row 0. A depth that is not a multiple of eight, as planned with the imports (142), leaves the last row short.

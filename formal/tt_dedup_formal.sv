@@ -526,6 +526,9 @@ module tt_dedup_formal
           end
           if (clear_mark[bank]) assert ((held_q[bank] & ~live_q[bank]) == '0);
           else assert ((held_q[bank] & ~(live[bank] | staged[bank])) == '0);
+          // A slot whose generation steps this cycle was released in the last one, so it is
+          // neither live nor in S1 or S2
+          assert ((u_dedup.gen_step_q[bank] & (live[bank] | staged[bank])) == '0);
         end
       end
 

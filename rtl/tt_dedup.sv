@@ -104,6 +104,7 @@ module tt_dedup
   logic [1:0][SLOTS-1:0] drop;
   logic [1:0][SLOTS-1:0] give_back;
   logic [1:0][SLOTS-1:0] make_live;
+  logic [1:0][SLOTS-1:0] gen_step_q;  // released in the last cycle
 
   // Slot reads go through copies padded to a power of two, so no index passes the end.
   localparam int unsigned SLOT_SPAN = 1 << SLOT_IDX_W;
@@ -417,6 +418,17 @@ module tt_dedup
     end
   end
 
+  // A released slot steps its generation one cycle later, which takes the release decode out of
+  // the loop through the holder check. The slot is no longer live by then, and it is picked again
+  // at the earliest in that cycle, so S1 reads the new generation.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_step_q <= '0;
+    end else begin
+      gen_step_q <= drop | give_back;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= '0;
@@ -433,9 +445,7 @@ module tt_dedup
           live_q[bank] <= (live_q[bank] & ~drop[bank]) | make_live[bank];
         end
         for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-          if (drop[bank][slot] || give_back[bank][slot]) begin
-            gen_q[bank][slot] <= gen_q[bank][slot] + 1'b1;
-          end
+          if (gen_step_q[bank][slot]) gen_q[bank][slot] <= gen_q[bank][slot] + 1'b1;
         end
       end
     end
@@ -624,6 +634,20 @@ module tt_dedup
     assert property (@(posedge clk_i) disable iff (!rst_ni) ((drop[bank] | give_back[bank]) &
         avail[bank]) == '0)
     else $error("slot of bank %0d dropped or given back while free", bank);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (gen_step_q[bank] & (live_q[bank] |
+        drop[bank] | give_back[bank])) == '0)
+    else $error("slot of bank %0d live or released again while its generation steps", bank);
+
+    for (genvar port = 0; port < PORTS; port++) begin : g_step_check
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(s1_valid_q[port] &&
+          s1_q[port].cand.be_bank == 1'(bank) && gen_step_q[bank][s1_q[port].slot]))
+      else $error("slot of S1 port %0d steps its generation", port);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(s2_valid_q[port] &&
+          s2_q[port].cand.be_bank == 1'(bank) && gen_step_q[bank][s2_q[port].slot]))
+      else $error("slot of S2 port %0d steps its generation", port);
+    end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) clear[bank] |-> !in_flight[bank] &&
         consume[bank] == '0)
