@@ -269,8 +269,10 @@ module tt_finder_lane
         if (!rst_ni) begin
           view_valid_q <= '0;
           pos_q        <= '0;
-          row_q        <= '0;
-          row_valid_q  <= '0;
+          for (int half = 0; half < 2; half++) begin
+            row_q[half]       <= ROW_W'(half + 1);
+            row_valid_q[half] <= half + 1 < ROWS;
+          end
           turn_q       <= '0;
         end else if (launch_i) begin
           for (int k = 0; k < VIEW; k++) begin
