@@ -16,6 +16,7 @@ module tt_link_input
     input  logic                            ev_open_i,
     input  tt_tag_t                         ev_tag_i,
     input  tt_evcfg_t      [           1:0] evcfg_i,
+    input  tt_xchg_cfg_t   [           1:0] xcfg_i,
     input  tt_time_t                        now_i,
     output logic                            close_valid_o,
     output tt_close_t                       close_o,
@@ -25,6 +26,18 @@ module tt_link_input
     // Projected segments to the z-channel selector
     output logic                            proj_valid_o,
     output tt_proj_t                        proj_o,
+    // Edge words and closes to the exchange collectors, three cycles after the port
+    output logic                            edge_valid_o,
+    output logic           [          31:0] edge_word_o,
+    output logic           [           1:0] edge_band_o,          // [0] lower, [1] upper edge
+    output logic                            edge_late_o,          // at or after the deadline cycle
+    output logic                            edge_deadline_o,
+    output logic                            edge_close_valid_o,
+    output logic                            edge_close_ontime_o,
+    // Collector replies per side, one cycle after the edge word
+    input  logic           [           1:0] withhold_i,
+    input  logic           [           1:0] fwd_valid_i,
+    input  logic           [1:0][XIDX_W-1:0] fwd_number_i,
     // Segment store read ports, one per fit pipeline, data one cycle after the address
     input  tt_store_rd_t   [READ_PORTS-1:0] store_rd_i,
     output tt_stored_seg_t [READ_PORTS-1:0] store_rd_data_o,
@@ -182,6 +195,54 @@ module tt_link_input
     end
   end
 
+  // DEADLINE
+  // The counter is loaded at the processed ev_open, one cycle after the pretrigger, so it reaches
+  // zero in the check-stage cycle of the word that was at the port in the deadline cycle. One
+  // counter serves the link, because the next processed event opens only after every enabled link
+  // has closed the previous one.
+  /* verilator lint_off UNUSEDSIGNAL */  // a link reads the band limits of its layer
+  tt_xchg_cfg_t             head_xcfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     xchg_open;
+  logic     [  TIMER_W-1:0] deadline_count_q;
+  logic                     deadline_past_q;  // the deadline cycle is behind the check stage
+  logic                     deadline_wait_q;  // enabled here and not closed yet
+  logic     [   QIDX_W-1:0] deadline_qidx_q;
+  logic                     deadline_reached;
+  logic                     deadline_pulse;
+  logic                     close_ontime;
+
+  assign head_xcfg = xcfg_i[head.cfg_bank];
+  assign xchg_open = ev_open_i && ev_tag_i.processed;
+  assign deadline_reached = deadline_past_q || deadline_count_q == '0;
+  assign deadline_pulse = deadline_wait_q && !deadline_past_q && deadline_count_q == '0;
+
+  // A marker in the deadline cycle closes in time, a timer that expires in it does not.
+  assign close_ontime = marker ? !deadline_past_q : !deadline_reached;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deadline_count_q <= '0;
+      deadline_past_q  <= 1'b1;
+      deadline_wait_q  <= 1'b0;
+      deadline_qidx_q  <= '0;
+    end else if (xchg_open) begin
+      deadline_count_q <= xcfg_i[ev_tag_i.cfg_bank].deadline;
+      deadline_past_q  <= 1'b0;
+      deadline_wait_q  <= evcfg_i[ev_tag_i.cfg_bank].link_enable[LINK];
+      deadline_qidx_q  <= ev_tag_i.qidx;
+    end else begin
+      if (deadline_count_q == '0) begin
+        deadline_past_q <= 1'b1;
+      end else begin
+        deadline_count_q <= deadline_count_q - 1'b1;
+      end
+      if (close_now && head.qidx == deadline_qidx_q) begin
+        deadline_wait_q <= 1'b0;
+      end
+    end
+  end
+
   // RAW WORDS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,6 +318,7 @@ module tt_link_input
   logic signed [  DEFL_W-1:0] mult_defl_q;
   logic        [PADROW_W-1:0] mult_padrow_q;
   logic        [ INDEX_W-1:0] mult_index_q;
+  logic        [   PID_W-1:0] mult_pid_q;
   logic signed [ CONST_W-1:0] mult_yproj_c_q;
   logic signed [ CONST_W-1:0] mult_alpha_c_q;
 
@@ -272,6 +334,7 @@ module tt_link_input
     mult_y_q       <= segment.y;
     mult_defl_q    <= segment.defl;
     mult_padrow_q  <= segment.padrow;
+    mult_pid_q     <= segment.pid;
     mult_index_q   <= accepted_q[INDEX_W-1:0];
     mult_yproj_c_q <= head_cfg.yproj_c[LAYER];
     mult_alpha_c_q <= head_cfg.alpha_c[LAYER];
@@ -285,6 +348,7 @@ module tt_link_input
   proj_tag_t                     mult_tag;
   logic signed [   PROJ_Y_W-1:0] local_y;
   logic signed [PROJ_DEFL_W-1:0] local_defl;
+  logic                          projection_valid;
   proj_tag_t                     proj_tag;
 
   assign mult_tag.padrow = mult_padrow_q;
@@ -305,16 +369,74 @@ module tt_link_input
       .seg_tag_i   (mult_tag),
       .yproj_c_i   (mult_yproj_c_q),
       .alpha_c_i   (mult_alpha_c_q),
-      .proj_valid_o(proj_valid_o),
+      .proj_valid_o(projection_valid),
       .proj_yproj_o(proj_o.yproj),
       .proj_alpha_o(proj_o.alpha),
       .proj_tag_o  (proj_tag)
   );
 
   assign proj_o.source = HALF ? SOURCE_HALF1 : SOURCE_HALF0;
-  assign proj_o.fwd    = '{side: FWD_NONE, number: '0};
   assign proj_o.index  = proj_tag.index;
   assign proj_o.padrow = proj_tag.padrow;
+
+  // EDGE WORDS
+  logic signed [Y_W:0] edge_y;  // at the width of the band limits
+  logic                edge_lower;
+  logic                edge_upper;
+
+  assign edge_y = (Y_W + 1)'($signed(segment.y));
+  assign edge_lower = edge_y[Y_W] && edge_y <= $signed(head_xcfg.edge_lo[LAYER]);
+  assign edge_upper = !edge_y[Y_W] && edge_y >= $signed(head_xcfg.edge_hi[LAYER]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_deadline_o <= 1'b0;
+    end else begin
+      edge_deadline_o <= deadline_pulse;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    edge_band_o <= {edge_upper, edge_lower};
+    edge_late_o <= deadline_reached;
+  end
+
+  assign edge_valid_o = mult_valid_q;
+  assign edge_word_o  = {mult_pid_q, mult_padrow_q, mult_defl_q, mult_y_q};
+
+  // COLLECTOR REPLY
+  // The projection keeps its own valid, so a withheld word is cleared before the output register
+  // here, in parallel with the second projection stage.
+  logic                      track_valid_q;
+  tt_fwd_side_e              fwd_side;
+  logic         [XIDX_W-1:0] fwd_number;
+
+  always_comb begin
+    fwd_side   = FWD_NONE;
+    fwd_number = '0;
+    if (fwd_valid_i[0]) begin
+      fwd_side   = FWD_LOWER;
+      fwd_number = fwd_number_i[0];
+    end else if (fwd_valid_i[1]) begin
+      fwd_side   = FWD_UPPER;
+      fwd_number = fwd_number_i[1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_valid_q <= 1'b0;
+      proj_valid_o  <= 1'b0;
+    end else begin
+      track_valid_q <= mult_valid_q;
+      proj_valid_o  <= track_valid_q && withhold_i == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    proj_o.fwd.side   <= fwd_side;
+    proj_o.fwd.number <= fwd_number;
+  end
 
   // CLOSE
   // The close travels with the projection pipeline so that it never overtakes the last word.
@@ -344,11 +466,13 @@ module tt_link_input
   end
 
   always_ff @(posedge clk_i) begin
-    close_q <= {close_q[0], close};
-    close_o <= close_q[1];
+    close_q             <= {close_q[0], close};
+    close_o             <= close_q[1];
+    edge_close_ontime_o <= close_ontime;
   end
 
-  assign close_valid_o = close_valid_q[2];
+  assign close_valid_o      = close_valid_q[2];
+  assign edge_close_valid_o = close_valid_q[0];
 
   // COUNTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -390,5 +514,17 @@ module tt_link_input
 
   assert property (!$isunknown({close_valid_o, raw_valid_o, proj_valid_o}))
   else $error("link %0d: unknown valid", LINK);
+
+  assert property (proj_valid_o |-> projection_valid)
+  else $error("link %0d: projected segment without its projection", LINK);
+
+  assert property ($onehot0({withhold_i, fwd_valid_i}))
+  else $error("link %0d: more than one collector reply for a word", LINK);
+
+  assert property (withhold_i != '0 || fwd_valid_i != '0 |-> track_valid_q)
+  else $error("link %0d: collector reply without an edge word", LINK);
+
+  assert property (!$isunknown({edge_valid_o, edge_deadline_o, edge_close_valid_o}))
+  else $error("link %0d: unknown edge valid", LINK);
 
 endmodule

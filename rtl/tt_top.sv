@@ -208,30 +208,61 @@ module tt_top
   tt_store_rd_t [PORTS-1:0][LAYERS-1:0] fit_seg_rd;
   tt_stored_seg_t [PORTS-1:0][LINKS-1:0] fit_seg_rd_data;
 
+  // Exchange settings and collector replies are held at zero until the collectors are placed here.
+  tt_xchg_cfg_t [1:0] xcfg;
+  logic [LINKS-1:0][1:0] withhold;
+  logic [LINKS-1:0][1:0] fwd_valid;
+  logic [LINKS-1:0][1:0][XIDX_W-1:0] fwd_number;
+  /* verilator lint_off UNUSEDSIGNAL */  // edge path without its collectors
+  logic [LINKS-1:0] edge_valid;
+  logic [LINKS-1:0][31:0] edge_word;
+  logic [LINKS-1:0][1:0] edge_band;
+  logic [LINKS-1:0] edge_late;
+  logic [LINKS-1:0] edge_deadline;
+  logic [LINKS-1:0] edge_close_valid;
+  logic [LINKS-1:0] edge_close_ontime;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign xcfg       = '0;
+  assign withhold   = '0;
+  assign fwd_valid  = '0;
+  assign fwd_number = '0;
+
   for (genvar link = 0; link < LINKS; link++) begin : g_link
     tt_link_input #(
         .BUILD     (BUILD),
         .LINK      (link),
         .READ_PORTS(PORTS)
     ) u_link_input (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_sync_n),
-        .link_valid_i   (link_valid_i[link]),
-        .link_data_i    (link_data_i[link]),
-        .link_parity_i  (link_parity_i[link]),
-        .ev_open_i      (ev_open),
-        .ev_tag_i       (ev_tag),
-        .evcfg_i        (evcfg),
-        .now_i          (now),
-        .close_valid_o  (close_valid[link]),
-        .close_o        (close[link]),
-        .raw_valid_o    (raw_valid[link]),
-        .raw_o          (raw[link]),
-        .proj_valid_o   (proj_valid[link]),
-        .proj_o         (proj[link]),
-        .store_rd_i     (store_rd[link]),
-        .store_rd_data_o(store_rd_data[link]),
-        .count_o        (link_count[link])
+        .clk_i              (clk_i),
+        .rst_ni             (rst_sync_n),
+        .link_valid_i       (link_valid_i[link]),
+        .link_data_i        (link_data_i[link]),
+        .link_parity_i      (link_parity_i[link]),
+        .ev_open_i          (ev_open),
+        .ev_tag_i           (ev_tag),
+        .evcfg_i            (evcfg),
+        .xcfg_i             (xcfg),
+        .now_i              (now),
+        .close_valid_o      (close_valid[link]),
+        .close_o            (close[link]),
+        .raw_valid_o        (raw_valid[link]),
+        .raw_o              (raw[link]),
+        .proj_valid_o       (proj_valid[link]),
+        .proj_o             (proj[link]),
+        .edge_valid_o       (edge_valid[link]),
+        .edge_word_o        (edge_word[link]),
+        .edge_band_o        (edge_band[link]),
+        .edge_late_o        (edge_late[link]),
+        .edge_deadline_o    (edge_deadline[link]),
+        .edge_close_valid_o (edge_close_valid[link]),
+        .edge_close_ontime_o(edge_close_ontime[link]),
+        .withhold_i         (withhold[link]),
+        .fwd_valid_i        (fwd_valid[link]),
+        .fwd_number_i       (fwd_number[link]),
+        .store_rd_i         (store_rd[link]),
+        .store_rd_data_o    (store_rd_data[link]),
+        .count_o            (link_count[link])
     );
 
     // Fit pipeline p reads layer link/2 through port p

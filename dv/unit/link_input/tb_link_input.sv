@@ -29,6 +29,7 @@ module tb_link_input;
   logic                              ev_open;
   tt_tag_t                           ev_tag;
   tt_evcfg_t      [             1:0] evcfg;
+  tt_xchg_cfg_t   [             1:0] xcfg;
   tt_time_t                          now;
   logic                              close_valid;
   tt_close_t                         close;
@@ -39,29 +40,50 @@ module tb_link_input;
   tt_store_rd_t   [MAX_CHANNELS-1:0] store_rd;
   tt_stored_seg_t [MAX_CHANNELS-1:0] store_rd_data;
   tt_link_count_t                    link_count;
+  logic                              edge_valid;
+  logic           [            31:0] edge_word;
+  logic           [             1:0] edge_band;
+  logic                              edge_late;
+  logic                              edge_deadline;
+  logic                              edge_close_valid;
+  logic                              edge_close_ontime;
+  logic           [             1:0] withhold;
+  logic           [             1:0] fwd_valid;
+  logic           [1:0][XIDX_W-1:0]  fwd_number;
 
   tt_link_input #(
       .BUILD(BUILD),
       .LINK (LINK)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .link_valid_i   (link_valid),
-      .link_data_i    (link_data),
-      .link_parity_i  (link_parity),
-      .ev_open_i      (ev_open),
-      .ev_tag_i       (ev_tag),
-      .evcfg_i        (evcfg),
-      .now_i          (now),
-      .close_valid_o  (close_valid),
-      .close_o        (close),
-      .raw_valid_o    (raw_valid),
-      .raw_o          (raw),
-      .proj_valid_o   (proj_valid),
-      .proj_o         (proj),
-      .store_rd_i     (store_rd),
-      .store_rd_data_o(store_rd_data),
-      .count_o        (link_count)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .link_valid_i       (link_valid),
+      .link_data_i        (link_data),
+      .link_parity_i      (link_parity),
+      .ev_open_i          (ev_open),
+      .ev_tag_i           (ev_tag),
+      .evcfg_i            (evcfg),
+      .xcfg_i             (xcfg),
+      .now_i              (now),
+      .close_valid_o      (close_valid),
+      .close_o            (close),
+      .raw_valid_o        (raw_valid),
+      .raw_o              (raw),
+      .proj_valid_o       (proj_valid),
+      .proj_o             (proj),
+      .edge_valid_o       (edge_valid),
+      .edge_word_o        (edge_word),
+      .edge_band_o        (edge_band),
+      .edge_late_o        (edge_late),
+      .edge_deadline_o    (edge_deadline),
+      .edge_close_valid_o (edge_close_valid),
+      .edge_close_ontime_o(edge_close_ontime),
+      .withhold_i         (withhold),
+      .fwd_valid_i        (fwd_valid),
+      .fwd_number_i       (fwd_number),
+      .store_rd_i         (store_rd),
+      .store_rd_data_o    (store_rd_data),
+      .count_o            (link_count)
   );
 
   // SEED
@@ -120,7 +142,31 @@ module tb_link_input;
     int      accepted;
     bit      parity;
     bit      capacity;
+    int      deadline;  // port cycle of the exchange deadline
   } model_event_t;
+
+  // Answer of the collector stub to an edge word
+  typedef enum int {
+    REPLY_NONE,
+    REPLY_WITHHOLD,
+    REPLY_LOWER,
+    REPLY_UPPER
+  } reply_e;
+
+  typedef struct {
+    int unsigned due;  // cycle in which the output is present
+    logic [31:0] word;
+    logic [1:0]  band;
+    logic        late;
+    reply_e      reply;
+    int unsigned number;
+  } expected_edge_t;
+
+  typedef struct {
+    int unsigned due;
+    bit          checked;  // on-time bit only for processed events with the link enabled
+    bit          ontime;
+  } expected_edge_close_t;
 
   typedef struct {
     int         serial;
@@ -141,6 +187,12 @@ module tb_link_input;
   expected_raw_t   expected_raw  [$];
   expected_proj_t  expected_proj [$];
   expected_close_t expected_close[$];
+  expected_edge_t  expected_edge [$];
+  expected_edge_close_t expected_edge_close[$];
+  int unsigned     expected_pulse[$];
+  bit              random_replies;
+  int unsigned     edge_seen;
+  int unsigned     covered       [string];
   tt_stored_seg_t  expected_store[2] [SEGS];
   bit              store_written [2] [SEGS];
   int              serial_count;
@@ -171,7 +223,53 @@ module tb_link_input;
     result.source = LINK % 2 == 1 ? SOURCE_HALF1 : SOURCE_HALF0;
     result.index = INDEX_W'(index);
     result.padrow = segment.padrow;
+    result.fwd = '{side: FWD_NONE, number: '0};
     return result;
+  endfunction
+
+  function automatic void cover_point(string name);
+    if (covered.exists(name)) covered[name]++;
+    else covered[name] = 1;
+  endfunction
+
+  // Edge marks and deadline flag of a word used for tracking, and the answer the stub will give
+  function automatic expected_edge_t model_edge(tt_seg_t segment, int now_cycle,
+                                                model_event_t event_state);
+    expected_edge_t item;
+    int y;
+    int edge_lo;
+    int edge_hi;
+    y = int'(segment.y);
+    edge_lo = int'($signed(xcfg[event_state.tag.cfg_bank].edge_lo[LAYER]));
+    edge_hi = int'($signed(xcfg[event_state.tag.cfg_bank].edge_hi[LAYER]));
+    item.due = now_cycle + 3;
+    item.word = segment;
+    item.band[0] = y < 0 && y <= edge_lo;
+    item.band[1] = y >= 0 && y >= edge_hi;
+    item.late = now_cycle >= event_state.deadline;
+    item.reply = REPLY_NONE;
+    item.number = 0;
+    if (random_replies && item.band != 2'b00) begin
+      int unsigned pick;
+      pick = $urandom_range(0, 3);
+      if (pick == 0) item.reply = REPLY_WITHHOLD;
+      else if (pick != 1) item.reply = item.band[0] ? REPLY_LOWER : REPLY_UPPER;
+      item.number = $urandom_range(0, 2 ** XIDX_W - 1);
+    end
+    if (y == edge_lo && item.band[0]) cover_point("lower_at_limit");
+    if (y == edge_lo + 1 && y < 0 && !item.band[0]) cover_point("lower_above_limit");
+    if (y == edge_hi && item.band[1]) cover_point("upper_at_limit");
+    if (y == edge_hi - 1 && y >= 0 && !item.band[1]) cover_point("upper_below_limit");
+    if (y == 0 && item.band[1]) cover_point("zero_upper");
+    if (y == 0 && edge_lo >= 0) cover_point("zero_never_lower");
+    if (y == -1 && edge_hi < 0) cover_point("minus_one_never_upper");
+    if (now_cycle + 1 == event_state.deadline) cover_point("word_before_deadline");
+    if (now_cycle == event_state.deadline) cover_point("word_in_deadline_cycle");
+    if (item.reply == REPLY_WITHHOLD) cover_point("withheld");
+    if (item.reply == REPLY_WITHHOLD && event_state.tag.slot_valid) cover_point("withheld_buffered");
+    if (item.reply == REPLY_LOWER) cover_point("forwarded_lower");
+    if (item.reply == REPLY_UPPER) cover_point("forwarded_upper");
+    return item;
   endfunction
 
   task automatic model_close(int now_cycle, bit by_timer, bit framing);
@@ -190,6 +288,21 @@ module tb_link_input;
     item.close.err.capacity = event_state.capacity;
     item.close.last_time = tt_time_t'(now_cycle);
     expected_close.push_back(item);
+    begin
+      expected_edge_close_t edge_item;
+      edge_item.due = now_cycle + 3;
+      edge_item.checked = event_state.tag.processed
+          && evcfg[event_state.tag.cfg_bank].link_enable[LINK];
+      edge_item.ontime = by_timer ? now_cycle < event_state.deadline
+                                  : now_cycle <= event_state.deadline;
+      if (edge_item.checked && now_cycle == event_state.deadline) begin
+        cover_point(by_timer ? "timer_in_deadline_cycle" : "marker_in_deadline_cycle");
+      end
+      if (edge_item.checked && by_timer && now_cycle + 1 == event_state.deadline) begin
+        cover_point("timer_before_deadline_cycle");
+      end
+      expected_edge_close.push_back(edge_item);
+    end
     model_count[2] += framing;
     model_count[5] += by_timer;
   endtask
@@ -220,7 +333,17 @@ module tb_link_input;
       event_state.accepted = 0;
       event_state.parity = 1'b0;
       event_state.capacity = 1'b0;
+      event_state.deadline = now_cycle + int'(xcfg[pretrigger_tag.cfg_bank].deadline);
       open_events.push_back(event_state);
+    end
+
+    // A link that has not closed a processed event by its deadline cycle sends the pulse
+    foreach (open_events[n]) begin
+      if (open_events[n].tag.processed && open_events[n].deadline == now_cycle
+          && evcfg[open_events[n].tag.cfg_bank].link_enable[LINK]
+          && (expected_pulse.size() == 0 || expected_pulse[$] != now_cycle + 3)) begin
+        expected_pulse.push_back(now_cycle + 3);
+      end
     end
 
     model_count[0] += word;
@@ -263,9 +386,17 @@ module tb_link_input;
             store_written[open_events[0].tag.be_bank][index] = 1'b1;
             if (!parity_error) begin
               expected_proj_t item;
+              expected_edge_t edge_item;
+              edge_item = model_edge(segment, now_cycle, open_events[0]);
+              expected_edge.push_back(edge_item);
               item.serial = open_events[0].serial;
               item.proj   = project(segment, cfg, index);
-              expected_proj.push_back(item);
+              case (edge_item.reply)
+                REPLY_LOWER: item.proj.fwd = '{side: FWD_LOWER, number: XIDX_W'(edge_item.number)};
+                REPLY_UPPER: item.proj.fwd = '{side: FWD_UPPER, number: XIDX_W'(edge_item.number)};
+                default: ;
+              endcase
+              if (edge_item.reply != REPLY_WITHHOLD) expected_proj.push_back(item);
             end
           end
         end else begin
@@ -361,10 +492,73 @@ module tb_link_input;
           end
         end
 
+        check_edge();
         model_cycle();
       end
     end
   end
+
+  // Edge path with exact timing, and the stub's answer in the cycle after each edge word
+  reply_e      next_reply;
+  int unsigned next_number;
+
+  task automatic check_edge();
+    bit want_pulse;
+    withhold   = '0;
+    fwd_valid  = '0;
+    fwd_number = '0;
+    case (next_reply)
+      REPLY_WITHHOLD: withhold[$urandom_range(0, 1)] = 1'b1;
+      REPLY_LOWER: begin
+        fwd_valid[0]  = 1'b1;
+        fwd_number[0] = XIDX_W'(next_number);
+      end
+      REPLY_UPPER: begin
+        fwd_valid[1]  = 1'b1;
+        fwd_number[1] = XIDX_W'(next_number);
+      end
+      default: ;
+    endcase
+    next_reply = REPLY_NONE;
+
+    if (expected_edge.size() != 0 && expected_edge[0].due == cycle) begin
+      expected_edge_t item;
+      item = expected_edge.pop_front();
+      if (!edge_valid || edge_word !== item.word || edge_band !== item.band
+          || edge_late !== item.late) begin
+        $error("cycle %0d: edge valid %0b word %h band %b late %b, expected word %h band %b late %b",
+               cycle, edge_valid, edge_word, edge_band, edge_late, item.word, item.band,
+               item.late);
+        errors++;
+      end
+      next_reply  = item.reply;
+      next_number = item.number;
+      edge_seen++;
+    end else if (edge_valid) begin
+      $error("cycle %0d: unexpected edge word %h", cycle, edge_word);
+      errors++;
+    end
+
+    want_pulse = expected_pulse.size() != 0 && expected_pulse[0] == cycle;
+    if (want_pulse) void'(expected_pulse.pop_front());
+    if (edge_deadline !== want_pulse) begin
+      $error("cycle %0d: deadline pulse %b, expected %b", cycle, edge_deadline, want_pulse);
+      errors++;
+    end
+
+    if (expected_edge_close.size() != 0 && expected_edge_close[0].due == cycle) begin
+      expected_edge_close_t item;
+      item = expected_edge_close.pop_front();
+      if (!edge_close_valid || (item.checked && edge_close_ontime !== item.ontime)) begin
+        $error("cycle %0d: edge close %b on time %b, expected on time %b", cycle,
+               edge_close_valid, edge_close_ontime, item.ontime);
+        errors++;
+      end
+    end else if (edge_close_valid) begin
+      $error("cycle %0d: unexpected edge close", cycle);
+      errors++;
+    end
+  endtask
 
   // DRIVER
   task automatic idle(int unsigned cycles);
@@ -600,6 +794,174 @@ module tb_link_input;
     check_store();
   endtask
 
+  // EXCHANGE
+  function automatic tt_xchg_cfg_t xchg_cfg(int deadline, int edge_lo, int edge_hi);
+    tt_xchg_cfg_t cfg;
+    cfg = '0;
+    cfg.enable = 4'b1100;
+    cfg.deadline = TIMER_W'(deadline);
+    for (int unsigned layer = 0; layer < MAX_LAYERS; layer++) begin
+      cfg.edge_lo[layer] = 14'(edge_lo + int'(layer) - int'(LAYER));
+      cfg.edge_hi[layer] = 14'(edge_hi - int'(layer) + int'(LAYER));
+    end
+    return cfg;
+  endfunction
+
+  function automatic logic [31:0] word_at(int y);
+    tt_seg_t segment;
+    segment = tt_seg_t'(random_word());
+    segment.y = Y_W'(y);
+    return segment;
+  endfunction
+
+  task automatic send_y(int y);
+    drive(1'b0, '0, 1'b1, word_at(y), 1'b1);
+  endtask
+
+  // Waits until the link has closed every processed event
+  task automatic processed_closed();
+    bit open;
+    do begin
+      open = 1'b0;
+      foreach (open_events[n]) open |= open_events[n].tag.processed;
+      if (open) @(negedge clk);
+    end while (open);
+  endtask
+
+  task automatic xchg_rules();
+    int band_y[];
+    random_replies = 1'b1;
+
+    // Band limits
+    xcfg[0] = xchg_cfg(1000, -300, 300);
+    evcfg[0] = random_cfg(1'b1, 50, 400);
+    band_y = '{-300, -299, -301, 300, 299, 301, 0, -1, 4095, -4095, 1};
+    open_event(1'b1, 1'b0, 1'b0, 1'b1);
+    foreach (band_y[n]) send_y(band_y[n]);
+    send_marker(band_y.size());
+    settle();
+
+    // Lower limit above zero and upper limit below it, in the other bank
+    xcfg[1] = xchg_cfg(1000, 5, -5);
+    evcfg[1] = random_cfg(1'b1, 50, 400);
+    band_y = '{0, -1, 1, 5, -5, 4, -4096 + 1};
+    open_event(1'b1, 1'b1, 1'b1, 1'b1);
+    foreach (band_y[n]) send_y(band_y[n]);
+    send_marker(band_y.size());
+    settle();
+
+    // Empty bands of the reset values
+    xcfg[0] = xchg_cfg(1000, -4096, 4096);
+    band_y = '{-4095, 4095, 0, -1};
+    open_event(1'b1, 1'b0, 1'b0, 1'b1);
+    foreach (band_y[n]) send_y(band_y[n]);
+    send_marker(band_y.size());
+    settle();
+
+    // Words around the deadline cycle, pretrigger plus 12
+    xcfg[0] = xchg_cfg(12, -300, 300);
+    open_event(1'b1, 1'b1, 1'b0, 1'b1);
+    idle(9);
+    for (int n = 0; n < 5; n++) send_y(n % 2 == 0 ? -1000 : 1000);
+    send_marker(5);
+    settle();
+
+    // Marker in the deadline cycle, then in the cycle after it
+    open_event(1'b1, 1'b0, 1'b0, 1'b1);
+    idle(11);
+    send_marker(0);
+    settle();
+    open_event(1'b1, 1'b0, 1'b0, 1'b1);
+    idle(12);
+    send_marker(0);
+    settle();
+
+    // Inactivity timer expiring in the deadline cycle and in the cycle before it
+    evcfg[0] = random_cfg(1'b1, 12, 0);
+    open_event(1'b1, 1'b1, 1'b0, 1'b1);
+    settle();
+    evcfg[0] = random_cfg(1'b1, 11, 0);
+    open_event(1'b1, 1'b0, 1'b0, 1'b1);
+    settle();
+
+    // Zero deadline, with a word in the pretrigger cycle
+    xcfg[0] = xchg_cfg(0, -300, 300);
+    evcfg[0] = random_cfg(1'b1, 50, 400);
+    drive(1'b1, make_tag(1'b1, 1'b1, 1'b0, 1'b1), 1'b1, word_at(-2000), 1'b1);
+    send_y(2000);
+    send_marker(2);
+    settle();
+
+    // Disabled link and not-processed event send no edge word and no pulse
+    xcfg[0] = xchg_cfg(3, -300, 300);
+    evcfg[0] = random_cfg(1'b0, 50, 400);
+    open_event(1'b1, 1'b0, 1'b0, 1'b1);
+    send_y(-2000);
+    send_marker(1);
+    settle();
+    evcfg[0] = random_cfg(1'b1, 50, 400);
+    open_event(1'b0, 1'b0, 1'b0, 1'b1);
+    send_y(-2000);
+    send_marker(1);
+    settle();
+
+    // Random mix with one processed event at a time, as the front end allows. Processed events
+    // take bank 0, which changes only while none of its events is open, and the others bank 1.
+    evcfg[1] = random_cfg(1'b1, 7, 0);
+    for (int unsigned event_number = 0; event_number < RANDOM_EVENTS; event_number++) begin
+      int unsigned words;
+      bit processed;
+      bit short_timer;
+      processed = $urandom_range(0, 2) != 0;
+      if (open_events.size() >= QUEUE_DEPTH - 2) processed_closed();
+      if (processed) begin
+        processed_closed();
+        idle(4);
+        short_timer = $urandom_range(0, 3) != 0;
+        xcfg[0] = xchg_cfg($urandom_range(0, 30), -int'($urandom_range(0, 4095)),
+                           int'($urandom_range(0, 4095)));
+        evcfg[0] = random_cfg($urandom_range(0, 7) != 0, short_timer ? 9 : 0,
+                              short_timer ? 0 : 25);
+      end
+      open_event(processed, $urandom_range(0, 1) == 1, !processed, $urandom_range(0, 4) != 0);
+      if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 20));
+      words = $urandom_range(0, SEGS + 2);
+      for (int unsigned word = 0; word < words; word++) begin
+        drive(1'b0, '0, 1'b1, random_word(), $urandom_range(0, 19) != 0);
+        if ($urandom_range(0, 5) == 0) idle($urandom_range(1, 6));
+      end
+      if ($urandom_range(0, 5) != 0) send_marker(words);
+    end
+    settle();
+
+    foreach (covered[name]) $display("cover %s %0d", name, covered[name]);
+    foreach (xchg_required[n]) begin
+      if (!covered.exists(xchg_required[n])) begin
+        $error("exchange rules never reached %s", xchg_required[n]);
+        errors++;
+      end
+    end
+  endtask
+
+  string xchg_required[] = '{
+      "lower_at_limit",
+      "lower_above_limit",
+      "upper_at_limit",
+      "upper_below_limit",
+      "zero_upper",
+      "zero_never_lower",
+      "minus_one_never_upper",
+      "word_before_deadline",
+      "word_in_deadline_cycle",
+      "marker_in_deadline_cycle",
+      "timer_in_deadline_cycle",
+      "timer_before_deadline_cycle",
+      "withheld",
+      "withheld_buffered",
+      "forwarded_lower",
+      "forwarded_upper"
+  };
+
   initial begin
     #0;
     void'($urandom(seed_from_name(seed_name)));
@@ -620,6 +982,14 @@ module tb_link_input;
     link_data = '0;
     link_parity = 1'b0;
     store_rd = '0;
+    xcfg = '0;
+    withhold = '0;
+    fwd_valid = '0;
+    fwd_number = '0;
+    next_reply = REPLY_NONE;
+    next_number = 0;
+    random_replies = 1'b0;
+    edge_seen = 0;
     evcfg[0] = random_cfg(1'b1, 50, 400);
     evcfg[1] = random_cfg(1'b0, 0, 0);
 
@@ -630,6 +1000,8 @@ module tb_link_input;
 
     if (test_name == "timer_saturation") begin
       timer_saturation();
+    end else if (test_name == "exchange") begin
+      xchg_rules();
     end else begin
       link_rules();
     end
@@ -643,13 +1015,16 @@ module tb_link_input;
         errors++;
       end
     end
-    if (expected_raw.size() != 0 || expected_proj.size() != 0 || expected_close.size() != 0) begin
-      $error("outputs missing: %0d raw, %0d projected, %0d closes", expected_raw.size(),
-             expected_proj.size(), expected_close.size());
+    if (expected_raw.size() != 0 || expected_proj.size() != 0 || expected_close.size() != 0
+        || expected_edge.size() != 0 || expected_edge_close.size() != 0
+        || expected_pulse.size() != 0) begin
+      $error("outputs missing: %0d raw, %0d projected, %0d closes, %0d edge words, %0d edge closes, %0d pulses",
+             expected_raw.size(), expected_proj.size(), expected_close.size(),
+             expected_edge.size(), expected_edge_close.size(), expected_pulse.size());
       errors++;
     end
-    $display("link input: %0d closes, %0d raw words, %0d projected segments, %0d cycles",
-             close_seen, raw_seen, proj_seen, cycle);
+    $display("link input: %0d closes, %0d raw words, %0d projected segments, %0d edge words, %0d cycles",
+             close_seen, raw_seen, proj_seen, edge_seen, cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
