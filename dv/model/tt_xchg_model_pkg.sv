@@ -317,6 +317,20 @@ package tt_xchg_model_pkg;
     return out;
   endfunction
 
+  // What the output of one side did with a local word used for tracking: its forwarding number,
+  // -1 when the word was left out, which takes it out of tracking here, or -2 when the side did
+  // neither (output disabled, event not processed or word outside the band).
+  function automatic int local_fate(tt_xchg_output out, int link, int index);
+    int number = 0;
+    foreach (out.cut[n]) if (out.cut[n].link == link && out.cut[n].index == index) return -1;
+    foreach (out.lanes[link/2][b]) begin
+      if (out.lanes[link/2][b].link < 0) continue;
+      if (out.lanes[link/2][b].link == link && out.lanes[link/2][b].index == index) return number;
+      number++;
+    end
+    return -2;
+  endfunction
+
   // TRANSFORM
   typedef struct {
     int unsigned evnum;
