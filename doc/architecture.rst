@@ -592,6 +592,46 @@ keeps counting the edge words left out after the marker until the last enabled l
 only then reports ``xout_done``, so the output status in the decision is final. This costs no
 latency, because the input close waits for the same links.
 
+Link input
+~~~~~~~~~~
+
+The edge path taps the link input's own pipeline, so a word of the band costs no extra stage. The
+check stage forms the two edge marks from the raw y and the band limits of the head event's bank,
+compares the port cycle with the deadline and computes the on-time bit of a close. These are
+registered with the first projection stage and reach the collectors together with the word.
+
+=====  ===================================================================================================
+cycle  link input
+=====  ===================================================================================================
+t      word or marker at the port
+t+1    input register
+t+2    check stage: parity, marker, attribution, edge marks, deadline compare, close, raw and store writes
+t+3    ``edge`` word, deadline pulse and close to the collectors, first projection stage
+t+4    ``withhold`` or forwarding number from the collectors, second projection stage
+t+5    ``proj`` output register, ``close`` to the sequencer
+=====  ===================================================================================================
+
+The deadline is a down-counter per link. The processed ``ev_open`` loads it with ``XCHG_DEADLINE``
+of the event's bank, and because ``ev_open`` comes one cycle after the pretrigger, it is zero in the
+check-stage cycle of the word that was at the port in the deadline cycle. Every word from then on
+has the deadline flag. A marker closes in time until the counter has passed zero, and a timer
+expiry only before the counter reaches it. One counter per link is enough, because the next
+processed event opens only after every enabled link has closed the previous one. A disabled link
+can still hold the older event then, but it sends no edge word and the collector does not await
+its close.
+
+The deadline pulse is sent only by a link that is enabled in the event and has not closed it
+before the deadline cycle. Without that condition an event whose links all closed early would
+send its pulse during the collection of a later processed event and close that one at the
+deadline.
+
+The link input keeps the valid of the second projection stage itself and clears it when either
+collector withholds the word, so the word never reaches the ``proj`` register. The forwarding side
+and number are registered into ``proj.fwd`` in the same cycle. The raw word and the segment store
+are written from the check stage as before, so a withheld word is still buffered and read out.
+Until the collectors are placed in the top, the top holds the exchange settings and the replies
+at zero, and every word is tracked as in the released block.
+
 Receiver
 ~~~~~~~~
 
