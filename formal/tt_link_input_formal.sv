@@ -37,32 +37,55 @@ module tt_link_input_formal
   tt_proj_t                          proj;
   tt_stored_seg_t [MAX_CHANNELS-1:0] store_rd_data;
   tt_link_count_t                    count;
+  logic                              edge_valid;
+  logic           [            31:0] edge_word;
+  logic           [             1:0] edge_band;
+  logic                              edge_late;
+  logic                              edge_deadline;
+  logic                              edge_close_valid;
+  logic                              edge_close_ontime;
+  tt_xchg_cfg_t   [             1:0] xcfg;
   logic                              unused_outputs;
 
-  assign unused_outputs = ^{close, raw_valid, raw, proj_valid, proj, store_rd_data, count};
+  // The exchange settings and the collector replies do not reach the timers.
+  assign xcfg = '0;
+  assign unused_outputs = ^{close, raw_valid, raw, proj_valid, proj, store_rd_data, count,
+                            edge_valid, edge_word, edge_band, edge_late, edge_deadline,
+                            edge_close_valid, edge_close_ontime};
 
   tt_link_input #(
       .BUILD(BUILD),
       .LINK (LINK)
   ) u_link (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .link_valid_i   (link_valid_i),
-      .link_data_i    (link_data_i),
-      .link_parity_i  (link_parity_i),
-      .ev_open_i      (ev_open_i),
-      .ev_tag_i       (ev_tag_i),
-      .evcfg_i        (evcfg_i),
-      .now_i          (now_i),
-      .close_valid_o  (close_valid),
-      .close_o        (close),
-      .raw_valid_o    (raw_valid),
-      .raw_o          (raw),
-      .proj_valid_o   (proj_valid),
-      .proj_o         (proj),
-      .store_rd_i     (store_rd_i),
-      .store_rd_data_o(store_rd_data),
-      .count_o        (count)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .link_valid_i       (link_valid_i),
+      .link_data_i        (link_data_i),
+      .link_parity_i      (link_parity_i),
+      .ev_open_i          (ev_open_i),
+      .ev_tag_i           (ev_tag_i),
+      .evcfg_i            (evcfg_i),
+      .xcfg_i             (xcfg),
+      .now_i              (now_i),
+      .close_valid_o      (close_valid),
+      .close_o            (close),
+      .raw_valid_o        (raw_valid),
+      .raw_o              (raw),
+      .proj_valid_o       (proj_valid),
+      .proj_o             (proj),
+      .edge_valid_o       (edge_valid),
+      .edge_word_o        (edge_word),
+      .edge_band_o        (edge_band),
+      .edge_late_o        (edge_late),
+      .edge_deadline_o    (edge_deadline),
+      .edge_close_valid_o (edge_close_valid),
+      .edge_close_ontime_o(edge_close_ontime),
+      .withhold_i         (2'b00),
+      .fwd_valid_i        (2'b00),
+      .fwd_number_i       ('0),
+      .store_rd_i         (store_rd_i),
+      .store_rd_data_o    (store_rd_data),
+      .count_o            (count)
   );
 
   // LINK TIMELINE

@@ -6,43 +6,44 @@ module tt_link_input
     parameter int unsigned LINK       = 0,
     parameter int unsigned READ_PORTS = MAX_CHANNELS
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // Front-end link
-    input  logic                            link_valid_i,
-    input  logic           [          31:0] link_data_i,
-    input  logic                            link_parity_i,
+    input  logic                                        link_valid_i,
+    input  logic           [          31:0]             link_data_i,
+    input  logic                                        link_parity_i,
     // Events
-    input  logic                            ev_open_i,
-    input  tt_tag_t                         ev_tag_i,
-    input  tt_evcfg_t      [           1:0] evcfg_i,
-    input  tt_xchg_cfg_t   [           1:0] xcfg_i,
-    input  tt_time_t                        now_i,
-    output logic                            close_valid_o,
-    output tt_close_t                       close_o,
+    input  logic                                        ev_open_i,
+    input  tt_tag_t                                     ev_tag_i,
+    input  tt_evcfg_t      [           1:0]             evcfg_i,
+    input  tt_xchg_cfg_t   [           1:0]             xcfg_i,
+    input  tt_time_t                                    now_i,
+    output logic                                        close_valid_o,
+    output tt_close_t                                   close_o,
     // Raw words to the multievent buffer
-    output logic                            raw_valid_o,
-    output tt_raw_wr_t                      raw_o,
+    output logic                                        raw_valid_o,
+    output tt_raw_wr_t                                  raw_o,
     // Projected segments to the z-channel selector
-    output logic                            proj_valid_o,
-    output tt_proj_t                        proj_o,
-    // Edge words and closes to the exchange collectors, three cycles after the port
-    output logic                            edge_valid_o,
-    output logic           [          31:0] edge_word_o,
-    output logic           [           1:0] edge_band_o,          // [0] lower, [1] upper edge
-    output logic                            edge_late_o,          // at or after the deadline cycle
-    output logic                            edge_deadline_o,
-    output logic                            edge_close_valid_o,
-    output logic                            edge_close_ontime_o,
+    output logic                                        proj_valid_o,
+    output tt_proj_t                                    proj_o,
+    // Edge words with their band marks ([0] lower, [1] upper) and deadline flag, the deadline
+    // pulse and the closes, to the exchange collectors three cycles after the port
+    output logic                                        edge_valid_o,
+    output logic           [          31:0]             edge_word_o,
+    output logic           [           1:0]             edge_band_o,
+    output logic                                        edge_late_o,
+    output logic                                        edge_deadline_o,
+    output logic                                        edge_close_valid_o,
+    output logic                                        edge_close_ontime_o,
     // Collector replies per side, one cycle after the edge word
-    input  logic           [           1:0] withhold_i,
-    input  logic           [           1:0] fwd_valid_i,
-    input  logic           [1:0][XIDX_W-1:0] fwd_number_i,
+    input  logic           [           1:0]             withhold_i,
+    input  logic           [           1:0]             fwd_valid_i,
+    input  logic           [           1:0][XIDX_W-1:0] fwd_number_i,
     // Segment store read ports, one per fit pipeline, data one cycle after the address
-    input  tt_store_rd_t   [READ_PORTS-1:0] store_rd_i,
-    output tt_stored_seg_t [READ_PORTS-1:0] store_rd_data_o,
+    input  tt_store_rd_t   [READ_PORTS-1:0]             store_rd_i,
+    output tt_stored_seg_t [READ_PORTS-1:0]             store_rd_data_o,
     // Counters
-    output tt_link_count_t                  count_o
+    output tt_link_count_t                              count_o
 );
 
   localparam int unsigned SEGS = BUILD.segs_per_link;
@@ -201,16 +202,16 @@ module tt_link_input
   // counter serves the link, because the next processed event opens only after every enabled link
   // has closed the previous one.
   /* verilator lint_off UNUSEDSIGNAL */  // a link reads the band limits of its layer
-  tt_xchg_cfg_t             head_xcfg;
+  tt_xchg_cfg_t               head_xcfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     xchg_open;
-  logic     [  TIMER_W-1:0] deadline_count_q;
-  logic                     deadline_past_q;  // the deadline cycle is behind the check stage
-  logic                     deadline_wait_q;  // enabled here and not closed yet
-  logic     [   QIDX_W-1:0] deadline_qidx_q;
-  logic                     deadline_reached;
-  logic                     deadline_pulse;
-  logic                     close_ontime;
+  logic                       xchg_open;
+  logic         [TIMER_W-1:0] deadline_count_q;
+  logic                       deadline_past_q;  // the deadline cycle is behind the check stage
+  logic                       deadline_wait_q;  // enabled here and not closed yet
+  logic         [ QIDX_W-1:0] deadline_qidx_q;
+  logic                       deadline_reached;
+  logic                       deadline_pulse;
+  logic                       close_ontime;
 
   assign head_xcfg = xcfg_i[head.cfg_bank];
   assign xchg_open = ev_open_i && ev_tag_i.processed;
