@@ -514,43 +514,63 @@ and its bound, ``withhold`` and the forwarding number of each edge word, ``xout_
 output status, and counters 11 to 13. The bound of a beat is ``D_FWD`` from the model, widened to
 ``D_MAX`` in the backlog test.
 
-==================================  ====================================================================  ======
-test                                what it does                                                          review
-==================================  ====================================================================  ======
+The edge path of the link input has two testbenches. The exchange test of ``dv/unit/link_input``
+checks the edge word, its marks and deadline flag, the deadline pulse and the on-time bit of every
+close in their exact cycles against the testbench's model of the link rules, and answers each edge
+word as a collector would (withhold, or a side and forwarding number) to check ``proj`` and the raw
+words. The pair testbench (``dv/unit/xchg_link``) connects the two link inputs of layer 1 to both
+collectors at four to eight layers in one run, drives link words, markers and ``ev_open`` from a
+plan, and checks every lane beat and its bound, ``xout_done`` with the output status, counters 11
+to 13 and every projected segment of both links against the exchange model. The model's
+``local_fate`` tells for each word which side forwarded it with which number or left it out, and a
+word that was left out must be missing from ``proj`` but still be counted as a raw word.
+
+==================================  =====================================================================  ==========
+test                                what it does                                                           review
+==================================  =====================================================================  ==========
 xchg_in_clean, xchg_in_full_bands   well-formed exchange events, up to ``EDGE_SEGS`` beats per lane
-xchg_in_parity_header               bad parity on a header, and bit 12 flipped in another                 XR-10
-xchg_in_parity_data                 a data beat with bad parity closes the lane at once                  XR-10
-xchg_in_parity_marker               bad marker parity, and bit 12 flipped in a marker                     XR-10
+xchg_in_parity_header               bad parity on a header, and bit 12 flipped in another                  XR-10
+xchg_in_parity_data                 a data beat with bad parity closes the lane at once                    XR-10
+xchg_in_parity_marker               bad marker parity, and bit 12 flipped in a marker                      XR-10
 xchg_in_framing                     a header inside an open event, a stray data beat and a stray marker
 xchg_in_count, xchg_in_capacity     marker counts off by one, beats past ``EDGE_SEGS``
 xchg_in_stale_newer                 stale events (one with a parity error), newer headers, 2^23 - 1 ahead  XR-3
-xchg_in_missing                     an event the neighbour never opens, closed by a newer header and by   XR-3
+xchg_in_missing                     an event the neighbour never opens, closed by a newer header and by    XR-3
                                     the timeout
-xchg_in_xm4_timeout_cycle           a marker, a data beat and a newer header in the timeout cycle         XM-4
-xchg_in_xm2_cfg_id                  markers of another configuration                                      XM-2
-xchg_in_xm3_header_at_pretrigger    headers in the cycle of their own pretrigger                          XM-3
-xchg_in_xm5_close_behind_import     the marker right behind the last data beat, a data beat at timeout    XM-5
-xchg_in_late_legal                  markers and data as late as the timeout allows                        XR-5
+xchg_in_xm4_timeout_cycle           a marker, a data beat and a newer header in the timeout cycle          XM-4
+xchg_in_xm2_cfg_id                  markers of another configuration                                       XM-2
+xchg_in_xm3_header_at_pretrigger    headers in the cycle of their own pretrigger                           XM-3
+xchg_in_xm5_close_behind_import     the marker right behind the last data beat, a data beat at timeout     XM-5
+xchg_in_late_legal                  markers and data as late as the timeout allows                         XR-5
 xchg_in_disabled                    a disabled input, not-processed events, flagged markers
-xchg_in_neighbour_reset             the neighbour stops in mid-event, by timeout and by the next header   XR-3
-xchg_in_babbling                    the neighbour sends data beats past the timeout                       XR-5
+xchg_in_neighbour_reset             the neighbour stops in mid-event, by timeout and by the next header    XR-3
+xchg_in_babbling                    the neighbour sends data beats past the timeout                        XR-5
 xchg_in_saturation                  transforms that saturate y' and defl'
 xchg_in_reset_mid_traffic           reset in mid-event, a beat in the first cycle after it
 xchg_in_random_*                    24 events with every error at a low rate
 xchg_in_smoke                       one event with another outcome per lane, a marker in the timeout
                                     cycle and a saturating transform, against hand-worked values
 xchg_out_clean                      edge words in both bands on every link
-xchg_out_full_bands                 both links of every layer past ``EDGE_SEGS`` in the same cycles       XR-1
+xchg_out_full_bands                 both links of every layer past ``EDGE_SEGS`` in the same cycles        XR-1
 xchg_out_xm1_deadline_word          words before, in and after the deadline cycle, past ``EDGE_SEGS`` and  XM-1, XR-9
                                     after the deadline, a link open with no later word, a last marker in
                                     the deadline cycle
 xchg_out_not_processed              not-processed events three cycles apart between processed ones
 xchg_out_disabled                   every combination of the two output enables
-xchg_out_xr11_backlog               30 not-processed events between two processed ones                    XR-11
+xchg_out_xr11_backlog               30 not-processed events between two processed ones                     XR-11
 xchg_out_reset_mid_traffic          reset in mid-event, ``ev_open`` in the first cycle after it
-xchg_out_xm2_cfg_id                 markers carry a ``CFG_ID`` other than zero                            XM-2
+xchg_out_xm2_cfg_id                 markers carry a ``CFG_ID`` other than zero                             XM-2
 xchg_out_random_*                   20 events with random enables, deadlines and disabled links
-==================================  ====================================================================  ======
+link_input_exchange*                band limits at ``EDGE_LO`` and ``EDGE_HI``, y of 0 and -1 with limits
+                                    across zero, words, markers and timers in and before the deadline
+                                    cycle, a zero deadline, collector replies, random events
+xchg_link_truncation                two words of a layer in one cycle at the last forward place            XR-1
+xchg_link_deadline                  words before, in and after the deadline cycle, a last marker in the    XM-1
+                                    deadline cycle, a zero deadline
+xchg_link_disabled                  every combination of the two output enables, a disabled link
+xchg_link_not_processed             three not-processed events between two processed ones
+xchg_link_random_*                  24 events with random enables, deadlines, bands and parity errors
+==================================  =====================================================================  ==========
 
 After a reset both testbenches drop what the model expected of the events opened before it and
 compare the counters from the reset on, because the counters are reset with the block. The
