@@ -406,8 +406,8 @@ module tt_link_input
   assign edge_word_o  = {mult_pid_q, mult_padrow_q, mult_defl_q, mult_y_q};
 
   // COLLECTOR REPLY
-  // The projection keeps its own valid, so a withheld word is cleared before the output register
-  // here, in parallel with the second projection stage.
+  // The link keeps its own valid beside the second projection stage, so a withheld word is
+  // cleared before the output register.
   logic                      track_valid_q;
   tt_fwd_side_e              fwd_side;
   logic         [XIDX_W-1:0] fwd_number;

@@ -475,7 +475,7 @@ module tb_formal;
               && !ended[bank][port] && int'(arrivals[bank][port]) < DEPTH && chance(percent);
           for (int layer = 0; layer < int'(DEDUP_LAYERS); layer++) begin
             dedup_segid[size][port][layer] = '{
-                source: $urandom_range(0, 1) ? SOURCE_HALF1 : SOURCE_HALF0,
+                source: $urandom_range(0, 1) != 0 ? SOURCE_HALF1 : SOURCE_HALF0,
                 index: INDEX_W'($urandom_range(SEGS - 1))
             };
           end

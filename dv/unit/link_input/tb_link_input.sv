@@ -21,35 +21,35 @@ module tb_link_input;
   localparam int unsigned SHORT_TIMEOUT = 40;
 
   // DUT
-  logic                              clk;
-  logic                              rst_n;
-  logic                              link_valid;
-  logic           [            31:0] link_data;
-  logic                              link_parity;
-  logic                              ev_open;
-  tt_tag_t                           ev_tag;
-  tt_evcfg_t      [             1:0] evcfg;
-  tt_xchg_cfg_t   [             1:0] xcfg;
-  tt_time_t                          now;
-  logic                              close_valid;
-  tt_close_t                         close;
-  logic                              raw_valid;
-  tt_raw_wr_t                        raw;
-  logic                              proj_valid;
-  tt_proj_t                          proj;
-  tt_store_rd_t   [MAX_CHANNELS-1:0] store_rd;
-  tt_stored_seg_t [MAX_CHANNELS-1:0] store_rd_data;
-  tt_link_count_t                    link_count;
-  logic                              edge_valid;
-  logic           [            31:0] edge_word;
-  logic           [             1:0] edge_band;
-  logic                              edge_late;
-  logic                              edge_deadline;
-  logic                              edge_close_valid;
-  logic                              edge_close_ontime;
-  logic           [             1:0] withhold;
-  logic           [             1:0] fwd_valid;
-  logic           [1:0][XIDX_W-1:0]  fwd_number;
+  logic                                          clk;
+  logic                                          rst_n;
+  logic                                          link_valid;
+  logic           [            31:0]             link_data;
+  logic                                          link_parity;
+  logic                                          ev_open;
+  tt_tag_t                                       ev_tag;
+  tt_evcfg_t      [             1:0]             evcfg;
+  tt_xchg_cfg_t   [             1:0]             xcfg;
+  tt_time_t                                      now;
+  logic                                          close_valid;
+  tt_close_t                                     close;
+  logic                                          raw_valid;
+  tt_raw_wr_t                                    raw;
+  logic                                          proj_valid;
+  tt_proj_t                                      proj;
+  tt_store_rd_t   [MAX_CHANNELS-1:0]             store_rd;
+  tt_stored_seg_t [MAX_CHANNELS-1:0]             store_rd_data;
+  tt_link_count_t                                link_count;
+  logic                                          edge_valid;
+  logic           [            31:0]             edge_word;
+  logic           [             1:0]             edge_band;
+  logic                                          edge_late;
+  logic                                          edge_deadline;
+  logic                                          edge_close_valid;
+  logic                                          edge_close_ontime;
+  logic           [             1:0]             withhold;
+  logic           [             1:0]             fwd_valid;
+  logic           [             1:0][XIDX_W-1:0] fwd_number;
 
   tt_link_input #(
       .BUILD(BUILD),
@@ -142,7 +142,7 @@ module tb_link_input;
     int      accepted;
     bit      parity;
     bit      capacity;
-    int      deadline;  // port cycle of the exchange deadline
+    int      deadline;     // port cycle of the exchange deadline
   } model_event_t;
 
   // Answer of the collector stub to an edge word
@@ -154,7 +154,7 @@ module tb_link_input;
   } reply_e;
 
   typedef struct {
-    int unsigned due;  // cycle in which the output is present
+    int unsigned due;     // cycle in which the output is present
     logic [31:0] word;
     logic [1:0]  band;
     logic        late;
@@ -183,24 +183,24 @@ module tb_link_input;
     tt_close_t close;
   } expected_close_t;
 
-  model_event_t    open_events   [$];
-  expected_raw_t   expected_raw  [$];
-  expected_proj_t  expected_proj [$];
-  expected_close_t expected_close[$];
-  expected_edge_t  expected_edge [$];
+  model_event_t         open_events        [$];
+  expected_raw_t        expected_raw       [$];
+  expected_proj_t       expected_proj      [$];
+  expected_close_t      expected_close     [$];
+  expected_edge_t       expected_edge      [$];
   expected_edge_close_t expected_edge_close[$];
-  int unsigned     expected_pulse[$];
-  bit              random_replies;
-  int unsigned     edge_seen;
-  int unsigned     covered       [string];
-  tt_stored_seg_t  expected_store[2] [SEGS];
-  bit              store_written [2] [SEGS];
-  int              serial_count;
-  int unsigned     model_count   [6];
-  int unsigned     dut_count     [6];
-  int unsigned     raw_seen;
-  int unsigned     proj_seen;
-  int unsigned     close_seen;
+  int unsigned          expected_pulse     [$];
+  bit                   random_replies;
+  int unsigned          edge_seen;
+  int unsigned          covered            [string];
+  tt_stored_seg_t       expected_store     [2]      [SEGS];
+  bit                   store_written      [2]      [SEGS];
+  int                   serial_count;
+  int unsigned          model_count        [6];
+  int unsigned          dut_count          [6];
+  int unsigned          raw_seen;
+  int unsigned          proj_seen;
+  int unsigned          close_seen;
 
   function automatic int sat12(int value);
     if (value > 2047) return 2047;
@@ -266,7 +266,8 @@ module tb_link_input;
     if (now_cycle + 1 == event_state.deadline) cover_point("word_before_deadline");
     if (now_cycle == event_state.deadline) cover_point("word_in_deadline_cycle");
     if (item.reply == REPLY_WITHHOLD) cover_point("withheld");
-    if (item.reply == REPLY_WITHHOLD && event_state.tag.slot_valid) cover_point("withheld_buffered");
+    if (item.reply == REPLY_WITHHOLD && event_state.tag.slot_valid)
+      cover_point("withheld_buffered");
     if (item.reply == REPLY_LOWER) cover_point("forwarded_lower");
     if (item.reply == REPLY_UPPER) cover_point("forwarded_upper");
     return item;
@@ -392,8 +393,10 @@ module tb_link_input;
               item.serial = open_events[0].serial;
               item.proj   = project(segment, cfg, index);
               case (edge_item.reply)
-                REPLY_LOWER: item.proj.fwd = '{side: FWD_LOWER, number: XIDX_W'(edge_item.number)};
-                REPLY_UPPER: item.proj.fwd = '{side: FWD_UPPER, number: XIDX_W'(edge_item.number)};
+                REPLY_LOWER:
+                item.proj.fwd = '{side: FWD_LOWER, number: XIDX_W'(edge_item.number)};
+                REPLY_UPPER:
+                item.proj.fwd = '{side: FWD_UPPER, number: XIDX_W'(edge_item.number)};
                 default: ;
               endcase
               if (edge_item.reply != REPLY_WITHHOLD) expected_proj.push_back(item);
@@ -526,9 +529,9 @@ module tb_link_input;
       item = expected_edge.pop_front();
       if (!edge_valid || edge_word !== item.word || edge_band !== item.band
           || edge_late !== item.late) begin
-        $error("cycle %0d: edge valid %0b word %h band %b late %b, expected word %h band %b late %b",
-               cycle, edge_valid, edge_word, edge_band, edge_late, item.word, item.band,
-               item.late);
+        $error(
+            "cycle %0d: edge valid %0b word %h band %b late %b, expected word %h band %b late %b",
+            cycle, edge_valid, edge_word, edge_band, edge_late, item.word, item.band, item.late);
         errors++;
       end
       next_reply  = item.reply;
@@ -550,8 +553,8 @@ module tb_link_input;
       expected_edge_close_t item;
       item = expected_edge_close.pop_front();
       if (!edge_close_valid || (item.checked && edge_close_ontime !== item.ontime)) begin
-        $error("cycle %0d: edge close %b on time %b, expected on time %b", cycle,
-               edge_close_valid, edge_close_ontime, item.ontime);
+        $error("cycle %0d: edge close %b on time %b, expected on time %b", cycle, edge_close_valid,
+               edge_close_ontime, item.ontime);
         errors++;
       end
     end else if (edge_close_valid) begin
@@ -809,7 +812,7 @@ module tb_link_input;
 
   function automatic logic [31:0] word_at(int y);
     tt_seg_t segment;
-    segment = tt_seg_t'(random_word());
+    segment   = tt_seg_t'(random_word());
     segment.y = Y_W'(y);
     return segment;
   endfunction
@@ -842,9 +845,9 @@ module tb_link_input;
     settle();
 
     // Lower limit above zero and upper limit below it, in the other bank
-    xcfg[1] = xchg_cfg(1000, 5, -5);
+    xcfg[1]  = xchg_cfg(1000, 5, -5);
     evcfg[1] = random_cfg(1'b1, 50, 400);
-    band_y = '{0, -1, 1, 5, -5, 4, -4096 + 1};
+    band_y   = '{0, -1, 1, 5, -5, 4, -4096 + 1};
     open_event(1'b1, 1'b1, 1'b1, 1'b1);
     foreach (band_y[n]) send_y(band_y[n]);
     send_marker(band_y.size());
@@ -852,7 +855,7 @@ module tb_link_input;
 
     // Empty bands of the reset values
     xcfg[0] = xchg_cfg(1000, -4096, 4096);
-    band_y = '{-4095, 4095, 0, -1};
+    band_y  = '{-4095, 4095, 0, -1};
     open_event(1'b1, 1'b0, 1'b0, 1'b1);
     foreach (band_y[n]) send_y(band_y[n]);
     send_marker(band_y.size());
@@ -885,7 +888,7 @@ module tb_link_input;
     settle();
 
     // Zero deadline, with a word in the pretrigger cycle
-    xcfg[0] = xchg_cfg(0, -300, 300);
+    xcfg[0]  = xchg_cfg(0, -300, 300);
     evcfg[0] = random_cfg(1'b1, 50, 400);
     drive(1'b1, make_tag(1'b1, 1'b1, 1'b0, 1'b1), 1'b1, word_at(-2000), 1'b1);
     send_y(2000);
@@ -893,7 +896,7 @@ module tb_link_input;
     settle();
 
     // Disabled link and not-processed event send no edge word and no pulse
-    xcfg[0] = xchg_cfg(3, -300, 300);
+    xcfg[0]  = xchg_cfg(3, -300, 300);
     evcfg[0] = random_cfg(1'b0, 50, 400);
     open_event(1'b1, 1'b0, 1'b0, 1'b1);
     send_y(-2000);
@@ -920,8 +923,7 @@ module tb_link_input;
         short_timer = $urandom_range(0, 3) != 0;
         xcfg[0] = xchg_cfg($urandom_range(0, 30), -int'($urandom_range(0, 4095)),
                            int'($urandom_range(0, 4095)));
-        evcfg[0] = random_cfg($urandom_range(0, 7) != 0, short_timer ? 9 : 0,
-                              short_timer ? 0 : 25);
+        evcfg[0] = random_cfg($urandom_range(0, 7) != 0, short_timer ? 9 : 0, short_timer ? 0 : 25);
       end
       open_event(processed, $urandom_range(0, 1) == 1, !processed, $urandom_range(0, 4) != 0);
       if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 20));
@@ -1018,13 +1020,15 @@ module tb_link_input;
     if (expected_raw.size() != 0 || expected_proj.size() != 0 || expected_close.size() != 0
         || expected_edge.size() != 0 || expected_edge_close.size() != 0
         || expected_pulse.size() != 0) begin
-      $error("outputs missing: %0d raw, %0d projected, %0d closes, %0d edge words, %0d edge closes, %0d pulses",
-             expected_raw.size(), expected_proj.size(), expected_close.size(),
-             expected_edge.size(), expected_edge_close.size(), expected_pulse.size());
+      $error(
+          "outputs missing: %0d raw, %0d projected, %0d closes, %0d edge words, %0d edge closes, %0d pulses",
+          expected_raw.size(), expected_proj.size(), expected_close.size(), expected_edge.size(),
+          expected_edge_close.size(), expected_pulse.size());
       errors++;
     end
-    $display("link input: %0d closes, %0d raw words, %0d projected segments, %0d edge words, %0d cycles",
-             close_seen, raw_seen, proj_seen, edge_seen, cycle);
+    $display(
+        "link input: %0d closes, %0d raw words, %0d projected segments, %0d edge words, %0d cycles",
+        close_seen, raw_seen, proj_seen, edge_seen, cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

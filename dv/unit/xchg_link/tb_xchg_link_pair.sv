@@ -110,10 +110,10 @@ module tb_xchg_link_pair
   function automatic void add_word(ref plan_event_t item, input int half, longint cycle, int band,
                                    bit good = 1);
     tt_xchg_port_t word;
-    word.link   = FirstLink + half;
-    word.cycle  = cycle;
-    word.data   = make_segment($urandom_range(255), $urandom_range(15), $urandom_range(60) - 30,
-                               band_y(band));
+    word.link = FirstLink + half;
+    word.cycle = cycle;
+    word.data = make_segment($urandom_range(255), $urandom_range(15), $urandom_range(60) - 30,
+                             band_y(band));
     word.parity = good ? ~^word.data : ^word.data;
     item.port.push_back(word);
     if (cycle >= link_free[half]) link_free[half] = cycle + 1;
@@ -218,8 +218,8 @@ module tb_xchg_link_pair
       end
       "not_processed": begin
         bursty = 1;
-        item = new_event(p);
-        last = fill(item, p + 2, 4, 35);
+        item   = new_event(p);
+        last   = fill(item, p + 2, 4, 35);
         plan.push_back(item);
         p = last + 2;
         for (int n = 0; n < 3; n++) begin
@@ -238,8 +238,17 @@ module tb_xchg_link_pair
         for (int n = 0; n < 24; n++) begin
           bit processed = $urandom_range(3) != 0;
           bit heavy;
-          item = new_event(p, processed, $urandom_range(3) == 0 ? 2'($urandom_range(3)) : 2'b11,
-                           10 + $urandom_range(50));
+          item = new_event(
+              p,
+              processed,
+              $urandom_range(
+                  3
+              ) == 0 ? 2'($urandom_range(
+                  3
+              )) : 2'b11,
+              10 + $urandom_range(
+                  50)
+          );
           if ($urandom_range(7) == 0) item.link_enable = 2'($urandom_range(1, 2));
           // A burst of not-processed events keeps the settings, so that it shares the bank
           if (!processed && n > 0) begin
@@ -258,8 +267,9 @@ module tb_xchg_link_pair
           end
           if (heavy) last = fill(item, p + $urandom_range(4), Limit + 4, 45);
           else
-            last = fill(item, p + $urandom_range(4), $urandom_range(Limit + 4),
-                        10 + $urandom_range(35));
+            last = fill(
+                item, p + $urandom_range(4), $urandom_range(Limit + 4), 10 + $urandom_range(35)
+            );
           plan.push_back(item);
           p = processed ? p + Spacing + $urandom_range(40) : last + 1 + $urandom_range(3);
         end
@@ -268,8 +278,8 @@ module tb_xchg_link_pair
     endcase
     choose_banks();
     foreach (plan[n])
-    foreach (plan[n].port[k]) if (plan[n].port[k].cycle + 200 > last_cycle)
-      last_cycle = plan[n].port[k].cycle + 200;
+    foreach (plan[n].port[k])
+    if (plan[n].port[k].cycle + 200 > last_cycle) last_cycle = plan[n].port[k].cycle + 200;
   endfunction
 
   // Settings key of an event, the same key sharing a bank
@@ -405,8 +415,11 @@ module tb_xchg_link_pair
       for (int k = 0; k < a; k++) if (item.port[k].link == FirstLink) index_a++;
       for (int k = 0; k < b; k++) if (item.port[k].link == FirstLink + 1) index_b++;
       for (int s = 0; s < 2; s++)
-      if (local_fate(out[s], FirstLink, index_a) == Limit - 1 &&
-          local_fate(out[s], FirstLink + 1, index_b) == -1)
+      if (local_fate(
+              out[s], FirstLink, index_a
+          ) == Limit - 1 && local_fate(
+              out[s], FirstLink + 1, index_b
+          ) == -1)
         cover_point("tie_at_last_place");
     end
   endfunction
@@ -551,8 +564,12 @@ module tb_xchg_link_pair
     foreach (plan[n].port[k]) begin
       int half = plan[n].port[k].link - FirstLink;
       if (port_at[half].exists(plan[n].port[k].cycle))
-        fail($sformatf("test %s: two items on link %0d in cycle %0d", test_name,
-                       plan[n].port[k].link, plan[n].port[k].cycle));
+        fail($sformatf(
+             "test %s: two items on link %0d in cycle %0d",
+             test_name,
+             plan[n].port[k].link,
+             plan[n].port[k].cycle
+             ));
       port_at[half][plan[n].port[k].cycle] = plan[n].port[k];
     end
   endfunction
@@ -595,8 +612,8 @@ module tb_xchg_link_pair
       end
     end
     for (int half = 0; half < 2; half++) begin
-      link_valid[half] = port_at[half].exists(cycle);
-      link_data[half] = link_valid[half] ? port_at[half][cycle].data : 32'($urandom);
+      link_valid[half]  = port_at[half].exists(cycle);
+      link_data[half]   = link_valid[half] ? port_at[half][cycle].data : 32'($urandom);
       link_parity[half] = link_valid[half] ? port_at[half][cycle].parity : 1'($urandom);
     end
   endfunction
@@ -607,13 +624,24 @@ module tb_xchg_link_pair
       if (raw_valid[half]) raw_due[half]--;
       if (proj_valid[half]) begin
         if (proj_due[half].size() == 0)
-          fail($sformatf("test %s cycle %0d link %0d: projected segment %p, the model has none",
-                         test_name, cycle, FirstLink + half, proj[half]));
+          fail($sformatf(
+               "test %s cycle %0d link %0d: projected segment %p, the model has none",
+               test_name,
+               cycle,
+               FirstLink + half,
+               proj[half]
+               ));
         else begin
           tt_proj_t want = proj_due[half].pop_front();
           if (proj[half] !== want)
-            fail($sformatf("test %s cycle %0d link %0d: projected segment %p, expected %p",
-                           test_name, cycle, FirstLink + half, proj[half], want));
+            fail($sformatf(
+                 "test %s cycle %0d link %0d: projected segment %p, expected %p",
+                 test_name,
+                 cycle,
+                 FirstLink + half,
+                 proj[half],
+                 want
+                 ));
         end
       end
     end
@@ -622,8 +650,14 @@ module tb_xchg_link_pair
       if (xout_valid[s][layer]) begin
         expected_beat_t want;
         if (lanes_due[s][layer].size() == 0) begin
-          fail($sformatf("test %s cycle %0d side %0d lane %0d: beat %08h, the model has none",
-                         test_name, cycle, s, layer, xout_data[s][layer]));
+          fail($sformatf(
+               "test %s cycle %0d side %0d lane %0d: beat %08h, the model has none",
+               test_name,
+               cycle,
+               s,
+               layer,
+               xout_data[s][layer]
+               ));
           continue;
         end
         want = lanes_due[s][layer].pop_front();
@@ -631,22 +665,43 @@ module tb_xchg_link_pair
             xout_parity[s][layer] !== want.beat.parity)
           fail($sformatf(
                "test %s cycle %0d side %0d lane %0d event %06h: beat %08h half %0b, expected %08h %0b",
-               test_name, cycle, s, layer, want.evnum, xout_data[s][layer], xout_half[s][layer],
-               want.beat.data, want.beat.half));
+               test_name,
+               cycle,
+               s,
+               layer,
+               want.evnum,
+               xout_data[s][layer],
+               xout_half[s][layer],
+               want.beat.data,
+               want.beat.half
+               ));
         else if (cycle > want.beat.latest)
-          fail($sformatf("test %s side %0d lane %0d event %06h: beat %08h in cycle %0d, bound %0d",
-                         test_name, s, layer, want.evnum, want.beat.data, cycle,
-                         want.beat.latest));
+          fail($sformatf(
+               "test %s side %0d lane %0d event %06h: beat %08h in cycle %0d, bound %0d",
+               test_name,
+               s,
+               layer,
+               want.evnum,
+               want.beat.data,
+               cycle,
+               want.beat.latest
+               ));
       end
       if (done[s]) begin
         if (done_due[s].size() == 0)
-          fail($sformatf("test %s cycle %0d side %0d: xout_done, the model has none", test_name,
-                         cycle, s));
+          fail($sformatf(
+               "test %s cycle %0d side %0d: xout_done, the model has none", test_name, cycle, s));
         else begin
           logic [1:0] want = done_due[s].pop_front();
           if (done_status[s] !== want)
-            fail($sformatf("test %s cycle %0d side %0d: output status %02b, expected %02b",
-                           test_name, cycle, s, done_status[s], want));
+            fail($sformatf(
+                 "test %s cycle %0d side %0d: output status %02b, expected %02b",
+                 test_name,
+                 cycle,
+                 s,
+                 done_status[s],
+                 want
+                 ));
         end
       end
       dut_counters[s][0] += count_sent[s];
@@ -658,24 +713,41 @@ module tb_xchg_link_pair
   function automatic void check_end();
     for (int half = 0; half < 2; half++) begin
       if (proj_due[half].size() != 0)
-        fail($sformatf("test %s link %0d: %0d projected segments of the model never came",
-                       test_name, FirstLink + half, proj_due[half].size()));
+        fail($sformatf(
+             "test %s link %0d: %0d projected segments of the model never came",
+             test_name,
+             FirstLink + half,
+             proj_due[half].size()
+             ));
       if (raw_due[half] != 0)
-        fail($sformatf("test %s link %0d: raw words off by %0d", test_name, FirstLink + half,
-                       raw_due[half]));
+        fail($sformatf(
+             "test %s link %0d: raw words off by %0d", test_name, FirstLink + half, raw_due[half]));
     end
     for (int s = 0; s < 2; s++) begin
       for (int layer = 0; layer < LAYERS; layer++)
       if (lanes_due[s][layer].size() != 0)
-        fail($sformatf("test %s side %0d lane %0d: %0d beats never came, first %08h", test_name,
-                       s, layer, lanes_due[s][layer].size(), lanes_due[s][layer][0].beat.data));
+        fail($sformatf(
+             "test %s side %0d lane %0d: %0d beats never came, first %08h",
+             test_name,
+             s,
+             layer,
+             lanes_due[s][layer].size(),
+             lanes_due[s][layer][0].beat.data
+             ));
       if (done_due[s].size() != 0)
-        fail($sformatf("test %s side %0d: %0d xout_done pulses never came", test_name, s,
-                       done_due[s].size()));
+        fail($sformatf(
+             "test %s side %0d: %0d xout_done pulses never came", test_name, s, done_due[s].size()
+             ));
       for (int k = 0; k < 3; k++)
       if (dut_counters[s][k] != model_counters[s][k])
-        fail($sformatf("test %s side %0d: exchange counter %0d is %0d, expected %0d", test_name,
-                       s, XCNT_SENT + k, dut_counters[s][k], model_counters[s][k]));
+        fail($sformatf(
+             "test %s side %0d: exchange counter %0d is %0d, expected %0d",
+             test_name,
+             s,
+             XCNT_SENT + k,
+             dut_counters[s][k],
+             model_counters[s][k]
+             ));
     end
     foreach (required[test_name][n])
     if (!covered.exists(required[test_name][n]))
@@ -719,7 +791,7 @@ module tb_xchg_link_pair
     check_end();
     foreach (covered[name]) $display("layers %0d cover %s %0d", LAYERS, name, covered[name]);
     errors_o = errors;
-    done_o = 1;
+    done_o   = 1;
   end
 
 endmodule
