@@ -17,6 +17,7 @@ module tt_cfg_formal
     input logic                            pwrite_i,
     input logic            [         15:0] paddr_i,
     input logic            [         31:0] pwdata_i,
+    input logic                            pretrigger_i,
     input logic                            bank_acquire_i,
     input logic                            bank_release_i,
     input logic                            bank_release_bank_i,
@@ -30,17 +31,20 @@ module tt_cfg_formal
 
   localparam int unsigned USERS_W = QIDX_W + 1;
 
-  logic        [31:0] prdata;
-  logic               pready;
-  logic               pslverr;
-  tt_evcfg_t   [ 1:0] evcfg;
-  logic               active_bank;
-  logic               bank_copy;
-  tt_ctrl_t           ctrl;
-  tt_tbl_req_t        tbl_req;
+  logic            [31:0] prdata;
+  logic                   pready;
+  logic                   pslverr;
+  tt_evcfg_t       [ 1:0] evcfg;
+  logic                   active_bank;
+  logic                   bank_copy;
+  tt_ctrl_t               ctrl;
+  tt_tbl_req_t            tbl_req;
+  tt_xchg_cfg_t    [ 1:0] xcfg;
+  tt_commit_at_t          commit_at;
+  tt_evnum_valid_t        commit_late;
 
-  logic               unused_outputs;
-  assign unused_outputs = ^{prdata, pslverr, ctrl, tbl_req};
+  logic                   unused_outputs;
+  assign unused_outputs = ^{prdata, pslverr, ctrl, tbl_req, commit_late, commit_at};
 
   // Events always open on the active bank
   tt_cfg #(
@@ -66,13 +70,22 @@ module tt_cfg_formal
       .bank_release_i     (bank_release_i),
       .bank_release_bank_i(bank_release_bank_i),
       .ctrl_o             (ctrl),
+      .xcfg_o             (xcfg),
+      .commit_at_o        (commit_at),
+      .commit_due_i       (pretrigger_i && commit_at.pending),
+      .last_evnum_i       ('0),
+      .commit_late_o      (commit_late),
       .tbl_req_o          (tbl_req),
       .tbl_rsp_i          (tbl_rsp_i),
       .busy_i             (busy_i),
       .slots_free_i       (slots_free_i),
       .queue_free_i       (queue_free_i),
       .event_count_i      (event_count_i),
-      .link_count_i       (link_count_i)
+      .link_count_i       (link_count_i),
+      .xin_count_i        ('0),
+      .xout_sent_i        ('0),
+      .xout_truncated_i   ('0),
+      .xout_late_i        ('0)
   );
 
   // GHOST USER COUNTS
@@ -122,10 +135,11 @@ module tt_cfg_formal
   end
 
   // PROPERTIES
-  logic            checked_q;  // the cycle before was out of reset
-  logic            active_last_q;
-  logic      [1:0] held_last_q;
-  tt_evcfg_t [1:0] evcfg_last_q;
+  logic               checked_q;  // the cycle before was out of reset
+  logic               active_last_q;
+  logic         [1:0] held_last_q;
+  tt_evcfg_t    [1:0] evcfg_last_q;
+  tt_xchg_cfg_t [1:0] xcfg_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,11 +147,13 @@ module tt_cfg_formal
       active_last_q <= 1'b0;
       held_last_q   <= '0;
       evcfg_last_q  <= '0;
+      xcfg_last_q   <= '0;
     end else begin
       checked_q     <= 1'b1;
       active_last_q <= active_bank;
       held_last_q   <= {users_q[1] != '0 || acquire[1], users_q[0] != '0 || acquire[0]};
       evcfg_last_q  <= evcfg;
+      xcfg_last_q   <= xcfg;
     end
   end
 
@@ -165,6 +181,7 @@ module tt_cfg_formal
       for (int bank = 0; bank < 2; bank++) begin
         if (checked_q && held_last_q[bank]) begin
           assert (evcfg[bank] == evcfg_last_q[bank]);
+          assert (xcfg[bank] == xcfg_last_q[bank]);
         end
       end
     end
@@ -187,7 +204,11 @@ module tt_cfg_formal
   else $error("software write into a bank in use");
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_check
-    assert property (users_q[bank] != '0 || acquire[bank] |=> $stable(evcfg[bank]))
+    assert property (users_q[bank] != '0 || acquire[bank] |=> $stable(
+        evcfg[bank]
+    ) && $stable(
+        xcfg[bank]
+    ))
     else $error("settings of bank %0d changed while in use", bank);
   end
 `endif

@@ -54,27 +54,30 @@ module tt_event_seq_formal
     REJECTED
   } trigger_e;
 
-  logic                       busy;
-  tt_time_t                   now;
-  logic                       bank_acquire;
-  logic                       bank_acquire_bank;
-  logic                       bank_release;
-  logic                       bank_release_bank;
-  logic                       alloc_valid;
-  tt_meb_alloc_t              alloc;
-  logic            [QIDX_W:0] queue_free;
-  logic                       ev_open;
-  tt_tag_t                    ev_tag;
-  logic                       fe_start;
-  logic                       fe_be_bank;
-  logic                       fe_cfg_bank;
-  logic            [     1:0] be_cfg_bank;
-  logic                       dec_req_valid;
-  tt_dec_req_t                dec_req;
-  logic                       meb_cmd_valid;
-  tt_meb_cmd_t                meb_cmd;
-  tt_event_count_t            event_count;
-  logic                       unused_outputs;
+  logic                        busy;
+  tt_time_t                    now;
+  logic                        bank_acquire;
+  logic                        bank_acquire_bank;
+  logic                        bank_release;
+  logic                        bank_release_bank;
+  logic                        alloc_valid;
+  tt_meb_alloc_t               alloc;
+  logic            [ QIDX_W:0] queue_free;
+  logic                        ev_open;
+  tt_tag_t                     ev_tag;
+  logic                        fe_start;
+  logic                        fe_be_bank;
+  logic                        fe_cfg_bank;
+  logic            [      1:0] be_cfg_bank;
+  logic                        dec_req_valid;
+  tt_dec_req_t                 dec_req;
+  logic                        meb_cmd_valid;
+  tt_meb_cmd_t                 meb_cmd;
+  tt_event_count_t             event_count;
+  logic                        commit_due;
+  tt_evnum_valid_t             last_evnum;
+  logic            [DEPTH-1:0] late_entries;
+  logic                        unused_outputs;
 
   tt_event_seq #(
       .BUILD(BUILD)
@@ -98,6 +101,10 @@ module tt_event_seq_formal
       .bank_acquire_bank_o(bank_acquire_bank),
       .bank_release_o     (bank_release),
       .bank_release_bank_o(bank_release_bank),
+      .commit_at_i        ('0),
+      .commit_due_o       (commit_due),
+      .last_evnum_o       (last_evnum),
+      .commit_late_i      ('0),
       .slot_avail_i       (slot_avail_i),
       .slot_next_i        (slot_next_i),
       .slots_free_i       (slots_free_i),
@@ -120,6 +127,7 @@ module tt_event_seq_formal
       .dec_req_ready_i    (dec_req_ready_i),
       .dec_done_i         (dec_done_i),
       .dec_done_qidx_i    (dec_done_qidx_i),
+      .late_entries_o     (late_entries),
       .meb_cmd_valid_o    (meb_cmd_valid),
       .meb_cmd_o          (meb_cmd),
       .meb_cmd_ready_i    (meb_cmd_ready_i),
@@ -217,7 +225,7 @@ module tt_event_seq_formal
 
   assign cmd_single = u_seq.cmd_pick != '0 && (u_seq.cmd_pick & (u_seq.cmd_pick - 1'b1)) == '0;
 
-  assign unused_outputs = ^{busy, now, bank_acquire, bank_acquire_bank, bank_release,
+  assign unused_outputs = ^{commit_due, last_evnum, late_entries, busy, now, bank_acquire, bank_acquire_bank, bank_release,
       bank_release_bank, alloc_valid, alloc, queue_free, ev_tag, fe_start, fe_be_bank, fe_cfg_bank,
       be_cfg_bank, dec_req, meb_cmd_valid, meb_cmd, event_count, cmd};
 

@@ -4,50 +4,64 @@ module tt_cfg
 #(
     parameter tt_build_t BUILD = TT_BUILD_DEFAULT,
     parameter type tbl_req_t = tt_tbl_req_t,
-    parameter type tbl_rsp_t = tt_tbl_rsp_t
+    parameter type tbl_rsp_t = tt_tbl_rsp_t,
+    localparam int unsigned XOUT_INC_W = $clog2(2 * BUILD.layers + 1)  // collector counts per cycle
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
     // APB4 slave
-    input  logic                            psel_i,
-    input  logic                            penable_i,
-    input  logic                            pwrite_i,
-    input  logic            [         15:0] paddr_i,
-    input  logic            [         31:0] pwdata_i,
-    input  logic            [          3:0] pstrb_i,
-    input  logic            [          2:0] pprot_i,
-    output logic            [         31:0] prdata_o,
-    output logic                            pready_o,
-    output logic                            pslverr_o,
+    input  logic                                            psel_i,
+    input  logic                                            penable_i,
+    input  logic                                            pwrite_i,
+    input  logic            [         15:0]                 paddr_i,
+    input  logic            [         31:0]                 pwdata_i,
+    input  logic            [          3:0]                 pstrb_i,
+    input  logic            [          2:0]                 pprot_i,
+    output logic            [         31:0]                 prdata_o,
+    output logic                                            pready_o,
+    output logic                                            pslverr_o,
     // Configuration banks
-    output tt_evcfg_t       [          1:0] evcfg_o,
-    output logic                            active_bank_o,
-    output logic                            bank_copy_o,
-    input  logic                            bank_acquire_i,
-    input  logic                            bank_acquire_bank_i,
-    input  logic                            bank_release_i,
-    input  logic                            bank_release_bank_i,
-    output tt_ctrl_t                        ctrl_o,
+    output tt_evcfg_t       [          1:0]                 evcfg_o,
+    output logic                                            active_bank_o,
+    output logic                                            bank_copy_o,
+    input  logic                                            bank_acquire_i,
+    input  logic                                            bank_acquire_bank_i,
+    input  logic                                            bank_release_i,
+    input  logic                                            bank_release_bank_i,
+    output tt_ctrl_t                                        ctrl_o,
+    // Exchange settings and scheduled commit
+    output tt_xchg_cfg_t    [          1:0]                 xcfg_o,
+    output tt_commit_at_t                                   commit_at_o,
+    input  logic                                            commit_due_i,
+    input  tt_evnum_valid_t                                 last_evnum_i,
+    output tt_evnum_valid_t                                 commit_late_o,
     // Table bus
-    output tbl_req_t                        tbl_req_o,
-    input  tbl_rsp_t                        tbl_rsp_i,
+    output tbl_req_t                                        tbl_req_o,
+    input  tbl_rsp_t                                        tbl_rsp_i,
     // Status and counters
-    input  logic                            busy_i,
-    input  logic            [     SLOT_W:0] slots_free_i,
-    input  logic            [     QIDX_W:0] queue_free_i,
-    input  tt_event_count_t                 event_count_i,
-    input  tt_link_count_t  [MAX_LINKS-1:0] link_count_i
+    input  logic                                            busy_i,
+    input  logic            [     SLOT_W:0]                 slots_free_i,
+    input  logic            [     QIDX_W:0]                 queue_free_i,
+    input  tt_event_count_t                                 event_count_i,
+    input  tt_link_count_t  [MAX_LINKS-1:0]                 link_count_i,
+    input  tt_xin_count_t   [          1:0]                 xin_count_i,
+    input  logic            [          1:0][XOUT_INC_W-1:0] xout_sent_i,
+    input  logic            [          1:0][XOUT_INC_W-1:0] xout_truncated_i,
+    input  logic            [          1:0][XOUT_INC_W-1:0] xout_late_i
 );
 
   localparam int unsigned LINKS = tt_links(BUILD);
   localparam int unsigned LAYERS = BUILD.layers;
-  localparam int unsigned EVENT_COUNTERS = 12;
+  localparam int unsigned EVENT_COUNTERS = 15;
   localparam int unsigned LINK_COUNTERS = 6;
+  localparam int unsigned XCHG_COUNTERS = 15;
   localparam int unsigned USERS_W = QIDX_W + 1;
+  localparam int unsigned INCREMENT_W = TRACKS_W;
+  localparam int unsigned EDGE_SEGS = tt_edge_segs(BUILD);
 
   localparam logic [31:0] ID_VALUE = 32'h5454_5031;
   localparam logic [31:0] BUILD_VALUE = {
-    10'd0, 6'(BUILD.events), 8'(BUILD.segs_per_link - 1), 4'd0, 4'(BUILD.layers)
+    4'd0, 4'(EDGE_SEGS), 2'd0, 6'(BUILD.events), 8'(BUILD.segs_per_link - 1), 4'd0, 4'(BUILD.layers)
   };
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
   localparam logic [7:0] VERSION_MINOR = 8'd0;
@@ -64,6 +78,8 @@ module tt_cfg
   localparam logic [15:0] ADDR_FREE = 16'h0014;
   localparam logic [15:0] ADDR_CNT_CLEAR = 16'h0018;
   localparam logic [15:0] ADDR_VERSION = 16'h001C;
+  localparam logic [15:0] ADDR_COMMIT_AT = 16'h0020;
+  localparam logic [15:0] ADDR_LAST_EVNUM = 16'h0024;
 
   // Banked register addresses
   localparam logic [15:0] ADDR_CFG_ID = 16'h1000;
@@ -71,6 +87,8 @@ module tt_cfg
   localparam logic [15:0] ADDR_TIMEOUT = 16'h1008;
   localparam logic [15:0] ADDR_EVENT_LIMIT = 16'h100C;
   localparam logic [15:0] ADDR_BUDGET = 16'h1010;
+  localparam logic [15:0] ADDR_XCHG_ENABLE = 16'h1014;
+  localparam logic [15:0] ADDR_XCHG_DEADLINE = 16'h1018;
 
   typedef enum logic [1:0] {
     ACCESS_DIRECT,
@@ -95,6 +113,16 @@ module tt_cfg
     value.timeout     = TIMER_W'(256);
     value.event_limit = TIMER_W'(4096);
     value.budget      = TIME_W'(192);
+    return value;
+  endfunction
+
+  // Both inputs and outputs disabled and empty bands
+  function automatic tt_xchg_cfg_t xcfg_reset();
+    tt_xchg_cfg_t value;
+    value          = '0;
+    value.deadline = TIMER_W'(1024);
+    value.edge_lo  = {MAX_LAYERS{14'h3000}};
+    value.edge_hi  = {MAX_LAYERS{14'h1000}};
     return value;
   endfunction
 
@@ -127,12 +155,17 @@ module tt_cfg
   logic [1:0] cond_field;
   logic [2:0] link_field;
   logic [3:0] event_field;
+  logic [2:0] xform_layer;
+  logic xchg_side;
   logic layer_in_build;
   logic is_event_counter;
   logic is_proj;
   logic is_window;
   logic is_cond;
   logic is_zsel;
+  logic is_edge;
+  logic is_xform;
+  logic is_xchg_counter;
   logic is_banked_single;
   access_e access_kind;
 
@@ -144,16 +177,26 @@ module tt_cfg
   assign cond_field = addr_q[3:2];
   assign link_field = addr_q[4:2];
   assign event_field = addr_q[5:2];
+  assign xform_layer = addr_q[5:3];
+  assign xchg_side = addr_q[6];
 
   assign is_event_counter = addr_q[15:6] == 10'h001 && event_field < 4'(EVENT_COUNTERS);
   assign is_proj = addr_q[15:5] == 11'h082;
   assign is_window = addr_q[15:5] == 11'h084;
   assign is_cond = addr_q[15:7] == 9'h022 && cond_field != 2'd3;
   assign is_zsel = addr_q[15:9] == 7'h0A;
+  assign is_edge = addr_q[15:5] == 11'h083;
+  assign is_xform = addr_q[15:7] == 9'h024;
+  assign is_xchg_counter = addr_q[15:7] == 9'h006 && event_field < 4'(XCHG_COUNTERS);
   assign is_banked_single = {word_addr, 2'b00} inside {ADDR_CFG_ID, ADDR_LINK_ENABLE, ADDR_TIMEOUT,
-                                                       ADDR_EVENT_LIMIT, ADDR_BUDGET};
+                                                       ADDR_EVENT_LIMIT, ADDR_BUDGET,
+                                                       ADDR_XCHG_ENABLE, ADDR_XCHG_DEADLINE};
 
-  assign layer_in_build = is_zsel ? int'(zsel_layer) < LAYERS : int'(layer_sel) < LAYERS;
+  always_comb begin
+    if (is_zsel) layer_in_build = int'(zsel_layer) < LAYERS;
+    else if (is_xform) layer_in_build = int'(xform_layer) < LAYERS;
+    else layer_in_build = int'(layer_sel) < LAYERS;
+  end
 
   // Link counters sit at 0x0100 to 0x02FF, six words in every 32-byte group
   logic link_counter_hit;
@@ -162,11 +205,13 @@ module tt_cfg
 
   always_comb begin
     if ({word_addr, 2'b00} inside {ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_COMMIT, ADDR_THRESH,
-                                   ADDR_FREE, ADDR_CNT_CLEAR, ADDR_VERSION}) begin
+                                   ADDR_FREE, ADDR_CNT_CLEAR, ADDR_VERSION, ADDR_COMMIT_AT,
+                                   ADDR_LAST_EVNUM}) begin
       access_kind = ACCESS_DIRECT;
-    end else if (is_event_counter || link_counter_hit) begin
+    end else if (is_event_counter || link_counter_hit || is_xchg_counter) begin
       access_kind = ACCESS_DIRECT;
-    end else if (is_banked_single || is_proj || is_window || is_cond || is_zsel) begin
+    end else if (is_banked_single || is_proj || is_window || is_cond || is_zsel || is_edge
+                 || is_xform) begin
       access_kind = ACCESS_BANKED;
     end else if (addr_q[15:14] != 2'b00) begin
       // The table owner answers gaps in its range with an error
@@ -185,6 +230,7 @@ module tt_cfg
   logic copy_pending_q;
   logic [1:0][USERS_W-1:0] users_q;
   tt_evcfg_t [1:0] evcfg_q;
+  tt_xchg_cfg_t [1:0] xcfg_q;
   logic shadow;
   logic shadow_acquired;
   logic shadow_unlocked;
@@ -192,23 +238,36 @@ module tt_cfg
   logic copy;
   logic write_blocked;
 
+  // Scheduled commit
+  logic [EVNUM_W-1:0] commit_at_q;
+  logic scheduled_q;  // STATUS[4]
+  logic scheduled_any_q;
+  logic overdue_q;
+  logic late_commit_q;  // STATUS[5]
+  logic scheduled_ready;
+
   assign shadow = !active_q;
   assign shadow_acquired = bank_acquire_i && bank_acquire_bank_i == shadow;
   assign shadow_unlocked = users_q[shadow] == '0 && !shadow_acquired;
-  assign swap = commit_pending_q && !copy_pending_q && shadow_unlocked;
+  assign scheduled_ready = commit_due_i || overdue_q;
+  assign swap = (commit_pending_q || scheduled_ready) && !copy_pending_q && shadow_unlocked;
   assign copy = copy_pending_q && shadow_unlocked;
   assign write_blocked = commit_pending_q || copy_pending_q || users_q[shadow] != '0;
 
   // DIRECT REGISTERS AND COUNTERS
   tt_ctrl_t ctrl_q;
+  tt_evnum_valid_t last_evnum_q;
   logic [EVENT_COUNTERS-1:0][31:0] event_counter_q;
   logic [LINKS-1:0][LINK_COUNTERS-1:0][31:0] link_counter_q;
+  logic [1:0][XCHG_COUNTERS-1:0][31:0] xchg_counter_q;
 
   // READ MUX
   tt_evcfg_t shadow_cfg;
+  tt_xchg_cfg_t shadow_xcfg;
   logic [31:0] read_data;
 
-  assign shadow_cfg = evcfg_q[shadow];
+  assign shadow_cfg  = evcfg_q[shadow];
+  assign shadow_xcfg = xcfg_q[shadow];
 
   always_comb begin
     read_data = '0;
@@ -217,6 +276,14 @@ module tt_cfg
         if (is_event_counter) begin
           for (int n = 0; n < EVENT_COUNTERS; n++) begin
             if (event_field == 4'(n)) read_data = event_counter_q[n];
+          end
+        end else if (is_xchg_counter) begin
+          for (int side = 0; side < 2; side++) begin
+            for (int n = 0; n < XCHG_COUNTERS; n++) begin
+              if (xchg_side == 1'(side) && event_field == 4'(n)) begin
+                read_data = xchg_counter_q[side][n];
+              end
+            end
           end
         end else if (link_counter_hit) begin
           for (int link = 0; link < LINKS; link++) begin
@@ -238,6 +305,8 @@ module tt_cfg
               read_data[1] = users_q[shadow] != '0 || copy_pending_q;
               read_data[2] = commit_pending_q;
               read_data[3] = busy_i;
+              read_data[4] = scheduled_q;
+              read_data[5] = late_commit_q;
               read_data[15:8] = evcfg_q[active_q].cfg_id;
             end
             ADDR_THRESH: begin
@@ -247,6 +316,11 @@ module tt_cfg
             ADDR_FREE: begin
               read_data[5:0]  = 6'(slots_free_i);
               read_data[14:8] = 7'(queue_free_i);
+            end
+            ADDR_COMMIT_AT: read_data[23:0] = commit_at_q;
+            ADDR_LAST_EVNUM: begin
+              read_data[31]   = last_evnum_q.valid;
+              read_data[23:0] = last_evnum_q.evnum;
             end
             default: read_data = '0;
           endcase
@@ -273,6 +347,17 @@ module tt_cfg
           endcase
         end else if (is_zsel && layer_in_build) begin
           read_data[11:0] = shadow_cfg.zsel[zsel_layer][padrow_sel];
+        end else if (is_edge && layer_in_build) begin
+          read_data[13:0]  = shadow_xcfg.edge_lo[layer_sel];
+          read_data[29:16] = shadow_xcfg.edge_hi[layer_sel];
+        end else if (is_xform && layer_in_build) begin
+          if (addr_q[2]) begin
+            read_data[15:0]  = shadow_xcfg.xform_b[xchg_side][xform_layer];
+            read_data[19:16] = shadow_xcfg.xform_k[xchg_side][xform_layer];
+          end else begin
+            read_data[13:0]  = shadow_xcfg.xform_a[xchg_side][xform_layer];
+            read_data[23:16] = shadow_xcfg.xform_c[xchg_side][xform_layer];
+          end
         end else begin
           unique case ({
             word_addr, 2'b00
@@ -282,6 +367,8 @@ module tt_cfg
             ADDR_TIMEOUT: read_data[15:0] = shadow_cfg.timeout;
             ADDR_EVENT_LIMIT: read_data[15:0] = shadow_cfg.event_limit;
             ADDR_BUDGET: read_data[15:0] = shadow_cfg.budget;
+            ADDR_XCHG_ENABLE: read_data[3:0] = shadow_xcfg.enable;
+            ADDR_XCHG_DEADLINE: read_data[15:0] = shadow_xcfg.deadline;
             default: read_data = '0;
           endcase
         end
@@ -341,18 +428,56 @@ module tt_cfg
     return result;
   endfunction
 
+  function automatic tt_xchg_cfg_t write_xchg(tt_xchg_cfg_t value, logic [13:0] word,
+                                              logic [29:0] data, logic in_build);
+    tt_xchg_cfg_t result;
+    logic [2:0] layer;
+    logic side;
+    result = value;
+    layer  = word[2:0];
+    side   = word[4];
+    if (word[13:3] == 11'h083) begin
+      if (in_build) begin
+        result.edge_lo[layer] = data[13:0];
+        result.edge_hi[layer] = data[29:16];
+      end
+    end else if (word[13:5] == 9'h024) begin
+      if (in_build && word[0]) begin
+        result.xform_b[side][word[3:1]] = data[15:0];
+        result.xform_k[side][word[3:1]] = data[19:16];
+      end else if (in_build) begin
+        result.xform_a[side][word[3:1]] = data[13:0];
+        result.xform_c[side][word[3:1]] = data[23:16];
+      end
+    end else begin
+      unique case ({
+        word, 2'b00
+      })
+        ADDR_XCHG_ENABLE: result.enable = data[3:0];
+        ADDR_XCHG_DEADLINE: result.deadline = data[15:0];
+        default: ;
+      endcase
+    end
+    return result;
+  endfunction
+
   // APB STATE MACHINE
   // The first access cycle decodes the registered address. PREADY comes from the state alone.
   access_e access_q;
   logic [31:0] rdata_q;
   logic error_q;
+  logic refused_q;
   logic table_valid_q;
   logic held;
+  logic refused;
   logic table_issue;
   logic direct_write;
   logic banked_write;
 
-  assign held = write_q && write_blocked;
+  // A pending scheduled commit refuses banked writes instead of holding them, because the wait for
+  // its pretrigger has no bound. No COMMIT_AT write can arrive while a transfer waits in APB_HOLD.
+  assign refused = write_q && scheduled_q && access_kind inside {ACCESS_BANKED, ACCESS_TABLE};
+  assign held = write_q && write_blocked && !scheduled_q;
 
   always_comb begin
     table_issue = 1'b0;
@@ -369,6 +494,7 @@ module tt_cfg
       access_q      <= ACCESS_ERROR;
       rdata_q       <= '0;
       error_q       <= 1'b0;
+      refused_q     <= 1'b0;
       table_valid_q <= 1'b0;
     end else begin
       unique case (state_q)
@@ -376,9 +502,10 @@ module tt_cfg
           if (psel_i) state_q <= APB_DECODE;
         end
         APB_DECODE: begin
-          access_q <= access_kind;
-          rdata_q  <= write_q ? '0 : read_data;
-          error_q  <= access_kind == ACCESS_ERROR;
+          access_q  <= access_kind;
+          rdata_q   <= write_q ? '0 : read_data;
+          error_q   <= access_kind == ACCESS_ERROR || refused;
+          refused_q <= refused;
           if (table_issue) begin
             state_q       <= APB_TABLE;
             table_valid_q <= 1'b1;
@@ -401,7 +528,7 @@ module tt_cfg
             state_q       <= APB_DONE;
             table_valid_q <= 1'b0;
             rdata_q       <= write_q ? '0 : tbl_rsp_i.rdata;
-            error_q       <= tbl_rsp_i.error;
+            error_q       <= tbl_rsp_i.error || refused_q;
           end
         end
         default: state_q <= APB_IDLE;
@@ -415,38 +542,107 @@ module tt_cfg
   assign prdata_o = rdata_q;
   assign pslverr_o = pready_o && error_q;
   assign direct_write = pready_o && write_q && access_q == ACCESS_DIRECT;
-  assign banked_write = pready_o && write_q && access_q == ACCESS_BANKED;
+  assign banked_write = pready_o && write_q && access_q == ACCESS_BANKED && !refused_q;
 
   // TABLE BUS
+  // A refused table write goes out as a read, so it keeps the timing of a table access.
   always_comb begin
     tbl_req_o       = '0;
     tbl_req_o.valid = table_valid_q;
-    tbl_req_o.write = write_q;
+    tbl_req_o.write = write_q && !refused_q;
     tbl_req_o.addr  = addr_q;
     tbl_req_o.wdata = wdata_q;
   end
 
   // COMMIT AND BANKS
   logic commit_write;
+  logic commit_at_write;
+  logic late_write;
+  logic late_locked;
 
   assign commit_write = direct_write && {word_addr, 2'b00} == ADDR_COMMIT && wdata_q[0];
+  assign commit_at_write = direct_write && {word_addr, 2'b00} == ADDR_COMMIT_AT;
+
+  // A pretrigger at the port in the access cycle already counts in last_evnum_i
+  assign late_write = commit_at_write && last_evnum_i.valid && tt_evnum_at_or_after(
+      last_evnum_i.evnum, wdata_q[EVNUM_W-1:0]
+  );
+
+  // A write of COMMIT or COMMIT_AT in the cycle of a due pretrigger replaces the scheduled commit
+  // before it is found late, but an unlocked swap in that cycle still goes ahead.
+  assign late_locked = commit_due_i && !swap && !overdue_q && !scheduled_any_q && !commit_write
+      && !commit_at_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q         <= 1'b0;
       commit_pending_q <= 1'b0;
       copy_pending_q   <= 1'b0;
+      commit_at_q      <= '0;
+      scheduled_q      <= 1'b0;
+      scheduled_any_q  <= 1'b0;
+      overdue_q        <= 1'b0;
+      late_commit_q    <= 1'b0;
     end else begin
       if (swap) begin
         active_q         <= !active_q;
         commit_pending_q <= 1'b0;
         copy_pending_q   <= 1'b1;
+        scheduled_q      <= 1'b0;
+        scheduled_any_q  <= 1'b0;
+        overdue_q        <= 1'b0;
       end else if (copy) begin
         copy_pending_q <= 1'b0;
       end
+      if (commit_due_i && !swap) begin
+        overdue_q <= 1'b1;
+      end
+      if (late_locked) begin
+        late_commit_q <= 1'b1;
+      end
+
+      // Each request cancels a pending request of the other kind
       if (commit_write) begin
         commit_pending_q <= 1'b1;
+        scheduled_q      <= 1'b0;
+        scheduled_any_q  <= 1'b0;
+        overdue_q        <= 1'b0;
+        late_commit_q    <= 1'b0;
       end
+      if (commit_at_write) begin
+        commit_pending_q <= 1'b0;
+        commit_at_q      <= wdata_q[EVNUM_W-1:0];
+        scheduled_q      <= 1'b1;
+        scheduled_any_q  <= late_write;
+        overdue_q        <= 1'b0;
+        late_commit_q    <= late_write;
+      end
+    end
+  end
+
+  // The sequencer flags every queued event that the late write leaves on the old bank
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_late_o <= '0;
+    end else begin
+      commit_late_o.valid <= late_write;
+      commit_late_o.evnum <= wdata_q[EVNUM_W-1:0];
+    end
+  end
+
+  always_comb begin
+    commit_at_o         = '0;
+    commit_at_o.pending = scheduled_q;
+    commit_at_o.any     = scheduled_any_q;
+    commit_at_o.overdue = overdue_q;
+    commit_at_o.evnum   = commit_at_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_evnum_q <= '0;
+    end else begin
+      last_evnum_q <= last_evnum_i;
     end
   end
 
@@ -479,7 +675,19 @@ module tt_cfg
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xcfg_q[0] <= xcfg_reset();
+      xcfg_q[1] <= xcfg_reset();
+    end else if (copy) begin
+      xcfg_q[shadow] <= xcfg_q[active_q];
+    end else if (banked_write) begin
+      xcfg_q[shadow] <= write_xchg(xcfg_q[shadow], word_addr, wdata_q[29:0], layer_in_build);
+    end
+  end
+
   assign evcfg_o = evcfg_q;
+  assign xcfg_o = xcfg_q;
   assign active_bank_o = active_q;
   assign bank_copy_o = copy;
 
@@ -498,24 +706,27 @@ module tt_cfg
 
   // COUNTERS
   logic counter_clear;
-  logic [EVENT_COUNTERS-1:0][USERS_W-1:0] event_increment;
+  logic [EVENT_COUNTERS-1:0][INCREMENT_W-1:0] event_increment;
 
   assign counter_clear = direct_write && {word_addr, 2'b00} == ADDR_CNT_CLEAR && wdata_q[0];
 
   always_comb begin
     event_increment     = '0;
-    event_increment[0]  = USERS_W'(event_count_i.pretrigger);
-    event_increment[1]  = USERS_W'(event_count_i.not_processed);
-    event_increment[2]  = USERS_W'(event_count_i.overflow);
-    event_increment[3]  = event_count_i.lost_l1;
-    event_increment[4]  = event_count_i.lost_l2;
-    event_increment[5]  = USERS_W'(event_count_i.stray_l1);
-    event_increment[6]  = USERS_W'(event_count_i.stray_l2);
-    event_increment[7]  = USERS_W'(event_count_i.late);
-    event_increment[8]  = USERS_W'(event_count_i.trigger);
-    event_increment[9]  = USERS_W'(event_count_i.merger_drop);
-    event_increment[10] = USERS_W'(event_count_i.readout);
-    event_increment[11] = USERS_W'(event_count_i.queue_full);
+    event_increment[0]  = INCREMENT_W'(event_count_i.pretrigger);
+    event_increment[1]  = INCREMENT_W'(event_count_i.not_processed);
+    event_increment[2]  = INCREMENT_W'(event_count_i.overflow);
+    event_increment[3]  = INCREMENT_W'(event_count_i.lost_l1);
+    event_increment[4]  = INCREMENT_W'(event_count_i.lost_l2);
+    event_increment[5]  = INCREMENT_W'(event_count_i.stray_l1);
+    event_increment[6]  = INCREMENT_W'(event_count_i.stray_l2);
+    event_increment[7]  = INCREMENT_W'(event_count_i.late);
+    event_increment[8]  = INCREMENT_W'(event_count_i.trigger);
+    event_increment[9]  = INCREMENT_W'(event_count_i.merger_drop);
+    event_increment[10] = INCREMENT_W'(event_count_i.readout);
+    event_increment[11] = INCREMENT_W'(event_count_i.queue_full);
+    event_increment[12] = event_count_i.ceded;
+    event_increment[13] = INCREMENT_W'(late_locked || late_write);
+    event_increment[14] = INCREMENT_W'(event_count_i.xchg_error);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -550,6 +761,42 @@ module tt_cfg
       end else begin
         for (int n = 0; n < LINK_COUNTERS; n++) begin
           link_counter_q[link][n] <= link_counter_q[link][n] + 32'(increment[n]);
+        end
+      end
+    end
+  end
+
+  // Exchange counters 0 to 10 and 14 count the input of a side, 11 to 13 its output
+  for (genvar side = 0; side < 2; side++) begin : g_xchg_counters
+    logic [XCHG_COUNTERS-1:0][XCNT_INC_W:0] increment;
+
+    always_comb begin
+      increment     = '0;
+      increment[0]  = (XCNT_INC_W + 1)'(xin_count_i[side].received);
+      increment[1]  = (XCNT_INC_W + 1)'(xin_count_i[side].parity);
+      increment[2]  = (XCNT_INC_W + 1)'(xin_count_i[side].framing);
+      increment[3]  = (XCNT_INC_W + 1)'(xin_count_i[side].count);
+      increment[4]  = (XCNT_INC_W + 1)'(xin_count_i[side].capacity);
+      increment[5]  = (XCNT_INC_W + 1)'(xin_count_i[side].stale);
+      increment[6]  = (XCNT_INC_W + 1)'(xin_count_i[side].newer);
+      increment[7]  = (XCNT_INC_W + 1)'(xin_count_i[side].unawaited);
+      increment[8]  = (XCNT_INC_W + 1)'(xin_count_i[side].missing);
+      increment[9]  = (XCNT_INC_W + 1)'(xin_count_i[side].timeout);
+      increment[10] = (XCNT_INC_W + 1)'(xin_count_i[side].saturated);
+      increment[11] = (XCNT_INC_W + 1)'(xout_sent_i[side]);
+      increment[12] = (XCNT_INC_W + 1)'(xout_truncated_i[side]);
+      increment[13] = (XCNT_INC_W + 1)'(xout_late_i[side]);
+      increment[14] = (XCNT_INC_W + 1)'(xin_count_i[side].mismatch);
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        xchg_counter_q[side] <= '0;
+      end else if (counter_clear) begin
+        xchg_counter_q[side] <= '0;
+      end else begin
+        for (int n = 0; n < XCHG_COUNTERS; n++) begin
+          xchg_counter_q[side][n] <= xchg_counter_q[side][n] + 32'(increment[n]);
         end
       end
     end
@@ -597,5 +844,17 @@ module tt_cfg
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bank_acquire_i && !copy_pending_q |-> bank_acquire_bank_i == active_q)
   else $error("event opened on the shadow bank");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_due_i |-> scheduled_q)
+  else $error("pretrigger due without a scheduled commit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_pending_q && scheduled_q))
+  else $error("immediate and scheduled commit pending together");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overdue_q |-> scheduled_q)
+  else $error("overdue without a scheduled commit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == APB_HOLD |-> !scheduled_q)
+  else $error("write held while a scheduled commit is pending");
 
 endmodule

@@ -2,38 +2,43 @@
 module tt_decision
   import tt_pkg::*;
 #(
-    parameter  tt_build_t   BUILD = TT_BUILD_DEFAULT,
-    localparam int unsigned SLOTS = tt_cand_slots(BUILD),
-    localparam int unsigned PORTS = tt_ports(BUILD)
+    parameter  tt_build_t   BUILD       = TT_BUILD_DEFAULT,
+    localparam int unsigned SLOTS       = tt_cand_slots(BUILD),
+    localparam int unsigned PORTS       = tt_ports(BUILD),
+    localparam int unsigned QUEUE_DEPTH = tt_queue_depth(BUILD)
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            ev_open_i,
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic                                                ev_open_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the queue entry and buffer slot are not needed here
-    input  tt_tag_t                                         ev_tag_i,
+    input  tt_tag_t                                             ev_tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                            dec_req_valid_i,
-    input  tt_dec_req_t                                     dec_req_i,
-    output logic                                            dec_req_ready_o,
-    input  logic        [  PORTS-1:0]                       res_valid_i,
-    input  tt_fit_res_t [  PORTS-1:0]                       res_i,
-    input  logic        [        1:0][SLOTS-1:0]            live_i,
-    input  logic        [        1:0][SLOTS-1:0][GEN_W-1:0] gen_i,
-    input  logic        [        1:0]                       final_i,
-    input  tt_evcfg_t   [        1:0]                       evcfg_i,
-    input  tt_time_t                                        now_i,
-    output logic                                            contrib_valid_o,
-    output tt_contrib_t                                     contrib_o,
-    output logic                                            dec_done_o,
-    output logic        [ QIDX_W-1:0]                       dec_done_qidx_o,
-    output logic                                            fmt_valid_o,
-    output tt_fmt_req_t                                     fmt_o,
-    input  logic                                            fmt_ready_i,
-    input  logic                                            rec_rd_bank_i,
-    input  logic        [CSLOT_W-1:0]                       rec_rd_slot_i,
-    output tt_record_t                                      rec_rd_o,
-    output logic                                            late_o,
-    output logic                                            trigger_o
+    input  logic                                                dec_req_valid_i,
+    input  tt_dec_req_t                                         dec_req_i,
+    output logic                                                dec_req_ready_o,
+    // Exchange faults of the request, and the entries left on the old bank by a late commit
+    input  logic                                                xchg_fault_i,
+    input  logic        [QUEUE_DEPTH-1:0]                       late_entries_i,
+    input  logic        [      PORTS-1:0]                       res_valid_i,
+    input  tt_fit_res_t [      PORTS-1:0]                       res_i,
+    input  logic        [            1:0][SLOTS-1:0]            live_i,
+    input  logic        [            1:0][SLOTS-1:0][GEN_W-1:0] gen_i,
+    input  logic        [            1:0]                       final_i,
+    input  tt_evcfg_t   [            1:0]                       evcfg_i,
+    input  tt_time_t                                            now_i,
+    output logic                                                contrib_valid_o,
+    output tt_contrib_t                                         contrib_o,
+    output logic                                                dec_done_o,
+    output logic        [     QIDX_W-1:0]                       dec_done_qidx_o,
+    output logic                                                fmt_valid_o,
+    output tt_fmt_req_t                                         fmt_o,
+    input  logic                                                fmt_ready_i,
+    input  logic                                                rec_rd_bank_i,
+    input  logic        [    CSLOT_W-1:0]                       rec_rd_slot_i,
+    output tt_record_t                                          rec_rd_o,
+    output logic                                                late_o,
+    output logic                                                trigger_o,
+    output logic                                                xchg_error_o
 );
 
   localparam int unsigned CountWidth = $clog2(SLOTS + 1);
@@ -283,6 +288,8 @@ module tt_decision
   tt_count_t   [NUM_CONDITIONS-1:0] second_q;
   tt_count_t                        survivors1_q;
   tt_count_t                        survivors2_q;
+  logic                             fault1_q;
+  logic                             fault2_q;
 
   assign dec_req_ready_o = !busy_q && (!dec_req_i.processed || counts_ready);
   assign accept = dec_req_valid_i && dec_req_ready_o;
@@ -312,6 +319,7 @@ module tt_decision
         second_q[k] <= dec_req_i.processed ? count[NUM_CONDITIONS+k] : '0;
       end
       survivors1_q <= dec_req_i.processed ? count[SurvivorCount] : '0;
+      fault1_q     <= xchg_fault_i;
     end
   end
 
@@ -338,6 +346,7 @@ module tt_decision
       req2_q       <= req1_q;
       raw_q        <= raw_d;
       survivors2_q <= survivors1_q;
+      fault2_q     <= fault1_q;
       elapsed_q    <= now_i - req1_q.last_time;
     end
   end
@@ -347,6 +356,7 @@ module tt_decision
   logic          [NUM_CONDITIONS-1:0][15:0] prescale_count_q;
   logic          [NUM_CONDITIONS-1:0]       prescaled;
   logic                                     late;
+  logic                                     xchg_error;
   tt_contrib_t                              word;
 
   assign req2_cond = evcfg_i[req2_q.cfg_bank].cond;
@@ -377,6 +387,12 @@ module tt_decision
     end
   end
 
+  // The late commit flag is read from the queue entry one cycle before the word leaves, because a
+  // late COMMIT_AT write can set it after the request was taken.
+  assign xchg_error = req2_q.processed && (fault2_q || late_entries_i[req2_q.qidx[$clog2(
+      QUEUE_DEPTH
+  )-1:0]]);
+
   always_comb begin
     word               = '0;
     word.evnum         = req2_q.evnum;
@@ -389,6 +405,7 @@ module tt_decision
     word.timeout       = req2_q.timeout;
     word.overflow      = !req2_q.slot_valid;
     word.not_processed = !req2_q.processed;
+    word.xchg_error    = xchg_error;
     word.tracks        = 32'(survivors2_q) > 255 ? 8'd255 : 8'(survivors2_q);
   end
 
@@ -399,12 +416,14 @@ module tt_decision
       dec_done_o      <= 1'b0;
       late_o          <= 1'b0;
       trigger_o       <= 1'b0;
+      xchg_error_o    <= 1'b0;
       fmt_valid_o     <= 1'b0;
     end else begin
       contrib_valid_o <= stage2_valid_q;
       dec_done_o      <= stage2_valid_q;
       late_o          <= stage2_valid_q && word.late;
       trigger_o       <= stage2_valid_q && word.trigger;
+      xchg_error_o    <= stage2_valid_q && word.xchg_error;
       if (stage2_valid_q) begin
         fmt_valid_o <= 1'b1;
       end else if (fmt_ready_i) begin

@@ -2,64 +2,72 @@
 module tt_event_seq
   import tt_pkg::*;
 #(
-    parameter  tt_build_t   BUILD = TT_BUILD_DEFAULT,
-    localparam int unsigned LINKS = tt_links(BUILD)
+    parameter  tt_build_t   BUILD       = TT_BUILD_DEFAULT,
+    localparam int unsigned LINKS       = tt_links(BUILD),
+    localparam int unsigned QUEUE_DEPTH = tt_queue_depth(BUILD)
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
     // Trigger sequence
-    input  logic                          pretrigger_i,
-    input  logic            [EVNUM_W-1:0] pretrigger_evnum_i,
-    input  logic                          l1a_i,
-    input  logic                          l1r_i,
-    input  logic            [EVNUM_W-1:0] l1_evnum_i,
-    input  logic                          l2a_i,
-    input  logic                          l2r_i,
-    input  logic            [EVNUM_W-1:0] l2_evnum_i,
-    output logic                          busy_o,
-    output tt_time_t                      now_o,
+    input  logic                              pretrigger_i,
+    input  logic            [    EVNUM_W-1:0] pretrigger_evnum_i,
+    input  logic                              l1a_i,
+    input  logic                              l1r_i,
+    input  logic            [    EVNUM_W-1:0] l1_evnum_i,
+    input  logic                              l2a_i,
+    input  logic                              l2r_i,
+    input  logic            [    EVNUM_W-1:0] l2_evnum_i,
+    output logic                              busy_o,
+    output tt_time_t                          now_o,
     // Configuration
-    input  tt_ctrl_t                      ctrl_i,
-    input  logic                          active_bank_i,
-    input  tt_evcfg_t       [        1:0] evcfg_i,
-    output logic                          bank_acquire_o,
-    output logic                          bank_acquire_bank_o,
-    output logic                          bank_release_o,
-    output logic                          bank_release_bank_o,
+    input  tt_ctrl_t                          ctrl_i,
+    input  logic                              active_bank_i,
+    input  tt_evcfg_t       [            1:0] evcfg_i,
+    output logic                              bank_acquire_o,
+    output logic                              bank_acquire_bank_o,
+    output logic                              bank_release_o,
+    output logic                              bank_release_bank_o,
+    // Scheduled commit
+    input  tt_commit_at_t                     commit_at_i,
+    output logic                              commit_due_o,
+    output tt_evnum_valid_t                   last_evnum_o,
+    input  tt_evnum_valid_t                   commit_late_i,
     // Buffer slots
-    input  logic                          slot_avail_i,
-    input  logic            [ SLOT_W-1:0] slot_next_i,
-    input  logic            [   SLOT_W:0] slots_free_i,
-    output logic                          alloc_valid_o,
-    output tt_meb_alloc_t                 alloc_o,
-    output logic            [   QIDX_W:0] queue_free_o,
+    input  logic                              slot_avail_i,
+    input  logic            [     SLOT_W-1:0] slot_next_i,
+    input  logic            [       SLOT_W:0] slots_free_i,
+    output logic                              alloc_valid_o,
+    output tt_meb_alloc_t                     alloc_o,
+    output logic            [       QIDX_W:0] queue_free_o,
     // Event open broadcast
-    output logic                          ev_open_o,
-    output tt_tag_t                       ev_tag_o,
+    output logic                              ev_open_o,
+    output tt_tag_t                           ev_tag_o,
     // Link closes
-    input  logic            [  LINKS-1:0] close_valid_i,
-    input  tt_close_t       [  LINKS-1:0] close_i,
+    input  logic            [      LINKS-1:0] close_valid_i,
+    input  tt_close_t       [      LINKS-1:0] close_i,
     // Front end
-    output logic                          fe_start_o,
-    output logic                          fe_be_bank_o,
-    output logic                          fe_cfg_bank_o,
-    input  logic                          fe_done_i,
+    output logic                              fe_start_o,
+    output logic                              fe_be_bank_o,
+    output logic                              fe_cfg_bank_o,
+    input  logic                              fe_done_i,
     // Back end
-    output logic            [        1:0] be_cfg_bank_o,
-    input  logic                          be_release_i,
-    input  logic                          be_release_bank_i,
+    output logic            [            1:0] be_cfg_bank_o,
+    input  logic                              be_release_i,
+    input  logic                              be_release_bank_i,
     // Decision requests in event order
-    output logic                          dec_req_valid_o,
-    output tt_dec_req_t                   dec_req_o,
-    input  logic                          dec_req_ready_i,
-    input  logic                          dec_done_i,
-    input  logic            [ QIDX_W-1:0] dec_done_qidx_i,
+    output logic                              dec_req_valid_o,
+    output tt_dec_req_t                       dec_req_o,
+    input  logic                              dec_req_ready_i,
+    input  logic                              dec_done_i,
+    input  logic            [     QIDX_W-1:0] dec_done_qidx_i,
+    // Entries left on the old bank by a late scheduled commit
+    output logic            [QUEUE_DEPTH-1:0] late_entries_o,
     // Buffer commands
-    output logic                          meb_cmd_valid_o,
-    output tt_meb_cmd_t                   meb_cmd_o,
-    input  logic                          meb_cmd_ready_i,
+    output logic                              meb_cmd_valid_o,
+    output tt_meb_cmd_t                       meb_cmd_o,
+    input  logic                              meb_cmd_ready_i,
     // Counters
-    output tt_event_count_t               event_count_o
+    output tt_event_count_t                   event_count_o
 );
 
   localparam int unsigned DEPTH = tt_queue_depth(BUILD);
@@ -144,6 +152,32 @@ module tt_event_seq
     l2_evnum_q  <= l2_evnum_i;
   end
 
+  // SCHEDULED COMMIT
+  // The compare runs on the port, so that the swap lands in the cycle of the pretrigger and its
+  // event already takes the new bank. Dropped pretriggers count as well.
+  logic               last_valid_q;
+  logic [EVNUM_W-1:0] last_evnum_q;
+
+  assign commit_due_o = pretrigger_i && commit_at_i.pending
+      && (commit_at_i.any || tt_evnum_at_or_after(
+      pretrigger_evnum_i, commit_at_i.evnum
+  ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_evnum_q <= '0;
+    end else if (pretrigger_i) begin
+      last_valid_q <= 1'b1;
+      last_evnum_q <= pretrigger_evnum_i;
+    end
+  end
+
+  always_comb begin
+    last_evnum_o.valid = pretrigger_i || last_valid_q;
+    last_evnum_o.evnum = pretrigger_i ? pretrigger_evnum_i : last_evnum_q;
+  end
+
   // QUEUE STATE
   logic           [    PTR_W-1:0] head_q;
   tt_entry_mask_t                 from_head_q;
@@ -167,6 +201,7 @@ module tt_event_seq
   logic           [   SLOT_W-1:0] slot_q        [DEPTH];
   tt_entry_mask_t                 link_error_q;
   tt_entry_mask_t                 timeout_q;
+  tt_entry_mask_t                 late_q;
   tt_time_t                       last_time_q   [DEPTH];
   logic           [SUMMARY_W-1:0] summary_q     [DEPTH];
 
@@ -450,12 +485,23 @@ module tt_event_seq
     logic timeout_set;
     logic time_set;
     tt_time_t time_value;
+    logic late_open;
+    logic late_set;
 
     assign opened = open_event && tail_q == INDEX;
     assign retired = retire && head_q == INDEX;
     assign l1_accepted = l1_request[entry] && l1_match_accept_q;
     assign l2_accepted = l2_request[entry] && l2_match_accept_q;
     assign rejected = (l1_taken[entry] && !l1_accepted) || (l2_taken[entry] && !l2_accepted);
+
+    // An entry opened in the cycle of the late pulse was pretriggered in the access cycle
+    assign late_open = processed && (commit_at_i.overdue || commit_late_i.valid
+        && tt_evnum_at_or_after(
+        pre_evnum_q, commit_late_i.evnum
+    ));
+    assign late_set = commit_late_i.valid && processed_q[entry] && tt_evnum_at_or_after(
+        evnum_q[entry], commit_late_i.evnum
+    );
 
     // Closes of this entry, folded over the links
     always_comb begin
@@ -489,6 +535,7 @@ module tt_event_seq
         released_q[entry]    <= 1'b0;
         cmd_pending_q[entry] <= 1'b0;
         cmd_op_q[entry]      <= MEB_FREE;
+        late_q[entry]        <= 1'b0;
       end else if (opened) begin
         valid_q[entry]       <= 1'b1;
         trig_q[entry]        <= TRIG_WAIT_L1;
@@ -497,10 +544,14 @@ module tt_event_seq
         dec_done_q[entry]    <= 1'b0;
         released_q[entry]    <= 1'b0;
         cmd_pending_q[entry] <= 1'b0;
+        late_q[entry]        <= late_open;
       end else if (retired) begin
         valid_q[entry] <= 1'b0;
       end else begin
         closed_q[entry] <= closed_q[entry] | closing;
+        if (late_set) begin
+          late_q[entry] <= 1'b1;
+        end
         if (dec_take && dec_ptr_q == INDEX) begin
           requested_q[entry] <= 1'b1;
         end
@@ -615,7 +666,8 @@ module tt_event_seq
     end
   end
 
-  assign queue_free_o = FULL - count_q;
+  assign queue_free_o   = FULL - count_q;
+  assign late_entries_o = late_q;
 
   // COUNTERS
   // Lost events are counted one cycle after the match to keep the population count off the match
@@ -694,6 +746,9 @@ module tt_event_seq
 
   assert property (fe_start_o |=> !fe_start_o)
   else $error("front-end start longer than one cycle");
+
+  assert property ((late_q & ~processed_q & valid_q) == '0)
+  else $error("late commit flag on an event that was not processed");
 
   for (genvar link = 0; link < LINKS; link++) begin : g_close_check
     assert property (close_valid_i[link] |-> valid_q[PTR_W'(close_i[link].qidx)]

@@ -266,7 +266,8 @@ package tt_pkg;
   // CONTRIBUTION WORD
   typedef struct packed {
     logic [7:0]                tracks;         // survivors, saturating at 255
-    logic [1:0]                reserved;
+    logic                      reserved;
+    logic                      xchg_error;
     logic                      not_processed;
     logic                      overflow;
     logic                      timeout;
@@ -351,6 +352,8 @@ package tt_pkg;
     logic merger_drop;
     logic readout;
     logic queue_full;  // pretrigger dropped on a full event queue
+    logic [TRACKS_W-1:0] ceded;  // tracks ceded to a neighbour in this cycle
+    logic xchg_error;  // contribution word with xchg_error
   } tt_event_count_t;
 
   typedef struct packed {
@@ -536,6 +539,27 @@ package tt_pkg;
     logic [XCNT_INC_W-1:0] saturated;
     logic [XCNT_INC_W-1:0] mismatch;   // configuration mismatches
   } tt_xin_count_t;
+
+  // SCHEDULED COMMIT
+  typedef struct packed {
+    logic               pending;  // a COMMIT_AT write waits for its pretrigger
+    logic               any;      // the write was late, so the next pretrigger is due
+    logic               overdue;  // the pretrigger has passed and the swap waits for the unlock
+    logic [EVNUM_W-1:0] evnum;
+  } tt_commit_at_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [EVNUM_W-1:0] evnum;
+  } tt_evnum_valid_t;
+
+  // Event numbers wrap, so a number is at or after another within half the range
+  function automatic logic tt_evnum_at_or_after(logic [EVNUM_W-1:0] number,
+                                                logic [EVNUM_W-1:0] reference);
+    logic [EVNUM_W-1:0] difference;
+    difference = number - reference;
+    return !difference[EVNUM_W-1];
+  endfunction
 
   // ARITHMETIC HELPERS
   function automatic logic signed [15:0] tt_sat16(logic signed [63:0] value);

@@ -61,6 +61,7 @@ module tt_top
   localparam int unsigned PORTS = tt_ports(BUILD);
   localparam int unsigned SLOTS = tt_cand_slots(BUILD);
   localparam int unsigned DEPTH = tt_stream_depth(BUILD);
+  localparam int unsigned QUEUE_DEPTH = tt_queue_depth(BUILD);
 
   // RESET
   logic rst_sync_n;
@@ -87,6 +88,10 @@ module tt_top
   tt_link_count_t [MAX_LINKS-1:0] link_count;
   logic [SLOT_W:0] slots_free;
   logic [QIDX_W:0] queue_free;
+  tt_commit_at_t commit_at;
+  logic commit_due;
+  tt_evnum_valid_t last_evnum;
+  tt_evnum_valid_t commit_late;
 
   tt_cfg #(
       .BUILD    (BUILD),
@@ -113,13 +118,24 @@ module tt_top
       .bank_release_i     (bank_release),
       .bank_release_bank_i(bank_release_bank),
       .ctrl_o             (ctrl),
+      /* verilator lint_off PINCONNECTEMPTY */  // the exchange units are not instantiated yet
+      .xcfg_o             (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .commit_at_o        (commit_at),
+      .commit_due_i       (commit_due),
+      .last_evnum_i       (last_evnum),
+      .commit_late_o      (commit_late),
       .tbl_req_o          (tbl_req),
       .tbl_rsp_i          (tbl_rsp),
       .busy_i             (busy_o),
       .slots_free_i       (slots_free),
       .queue_free_i       (queue_free),
       .event_count_i      (event_count),
-      .link_count_i       (link_count)
+      .link_count_i       (link_count),
+      .xin_count_i        ('0),
+      .xout_sent_i        ('0),
+      .xout_truncated_i   ('0),
+      .xout_late_i        ('0)
   );
 
   // EVENT SEQUENCER
@@ -147,6 +163,7 @@ module tt_top
   logic meb_cmd_valid;
   tt_meb_cmd_t meb_cmd;
   logic meb_cmd_ready;
+  logic [QUEUE_DEPTH-1:0] late_entries;
 
   tt_event_seq #(
       .BUILD(BUILD)
@@ -170,6 +187,10 @@ module tt_top
       .bank_acquire_bank_o(bank_acquire_bank),
       .bank_release_o     (bank_release),
       .bank_release_bank_o(bank_release_bank),
+      .commit_at_i        (commit_at),
+      .commit_due_o       (commit_due),
+      .last_evnum_o       (last_evnum),
+      .commit_late_i      (commit_late),
       .slot_avail_i       (slot_avail),
       .slot_next_i        (slot_next),
       .slots_free_i       (slots_free),
@@ -192,6 +213,7 @@ module tt_top
       .dec_req_ready_i    (dec_req_ready),
       .dec_done_i         (dec_done),
       .dec_done_qidx_i    (dec_done_qidx),
+      .late_entries_o     (late_entries),
       .meb_cmd_valid_o    (meb_cmd_valid),
       .meb_cmd_o          (meb_cmd),
       .meb_cmd_ready_i    (meb_cmd_ready),
@@ -407,6 +429,7 @@ module tt_top
   tt_record_t rec_rd;
   logic late;
   logic trigger;
+  logic xchg_error;
 
   tt_decision #(
       .BUILD(BUILD)
@@ -418,6 +441,8 @@ module tt_top
       .dec_req_valid_i(dec_req_valid),
       .dec_req_i      (dec_req),
       .dec_req_ready_o(dec_req_ready),
+      .xchg_fault_i   (1'b0),
+      .late_entries_i (late_entries),
       .res_valid_i    (res_valid),
       .res_i          (res),
       .live_i         (live),
@@ -436,7 +461,8 @@ module tt_top
       .rec_rd_slot_i  (rec_rd_slot),
       .rec_rd_o       (rec_rd),
       .late_o         (late),
-      .trigger_o      (trigger)
+      .trigger_o      (trigger),
+      .xchg_error_o   (xchg_error)
   );
 
   assign contrib_data_o = contrib;
@@ -511,6 +537,7 @@ module tt_top
     event_count.trigger     = trigger;
     event_count.merger_drop = merger_drop;
     event_count.readout     = readout;
+    event_count.xchg_error  = xchg_error;
   end
 
   // ASSERTIONS

@@ -115,6 +115,7 @@ module tb_formal;
       .pwrite_i           (apb_write),
       .paddr_i            (apb_addr),
       .pwdata_i           (apb_wdata),
+      .pretrigger_i       (cfg_acquire),
       .bank_acquire_i     (cfg_acquire),
       .bank_release_i     (cfg_release),
       .bank_release_bank_i(cfg_release_bank),
