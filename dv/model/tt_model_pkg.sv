@@ -12,6 +12,11 @@ package tt_model_pkg;
   localparam int unsigned ADDR_TIMEOUT = 32'h1008;
   localparam int unsigned ADDR_EVENT_LIMIT = 32'h100C;
   localparam int unsigned ADDR_BUDGET = 32'h1010;
+  localparam int unsigned ADDR_XCHG_ENABLE = 32'h1014;
+  localparam int unsigned ADDR_XCHG_DEADLINE = 32'h1018;
+  localparam int unsigned ADDR_EDGE = 32'h1060;
+  localparam int unsigned ADDR_XFORM_OFS = 32'h1200;
+  localparam int unsigned ADDR_XFORM_MUL = 32'h1204;
   localparam int unsigned ADDR_PROJ = 32'h1040;
   localparam int unsigned ADDR_WINDOW = 32'h1080;
   localparam int unsigned ADDR_COND = 32'h1100;
@@ -28,8 +33,11 @@ package tt_model_pkg;
   localparam int unsigned ADDR_FREE = 32'h0014;
   localparam int unsigned ADDR_CNT_CLEAR = 32'h0018;
   localparam int unsigned ADDR_VERSION = 32'h001C;
+  localparam int unsigned ADDR_COMMIT_AT = 32'h0020;
+  localparam int unsigned ADDR_LAST_EVNUM = 32'h0024;
   localparam int unsigned ADDR_EVENT_COUNTERS = 32'h0040;
   localparam int unsigned ADDR_LINK_COUNTERS = 32'h0100;
+  localparam int unsigned ADDR_XCHG_COUNTERS = 32'h0300;
 
   // IDENTITY
   localparam logic [31:0] ID_VALUE = 32'h5454_5031;
@@ -227,8 +235,9 @@ package tt_model_pkg;
   endclass
 
   // APB ACCESS TIMING
-  localparam int EVENT_COUNTERS = 12;
+  localparam int EVENT_COUNTERS = 15;
   localparam int LINK_COUNTERS = 6;
+  localparam int XCHG_COUNTERS = 15;
   localparam int unsigned ADDR_TABLES = 32'h4000;
   localparam longint LOCK_NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
 
@@ -242,12 +251,16 @@ package tt_model_pkg;
   // Kind of an address in the register map. Entries beyond the build are mapped and read zero.
   function automatic tt_access_e access_kind(int unsigned addr);
     int unsigned a = addr & 32'hFFFC;
-    if (a <= ADDR_VERSION) return ACCESS_DIRECT;
+    if (a <= ADDR_LAST_EVNUM) return ACCESS_DIRECT;
     if (a >= ADDR_EVENT_COUNTERS && a < ADDR_EVENT_COUNTERS + 4 * EVENT_COUNTERS) return ACCESS_DIRECT;
     if (a >= ADDR_LINK_COUNTERS && a < ADDR_LINK_COUNTERS + 32 * MAX_LINKS && (a % 32) / 4 < LINK_COUNTERS)
       return ACCESS_DIRECT;
-    if (a >= ADDR_CFG_ID && a <= ADDR_BUDGET) return ACCESS_BANKED;
+    if (a >= ADDR_XCHG_COUNTERS && a < ADDR_XCHG_COUNTERS + 64 * 2 && (a % 64) / 4 < XCHG_COUNTERS)
+      return ACCESS_DIRECT;
+    if (a >= ADDR_CFG_ID && a <= ADDR_XCHG_DEADLINE) return ACCESS_BANKED;
     if (a >= ADDR_PROJ && a < ADDR_PROJ + 4 * MAX_LAYERS) return ACCESS_BANKED;
+    if (a >= ADDR_EDGE && a < ADDR_EDGE + 4 * MAX_LAYERS) return ACCESS_BANKED;
+    if (a >= ADDR_XFORM_OFS && a < ADDR_XFORM_OFS + 64 * 2) return ACCESS_BANKED;
     if (a >= ADDR_WINDOW && a < ADDR_WINDOW + 4 * MAX_LAYERS) return ACCESS_BANKED;
     if (a >= ADDR_COND && a < ADDR_COND + 16 * CONDITIONS && a % 16 != 12) return ACCESS_BANKED;
     if (a >= ADDR_ZSEL && a < ADDR_ZSEL + 64 * MAX_LAYERS) return ACCESS_BANKED;

@@ -1,14 +1,6 @@
 package tt_xchg_model_pkg;
   import tt_model_pkg::*;
 
-  // EXCHANGE REGISTERS
-  localparam int unsigned ADDR_XCHG_ENABLE = 32'h1014;
-  localparam int unsigned ADDR_XCHG_DEADLINE = 32'h1018;
-  localparam int unsigned ADDR_EDGE = 32'h1060;
-  localparam int unsigned ADDR_XFORM_OFS = 32'h1200;
-  localparam int unsigned ADDR_XFORM_MUL = 32'h1204;
-  localparam int unsigned ADDR_XCHG_COUNTERS = 32'h0300;
-
   localparam int SIDES = 2;
   localparam int SIDE_LOWER = 0;
   localparam int SIDE_UPPER = 1;
@@ -17,7 +9,6 @@ package tt_xchg_model_pkg;
   localparam longint unsigned EVNUM_SPAN = 64'd1 << 24;
 
   // EXCHANGE COUNTERS OF A SIDE
-  localparam int XCHG_COUNTERS = 15;
   localparam int XCNT_RECEIVED = 0;
   localparam int XCNT_PARITY = 1;
   localparam int XCNT_FRAMING = 2;

@@ -1068,7 +1068,7 @@ task automatic test_apb_wait_states();
   int unsigned tilt = ADDR_TILT + 64 * 1 + 4 * 5;
   int unsigned fit = ADDR_FIT + 128 * 15 + 4 * FIT_C2;
   int unsigned fit_beyond = ADDR_FIT + 128 * 255 + 4 * 3;
-  int unsigned unmapped[$] = '{32'h0020, 32'h0070, 32'h0118, 32'h1014, 32'h110C, 32'h2000, 32'h3FFC,
+  int unsigned unmapped[$] = '{32'h0028, 32'h007C, 32'h0118, 32'h101C, 32'h110C, 32'h2000, 32'h3FFC,
                                ADDR_FIT + 4 * 18, ADDR_FIT + 128 * 3 + 4 * 31};
   int burst_start;
   tt_apb_item_t items[$];

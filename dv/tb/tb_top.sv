@@ -684,6 +684,11 @@ module tb_top #(
     return data == expected;
   endfunction
 
+  function automatic logic [31:0] build_expected();
+    return {4'd0, 4'(tt_xchg_model_pkg::edge_segs(LAYERS)), 2'd0, 6'(EVENTS), 8'(SEGS_PER_LINK - 1), 4'd0,
+            4'(LAYERS)};
+  endfunction
+
   // Read data that does not change with traffic. Returns 0 when the address holds live state.
   function automatic bit read_expected(int unsigned addr, longint first, logic [31:0] data,
                                        output logic [31:0] expected, output bit ok);
@@ -693,7 +698,7 @@ module tb_top #(
     case (access_kind(a))
       ACCESS_DIRECT: begin
         if (a == ADDR_ID) expected = ID_VALUE;
-        else if (a == ADDR_BUILD) expected = {10'd0, 6'(EVENTS), 8'(SEGS_PER_LINK - 1), 4'd0, 4'(LAYERS)};
+        else if (a == ADDR_BUILD) expected = build_expected();
         else if (a == ADDR_VERSION) expected = VERSION_VALUE;
         else if (a == ADDR_COMMIT || a == ADDR_CNT_CLEAR) expected = '0;
         else if (a == ADDR_THRESH) expected = thresh_reg;
@@ -1269,7 +1274,7 @@ module tb_top #(
     apb_read(ADDR_ID, value);
     if (value != ID_VALUE) fail($sformatf("ID reads %08h", value));
     apb_read(ADDR_BUILD, value);
-    if (value != {10'd0, 6'(EVENTS), 8'(SEGS_PER_LINK - 1), 4'd0, 4'(LAYERS)})
+    if (value != build_expected())
       fail($sformatf("BUILD reads %08h", value));
     apb_read(ADDR_VERSION, value);
     if (value != VERSION_VALUE) fail($sformatf("VERSION reads %08h", value));

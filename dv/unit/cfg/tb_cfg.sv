@@ -6,8 +6,14 @@ module tb_cfg;
   localparam int unsigned LINKS = tt_links(BUILD);
   localparam int unsigned LAYERS = BUILD.layers;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
-  localparam int unsigned EVENT_COUNTERS = 12;
+  localparam int unsigned EVENT_COUNTERS = 15;
   localparam int unsigned LINK_COUNTERS = 6;
+  localparam int unsigned XCHG_COUNTERS = 15;
+  localparam int unsigned XOUT_INC_W = $clog2(LINKS + 1);
+  localparam int unsigned EDGE_SEGS = tt_xchg_model_pkg::edge_segs(LAYERS);
+  localparam logic [31:0] BUILD_VALUE = {
+    4'd0, 4'(EDGE_SEGS), 2'd0, 6'(BUILD.events), 8'(BUILD.segs_per_link - 1), 4'd0, 4'(LAYERS)
+  };
   localparam logic [31:0] VERSION = {8'd0, 8'd1, 8'd0, 8'd0};  // 1.0.0
 
   logic clk;
@@ -41,6 +47,15 @@ module tb_cfg;
   logic [QIDX_W:0] queue_free;
   tt_event_count_t event_count;
   tt_link_count_t [MAX_LINKS-1:0] link_count;
+  tt_xchg_cfg_t [1:0] xcfg;
+  tt_commit_at_t commit_at;
+  logic commit_due;
+  tt_evnum_valid_t last_evnum;
+  tt_evnum_valid_t commit_late;
+  tt_xin_count_t [1:0] xin_count;
+  logic [1:0][XOUT_INC_W-1:0] xout_sent;
+  logic [1:0][XOUT_INC_W-1:0] xout_truncated;
+  logic [1:0][XOUT_INC_W-1:0] xout_late;
 
   tt_cfg #(
       .BUILD    (BUILD),
@@ -67,13 +82,22 @@ module tb_cfg;
       .bank_release_i     (bank_release),
       .bank_release_bank_i(bank_release_bank),
       .ctrl_o             (ctrl),
+      .xcfg_o             (xcfg),
+      .commit_at_o        (commit_at),
+      .commit_due_i       (commit_due),
+      .last_evnum_i       (last_evnum),
+      .commit_late_o      (commit_late),
       .tbl_req_o          (tbl_req),
       .tbl_rsp_i          (tbl_rsp),
       .busy_i             (busy),
       .slots_free_i       (slots_free),
       .queue_free_i       (queue_free),
       .event_count_i      (event_count),
-      .link_count_i       (link_count)
+      .link_count_i       (link_count),
+      .xin_count_i        (xin_count),
+      .xout_sent_i        (xout_sent),
+      .xout_truncated_i   (xout_truncated),
+      .xout_late_i        (xout_late)
   );
 
   // CLOCK AND WATCHDOG
@@ -125,14 +149,18 @@ module tb_cfg;
       return KIND_RO;
     end
     if (addr == 16'h0004) begin
-      reset_value = {10'd0, 6'(BUILD.events), 8'(BUILD.segs_per_link - 1), 4'd0, 4'(LAYERS)};
+      reset_value = BUILD_VALUE;
       return KIND_RO;
     end
     if (addr == 16'h001C) begin
       reset_value = VERSION;
       return KIND_RO;
     end
-    if (addr == 16'h0008 || addr == 16'h0014) return KIND_RO;
+    if (addr == 16'h0008 || addr == 16'h0014 || addr == 16'h0024) return KIND_RO;
+    if (addr == 16'h0020) begin
+      mask = 32'h00FF_FFFF;
+      return KIND_RW;
+    end
     if (addr == 16'h000C || addr == 16'h0018) return KIND_WO;
     if (addr == 16'h0010) begin
       reset_value = 32'h0000_0101;
@@ -141,6 +169,7 @@ module tb_cfg;
     end
     if (int'(addr) >= 'h40 && int'(addr) < 'h40 + 4 * EVENT_COUNTERS) return KIND_RO;
     if (addr >= 16'h0100 && addr < 16'h0300 && int'(addr[4:2]) < LINK_COUNTERS) return KIND_RO;
+    if (addr >= 16'h0300 && addr < 16'h0380 && int'(addr[5:2]) < XCHG_COUNTERS) return KIND_RO;
     case (addr)
       16'h1000: mask = 32'h0000_00FF;
       16'h1004: begin
@@ -159,9 +188,27 @@ module tb_cfg;
         mask = 32'h0000_FFFF;
         reset_value = 192;
       end
+      16'h1014: mask = 32'h0000_000F;
+      16'h1018: begin
+        mask = 32'h0000_FFFF;
+        reset_value = 1024;
+      end
       default:  ;
     endcase
-    if (addr inside {16'h1000, 16'h1004, 16'h1008, 16'h100C, 16'h1010}) return KIND_BANKED;
+    if (addr inside {16'h1000, 16'h1004, 16'h1008, 16'h100C, 16'h1010, 16'h1014, 16'h1018}) begin
+      return KIND_BANKED;
+    end
+    if (addr >= 16'h1060 && addr < 16'h1080) begin
+      offset = 32'(addr[4:2]);
+      mask = offset < LAYERS ? 32'h3FFF_3FFF : '0;
+      reset_value = offset < LAYERS ? 32'h1000_3000 : '0;
+      return KIND_BANKED;
+    end
+    if (addr >= 16'h1200 && addr < 16'h1280) begin
+      offset = 32'(addr[5:3]);
+      mask = offset >= LAYERS ? '0 : addr[2] ? 32'h000F_FFFF : 32'h00FF_3FFF;
+      return KIND_BANKED;
+    end
     if (addr >= 16'h1040 && addr < 16'h1060 || addr >= 16'h1080 && addr < 16'h10A0) begin
       offset = 32'(addr[4:2]);
       mask   = offset < LAYERS ? 32'h0FFF_0FFF : '0;
@@ -244,7 +291,12 @@ module tb_cfg;
     end
     last_rdata = prdata;
     last_error = pslverr;
-    if (write && addr == 16'h000C && wdata[0]) commit_pending_model = 1'b1;
+    if (write && addr == 16'h000C && wdata[0]) begin
+      commit_pending_model = 1'b1;
+    end
+    if (write && addr == 16'h0020) begin
+      commit_pending_model = 1'b0;
+    end
     psel <= 1'b0;
     penable <= 1'b0;
   endtask
@@ -284,7 +336,21 @@ module tb_cfg;
   logic [15:0] apb_addr_seen;
   int unsigned apb_table_requests;
   int unsigned apb_checked;
+  bit apb_scheduled_seen;  // STATUS[4] in the first cycle of the access phase
+  bit scheduled_monitor;
+  bit scheduled_last;
+  longint scheduled_written;
+  logic active_monitor;
 
+
+  // A COMMIT write in the landing cycle was entered one iteration before its landing is seen
+  function automatic void add_landing(tt_model_pkg::tt_shadow_lock lock, longint landing);
+    if (lock.requests.size() != 0 && lock.requests[$] > landing) begin
+      lock.requests.insert(lock.requests.size() - 1, landing);
+    end else begin
+      lock.add_commit(landing);
+    end
+  endfunction
 
   task automatic apb_complete();
     longint first = apb_setup + 1;
@@ -299,7 +365,7 @@ module tb_cfg;
       least += longint'(table_delay);
     end
     most = least;
-    if (tt_model_pkg::access_held(addr, apb_write_seen)) begin
+    if (tt_model_pkg::access_held(addr, apb_write_seen) && !apb_scheduled_seen) begin
       least += lock_early.held(first);
       most += lock_late.held(first);
     end
@@ -332,9 +398,22 @@ module tb_cfg;
         lock_late.clear();
         lock_users[0].delete();
         lock_users[1].delete();
+        scheduled_monitor = 1'b0;
+        scheduled_last = 1'b0;
+        scheduled_written = -1;
+        active_monitor = 1'b0;
         apb_open = 1'b0;
         apb_across_reset = psel;
       end else begin
+        // A swap while a scheduled commit was pending is its landing. The lock model takes the
+        // swap cycle from the block, and the scheduled-commit tests check that cycle.
+        if (active_bank != active_monitor && scheduled_last) begin
+          add_landing(lock_early, monitor_cycle - 2);
+          add_landing(lock_late, monitor_cycle - 2);
+          if (scheduled_written != monitor_cycle - 1) scheduled_monitor = 1'b0;
+        end
+        active_monitor = active_bank;
+        scheduled_last = scheduled_monitor;
         if (bank_acquire) begin
           int index;
           index = lock_early.add_event(monitor_cycle - 1);
@@ -363,7 +442,18 @@ module tb_cfg;
           end
           apb_across_reset = 1'b0;
         end else if (pready) apb_complete();
-        else apb_waits++;
+        else begin
+          if (apb_waits == 0) apb_scheduled_seen = scheduled_monitor;
+          apb_waits++;
+        end
+        // STATUS[4] from the access cycles of COMMIT and COMMIT_AT writes
+        if (psel && penable && pready && pwrite && paddr == 16'h0020) begin
+          scheduled_monitor = 1'b1;
+          scheduled_written = monitor_cycle;
+        end
+        if (psel && penable && pready && pwrite && paddr == 16'h000C && pwdata[0]) begin
+          scheduled_monitor = 1'b0;
+        end
       end
       monitor_cycle++;
     end
@@ -378,12 +468,14 @@ module tb_cfg;
   bit commit_pending_model;
   logic pretrigger;
   logic active_previous;
+  logic acquire_model;
+  logic acquire_bank_model;
 
   initial begin
     forever begin
       @(posedge clk);
-      bank_acquire <= pretrigger;
-      bank_acquire_bank <= active_bank;
+      acquire_model <= pretrigger;
+      acquire_bank_model <= active_bank;
       if (!rst_n) begin
         users = '{0, 0};
         copies = 0;
@@ -418,6 +510,58 @@ module tb_cfg;
     shadow_locked_model = users[!active_bank] != 0 || copy_pending_model || commit_pending_model;
   end
 
+  // SEQUENCER PORT
+  // A pretrigger at the port is compared with the scheduled number in its own cycle, as the
+  // sequencer does, and opens its event in the next cycle on the bank active there.
+  logic port_pretrigger;
+  logic [EVNUM_W-1:0] port_evnum;
+  logic port_dropped;
+  logic port_open;
+  bit last_valid_port;
+  logic [EVNUM_W-1:0] last_evnum_port;
+
+  function automatic bit at_or_after(logic [EVNUM_W-1:0] number, logic [EVNUM_W-1:0] reference);
+    return ((longint'(number) - longint'(reference) + 64'd16777216) % 64'd16777216) < 64'd8388608;
+  endfunction
+
+  always_comb begin
+    commit_due = port_pretrigger && commit_at.pending
+        && (commit_at.any || at_or_after(port_evnum, commit_at.evnum));
+    last_evnum.valid = port_pretrigger || last_valid_port;
+    last_evnum.evnum = port_pretrigger ? port_evnum : last_evnum_port;
+    bank_acquire = acquire_model || port_open;
+    bank_acquire_bank = port_open ? active_bank : acquire_bank_model;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_open <= 1'b0;
+      last_valid_port <= 1'b0;
+      last_evnum_port <= '0;
+    end else begin
+      port_open <= port_pretrigger && !port_dropped;
+      if (port_pretrigger) begin
+        last_valid_port <= 1'b1;
+        last_evnum_port <= port_evnum;
+      end
+    end
+  end
+
+  // One pretrigger at the port. Returns whether it was due and the bank its event took.
+  task automatic port_event(logic [EVNUM_W-1:0] evnum, output logic bank, output bit due,
+                            input bit dropped = 1'b0);
+    port_pretrigger <= 1'b1;
+    port_evnum <= evnum;
+    port_dropped <= dropped;
+    @(posedge clk);
+    due = commit_due;
+    port_pretrigger <= 1'b0;
+    port_dropped <= 1'b0;
+    @(posedge clk);
+    bank = active_bank;
+    if (!dropped) check(port_open && bank_acquire_bank == bank, "port pretrigger opened no event");
+  endtask
+
   task automatic open_event(output logic bank);
     @(posedge clk);
     pretrigger <= 1'b1;
@@ -434,13 +578,16 @@ module tb_cfg;
     bank_release <= 1'b0;
   endtask
 
-  function automatic logic [31:0] status_expected(logic pending);
+  function automatic logic [31:0] status_expected(logic pending, logic scheduled = 1'b0,
+                                                  logic late = 1'b0);
     logic [31:0] value;
     value = '0;
     value[0] = active_bank;
     value[1] = users[!active_bank] != 0 || copy_pending_model;
     value[2] = pending;
     value[3] = busy;
+    value[4] = scheduled;
+    value[5] = late;
     value[15:8] = evcfg[active_bank].cfg_id;
     return value;
   endfunction
@@ -482,6 +629,7 @@ module tb_cfg;
       logic [31:0] data;
       kind_e kind;
       kind = map_kind(all_addresses[i]);
+      if (all_addresses[i] == 16'h0020) continue;
       if (kind inside {KIND_RW, KIND_BANKED}) begin
         data = $urandom;
         apb_write(all_addresses[i], data);
@@ -502,8 +650,29 @@ module tb_cfg;
         "THRESH not on ctrl_o");
     check(evcfg[!active_bank].cfg_id == written[16'h1000][7:0], "CFG_ID not in the shadow bank");
     check(evcfg[active_bank].cfg_id == 8'd0, "active bank changed without a commit");
+    check(xcfg[!active_bank].enable == written[16'h1014][3:0]
+            && xcfg[!active_bank].deadline == written[16'h1018][15:0]
+            && xcfg[!active_bank].edge_lo[1] == written[16'h1064][13:0]
+            && xcfg[!active_bank].edge_hi[1] == written[16'h1064][29:16]
+            && xcfg[!active_bank].xform_a[1][2] == written[16'h1250][13:0]
+            && xcfg[!active_bank].xform_c[1][2] == written[16'h1250][23:16]
+            && xcfg[!active_bank].xform_b[0][5] == written[16'h122C][15:0]
+            && xcfg[!active_bank].xform_k[0][5] == written[16'h122C][19:16],
+          "exchange settings not in the shadow bank");
+    check(xcfg[active_bank].deadline == 16'd1024 && xcfg[active_bank].enable == '0,
+          "exchange settings of the active bank changed without a commit");
     // Unaligned addresses select their word
     expect_read(16'h0013, written[16'h0010]);
+
+    // COMMIT_AT keeps its 24 bits, and a COMMIT cancels the scheduled commit it requests
+    apb_write(16'h0020, 32'hA5C3_1234);
+    expect_read(16'h0020, 32'h00C3_1234);
+    apb_write(16'h0020, 32'h0000_0042);
+    expect_read(16'h0020, 32'h0000_0042);
+    apb_write(16'h1018, 32'h0000_0001, 1'b1);
+    apb_write(16'h000C, 32'h1);
+    wait_cycles(3);
+    expect_read(16'h1018, written[16'h1018]);
   endtask
 
   task automatic run_commit();
@@ -650,9 +819,11 @@ module tb_cfg;
   task automatic run_counters();
     longint unsigned event_model[EVENT_COUNTERS];
     longint unsigned link_model[LINKS][LINK_COUNTERS];
+    longint unsigned xchg_model[2][XCHG_COUNTERS];
     apb_write(16'h0018, 32'h1);
     foreach (event_model[n]) event_model[n] = 0;
     foreach (link_model[j, n]) link_model[j][n] = 0;
+    foreach (xchg_model[side, n]) xchg_model[side][n] = 0;
     repeat (2000) begin
       tt_event_count_t pulses;
       tt_link_count_t [MAX_LINKS-1:0] link_pulses;
@@ -674,6 +845,33 @@ module tb_cfg;
       event_model[9] += 64'(pulses.merger_drop);
       event_model[10] += 64'(pulses.readout);
       event_model[11] += 64'(pulses.queue_full);
+      event_model[12] += 64'(pulses.ceded);
+      event_model[14] += 64'(pulses.xchg_error);
+      for (int side = 0; side < 2; side++) begin
+        tt_xin_count_t received;
+        logic [2:0][XOUT_INC_W-1:0] sent;
+        received = tt_xin_count_t'({$urandom, $urandom});
+        sent = 3 * XOUT_INC_W'({$urandom, $urandom});
+        xin_count[side] <= received;
+        xout_sent[side] <= sent[0];
+        xout_truncated[side] <= sent[1];
+        xout_late[side] <= sent[2];
+        xchg_model[side][0] += 64'(received.received);
+        xchg_model[side][1] += 64'(received.parity);
+        xchg_model[side][2] += 64'(received.framing);
+        xchg_model[side][3] += 64'(received.count);
+        xchg_model[side][4] += 64'(received.capacity);
+        xchg_model[side][5] += 64'(received.stale);
+        xchg_model[side][6] += 64'(received.newer);
+        xchg_model[side][7] += 64'(received.unawaited);
+        xchg_model[side][8] += 64'(received.missing);
+        xchg_model[side][9] += 64'(received.timeout);
+        xchg_model[side][10] += 64'(received.saturated);
+        xchg_model[side][11] += 64'(sent[0]);
+        xchg_model[side][12] += 64'(sent[1]);
+        xchg_model[side][13] += 64'(sent[2]);
+        xchg_model[side][14] += 64'(received.mismatch);
+      end
       for (int j = 0; j < LINKS; j++) begin
         link_model[j][0] += 64'(link_pulses[j].words);
         link_model[j][1] += 64'(link_pulses[j].parity);
@@ -686,8 +884,17 @@ module tb_cfg;
     @(posedge clk);
     event_count <= '0;
     link_count  <= '0;
+    xin_count <= '0;
+    xout_sent <= '0;
+    xout_truncated <= '0;
+    xout_late <= '0;
     for (int n = 0; n < EVENT_COUNTERS; n++)
       expect_read(16'(16'h0040 + 4 * n), 32'(event_model[n]));
+    for (int side = 0; side < 2; side++) begin
+      for (int n = 0; n < XCHG_COUNTERS; n++) begin
+        expect_read(16'('h300 + 64 * side + 4 * n), 32'(xchg_model[side][n]));
+      end
+    end
     for (int j = 0; j < LINKS; j++) begin
       for (int n = 0; n < LINK_COUNTERS; n++) begin
         expect_read(16'('h100 + 32 * j + 4 * n), 32'(link_model[j][n]));
@@ -696,6 +903,326 @@ module tb_cfg;
     apb_write(16'h0018, 32'h1);
     for (int n = 0; n < EVENT_COUNTERS; n++) expect_read(16'(16'h0040 + 4 * n), 32'd0);
     expect_read(16'h0100 + 32 * 11 + 20, 32'd0);
+    for (int side = 0; side < 2; side++) begin
+      for (int n = 0; n < XCHG_COUNTERS; n++) expect_read(16'('h300 + 64 * side + 4 * n), 32'd0);
+    end
+  endtask
+
+  // SCHEDULED COMMIT
+  // Waits until no event holds a bank and both banks are equal
+  task automatic settle();
+    wait_cycles(4);
+    check(users[0] == 0 && users[1] == 0 && !copy_pending_model, "events left in flight");
+    check(evcfg[0] == evcfg[1] && xcfg[0] == xcfg[1], "banks differ after the copy");
+  endtask
+
+  task automatic run_schedule();
+    logic [31:0] data;
+    logic bank;
+    logic bank_early;
+    logic bank_hold;
+    logic bank_next;
+    logic old_active;
+    bit due;
+    bit had_table;
+    logic [15:0] table_before;
+    int unsigned swaps_before;
+    int unsigned copies_before;
+
+    // On time: the swap lands in the cycle of the first pretrigger at or after N, so that event
+    // takes the new bank. The earlier event keeps the old bank and holds the copy.
+    apb_write(16'h1018, 32'h0000_0055);
+    apb_write(16'h1064, 32'h0123_0456);
+    apb_write(16'h1244, 32'h0009_8765);
+    old_active = active_bank;
+    swaps_before = swaps;
+    copies_before = copies;
+    apb_write(16'h0020, 32'hFF00_0100);
+    expect_read(16'h0020, 32'h0000_0100);
+    expect_read(16'h0008, status_expected(1'b0, 1'b1, 1'b0));
+    check(commit_at.pending && commit_at.evnum == 24'h000100 && !commit_at.any
+            && !commit_at.overdue, $sformatf("commit_at %p after the write", commit_at));
+
+    // Banked writes fail at once while it waits, and change nothing
+    apb_write(16'h1018, 32'h0000_0077, 1'b1);
+    check(last_wait == 1, $sformatf("refused banked write took %0d wait states", last_wait));
+    had_table = table_model.exists(16'h4008);
+    table_before = had_table ? table_model[16'h4008] : 16'h0;
+    apb_write(16'h4008, 32'h0000_1111, 1'b1);
+    check(last_wait == 3 + table_delay, $sformatf(
+          "refused table write took %0d wait states", last_wait));
+    check(table_model.exists(16'h4008) == had_table
+            && (!had_table || table_model[16'h4008] == table_before), "refused table write landed");
+    expect_read(16'h1018, 32'h0000_0055);
+    expect_read(16'h1064, 32'h0123_0456);
+
+    port_event(24'h0000FF, bank_early, due);
+    check(!due && bank_early == old_active, "event before N left the old bank");
+    port_event(24'h000100, bank, due);
+    check(due && bank == !old_active, "event at N did not take the new bank");
+    check(swaps == swaps_before + 1 && active_bank == !old_active, "no swap at N");
+    check(xcfg[active_bank].deadline == 16'h0055 && xcfg[active_bank].edge_lo[1] == 14'h0456
+            && xcfg[active_bank].edge_hi[1] == 14'h0123 && xcfg[active_bank].xform_b[1][0] == 16'h8765
+            && xcfg[active_bank].xform_k[1][0] == 4'h9, "scheduled settings not active");
+    expect_read(16'h0008, status_expected(1'b0, 1'b0, 1'b0));
+    check(copies == copies_before, "copy over the bank of the earlier event");
+    close_event(bank_early);
+    wait_cycles(3);
+    check(copies == copies_before + 1, "copy missing after the earlier event left");
+    expect_read(16'h0074, 32'd0);
+    expect_read(16'h0024, 32'h8000_0100);
+    close_event(bank);
+    settle();
+
+    // Late at the lock: an event holds the old bank through an immediate commit, so the copy is
+    // pending at the pretrigger of N. The swap follows the unlock, the events up to it keep the
+    // old bank, and the late commit is counted once.
+    port_event(24'h000180, bank_hold, due);
+    apb_write(16'h000C, 32'h1);
+    wait_cycles(3);
+    apb_write(16'h0020, 32'h0000_0200);
+    old_active = active_bank;
+    swaps_before = swaps;
+    port_event(24'h000200, bank, due);
+    check(due && bank == old_active && swaps == swaps_before, "swap into a locked shadow at N");
+    check(commit_at.overdue, "overdue not raised at the locked pretrigger");
+    expect_read(16'h0008, status_expected(1'b0, 1'b1, 1'b1));
+    expect_read(16'h0074, 32'd1);
+    port_event(24'h000201, bank_next, due);
+    check(bank_next == old_active, "event after a locked N took the new bank");
+    expect_read(16'h0074, 32'd1);
+    apb_write(16'h1018, 32'h0000_0066, 1'b1);
+
+    // Release in cycle r, copy in r + 1, swap in r + 2: the pretrigger of the copy cycle keeps
+    // the old bank and the one of the swap cycle takes the new one
+    close_event(bank_hold);
+    copies_before = copies;
+    port_pretrigger <= 1'b1;
+    port_evnum <= 24'h000202;
+    @(posedge clk);
+    port_evnum <= 24'h000203;
+    @(posedge clk);
+    port_pretrigger <= 1'b0;
+    check(port_open && bank_acquire_bank == old_active, "event of the copy cycle took the new bank");
+    check(copies == copies_before + 1 && swaps == swaps_before, "copy not in the cycle after the release");
+    @(posedge clk);
+    check(port_open && bank_acquire_bank == !old_active, "event of the swap cycle kept the old bank");
+    check(swaps == swaps_before + 1 && !commit_at.pending && !commit_at.overdue, "late swap missing");
+    expect_read(16'h0008, status_expected(1'b0, 1'b0, 1'b1));
+    expect_read(16'h0074, 32'd1);
+    close_event(bank);
+    close_event(bank_next);
+    close_event(old_active);
+    close_event(!old_active);
+    settle();
+
+    // Late write: the last sampled number is at or after N. STATUS[5] and the counter follow the
+    // write, the sequencer gets the pulse one cycle after the access cycle, and the next
+    // pretrigger swaps whatever its number.
+    port_event(24'h000300, bank, due);
+    close_event(bank);
+    old_active = active_bank;
+    swaps_before = swaps;
+    fork
+      apb_write(16'h0020, 32'h0000_02F0);
+      begin
+        int unsigned pulses;
+        pulses = 0;
+        repeat (8) begin
+          @(posedge clk);
+          if (commit_late.valid) begin
+            pulses++;
+            check(commit_late.evnum == 24'h0002F0 && !psel, "late pulse number or cycle");
+          end
+        end
+        check(pulses == 1, "late pulse missing");
+      end
+    join
+    expect_read(16'h0008, status_expected(1'b0, 1'b1, 1'b1));
+    expect_read(16'h0074, 32'd2);
+    check(commit_at.any, "late write without the any flag");
+    port_event(24'hFF0000, bank, due);
+    check(due && bank == !old_active && swaps == swaps_before + 1, "late write did not swap at the next pretrigger");
+    expect_read(16'h0008, status_expected(1'b0, 1'b0, 1'b1));
+    close_event(bank);
+    settle();
+
+    // A write ahead of the last number is not late and clears STATUS[5]
+    apb_write(16'h0020, 32'hFF0001);
+    expect_read(16'h0008, status_expected(1'b0, 1'b1, 1'b0));
+    expect_read(16'h0074, 32'd2);
+
+    // A dropped pretrigger at N swaps as well
+    old_active = active_bank;
+    port_event(24'hFF0001, bank, due, 1'b1);
+    check(due && active_bank == !old_active, "dropped pretrigger at N did not swap");
+    settle();
+
+    // The pretrigger in the access cycle is not compared, but makes the write late
+    old_active = active_bank;
+    swaps_before = swaps;
+    fork
+      apb_write(16'h0020, 32'h0000_0400);
+      begin
+        wait_cycles(3);
+        port_pretrigger <= 1'b1;
+        port_evnum <= 24'h000400;
+        @(posedge clk);
+        port_pretrigger <= 1'b0;
+        check(!commit_due, "pretrigger of the access cycle compared");
+        @(posedge clk);
+        bank = bank_acquire_bank;
+      end
+    join
+    check(bank == old_active && swaps == swaps_before, "swap in the access cycle of COMMIT_AT");
+    expect_read(16'h0008, status_expected(1'b0, 1'b1, 1'b1));
+    expect_read(16'h0074, 32'd3);
+    close_event(bank);
+    port_event(24'h000401, bank, due);
+    check(bank == !old_active, "no swap after the late write");
+    close_event(bank);
+    settle();
+
+    // LAST_EVNUM holds the number before the cycle of the read
+    fork
+      apb_read(16'h0024, data);
+      begin
+        wait_cycles(2);
+        port_pretrigger <= 1'b1;
+        port_evnum <= 24'h00ABCD;
+        @(posedge clk);
+        port_pretrigger <= 1'b0;
+        @(posedge clk);
+        close_event(bank_acquire_bank);
+      end
+    join
+    check(data == 32'h8000_0401, $sformatf("LAST_EVNUM %h in the cycle of a pretrigger", data));
+    expect_read(16'h0024, 32'h8000_ABCD);
+    settle();
+
+    // COMMIT cancels a pending scheduled commit and swaps by its own rule
+    apb_write(16'h0020, 32'h0000_B000);
+    old_active = active_bank;
+    swaps_before = swaps;
+    apb_write(16'h000C, 32'h1);
+    wait_cycles(3);
+    check(swaps == swaps_before + 1, "COMMIT did not swap");
+    expect_read(16'h0008, status_expected(1'b0, 1'b0, 1'b0));
+    port_event(24'h00B000, bank, due);
+    check(!due && swaps == swaps_before + 1, "cancelled scheduled commit swapped");
+    close_event(bank);
+    settle();
+
+    // COMMIT in the cycle a scheduled commit lands: the scheduled swap, the copy, then a second
+    // swap for the commit, which changes no setting
+    apb_write(16'h1018, 32'h0000_0099);
+    apb_write(16'h0020, 32'h0000_C000);
+    old_active = active_bank;
+    swaps_before = swaps;
+    fork
+      apb_write(16'h000C, 32'h1);
+      begin
+        wait_cycles(3);
+        port_pretrigger <= 1'b1;
+        port_evnum <= 24'h00C000;
+        @(posedge clk);
+        port_pretrigger <= 1'b0;
+        @(posedge clk);
+        bank = bank_acquire_bank;
+      end
+    join
+    check(bank == !old_active, "event at N did not take the scheduled bank");
+    wait_cycles(4);
+    check(swaps == swaps_before + 2, $sformatf("%0d swaps, expected two", swaps - swaps_before));
+    check(xcfg[active_bank].deadline == 16'h0099 && xcfg[!active_bank].deadline == 16'h0099,
+          "second swap changed a setting");
+    close_event(bank);
+    settle();
+
+    // A second COMMIT_AT replaces the number
+    apb_write(16'h0020, 32'h0000_D000);
+    apb_write(16'h0020, 32'h0000_D010);
+    old_active = active_bank;
+    port_event(24'h00D000, bank, due);
+    check(!due && bank == old_active, "replaced number swapped");
+    port_event(24'h00D010, bank_next, due);
+    check(due && bank_next == !old_active, "new number did not swap");
+    close_event(bank);
+    close_event(bank_next);
+    settle();
+
+    // COMMIT_AT cancels an immediate commit that waits for the lock
+    port_event(24'h00E000, bank_hold, due);
+    apb_write(16'h000C, 32'h1);
+    wait_cycles(3);
+    apb_write(16'h000C, 32'h1);
+    expect_read(16'h0008, status_expected(1'b1, 1'b0, 1'b0));
+    apb_write(16'h0020, 32'h0000_E100);
+    expect_read(16'h0008, status_expected(1'b0, 1'b1, 1'b0));
+    old_active = active_bank;
+    swaps_before = swaps;
+    close_event(bank_hold);
+    wait_cycles(6);
+    check(swaps == swaps_before, "cancelled immediate commit swapped");
+    port_event(24'h00E100, bank, due);
+    check(due && bank == !old_active && swaps == swaps_before + 1, "scheduled commit did not land");
+    close_event(bank);
+    settle();
+
+    // COMMIT while a late swap waits cancels it, and the swap follows the commit
+    port_event(24'h00F000, bank_hold, due);
+    apb_write(16'h000C, 32'h1);
+    wait_cycles(3);
+    apb_write(16'h0020, 32'h0000_F100);
+    port_event(24'h00F100, bank, due);
+    check(due && commit_at.overdue, "no late swap at the locked pretrigger");
+    expect_read(16'h0074, 32'd4);
+    apb_write(16'h000C, 32'h1);
+    wait_cycles(1);
+    check(!commit_at.pending && !commit_at.overdue, "COMMIT did not cancel the late swap");
+    expect_read(16'h0008, status_expected(1'b1, 1'b0, 1'b0));
+    old_active = active_bank;
+    swaps_before = swaps;
+    close_event(bank_hold);
+    wait_cycles(4);
+    check(swaps == swaps_before + 1, "commit did not swap after the unlock");
+    expect_read(16'h0074, 32'd4);
+    close_event(bank);
+    settle();
+
+    // A COMMIT_AT write in the cycle of a locked pretrigger at N replaces the scheduled commit
+    // before it is late
+    port_event(24'h010000, bank_hold, due);
+    apb_write(16'h000C, 32'h1);
+    wait_cycles(3);
+    apb_write(16'h0020, 32'h0001_0100);
+    old_active = active_bank;
+    swaps_before = swaps;
+    fork
+      apb_write(16'h0020, 32'h0001_0200);
+      begin
+        wait_cycles(3);
+        port_pretrigger <= 1'b1;
+        port_evnum <= 24'h010150;
+        @(posedge clk);
+        port_pretrigger <= 1'b0;
+        check(commit_due, "pretrigger at the old number not due");
+        @(posedge clk);
+        bank = bank_acquire_bank;
+      end
+    join
+    check(bank == old_active && !commit_at.overdue && commit_at.evnum == 24'h010200,
+          "replaced commit went on as late");
+    expect_read(16'h0008, status_expected(1'b0, 1'b1, 1'b0));
+    expect_read(16'h0074, 32'd4);
+    close_event(bank_hold);
+    wait_cycles(4);
+    check(swaps == swaps_before, "replaced commit swapped after the unlock");
+    port_event(24'h010200, bank_next, due);
+    check(due && bank_next == !old_active, "new number did not swap");
+    close_event(bank);
+    close_event(bank_next);
+    settle();
   endtask
 
   // Reset during a waiting write, and an access in the first cycle after reset
@@ -767,6 +1294,13 @@ module tb_cfg;
     queue_free = 7'(tt_queue_depth(BUILD));
     event_count = '0;
     link_count = '0;
+    xin_count = '0;
+    xout_sent = '0;
+    xout_truncated = '0;
+    xout_late = '0;
+    port_pretrigger = 1'b0;
+    port_evnum = '0;
+    port_dropped = 1'b0;
     build_address_list();
     #1 rst_n = 1'b0;
     // An access started during reset waits and completes after it
@@ -774,8 +1308,7 @@ module tb_cfg;
       begin
         logic [31:0] data;
         apb_read(16'h0004, data);
-        check(data == {10'd0, 6'(BUILD.events), 8'(BUILD.segs_per_link - 1), 4'd0, 4'(LAYERS)},
-              "read across the reset release");
+        check(data == BUILD_VALUE, "read across the reset release");
       end
       begin
         repeat (4) begin
@@ -795,8 +1328,10 @@ module tb_cfg;
     end
     if (test_name inside {"all", "tables"}) run_tables();
     if (test_name inside {"all", "counters"}) run_counters();
+    if (test_name inside {"all", "schedule"}) run_schedule();
     if (test_name inside {"all", "reset"}) run_reset_in_transfer();
-    if (!(test_name inside {"all", "reset", "access", "commit", "tables", "counters"})) begin
+    if (!(test_name inside {"all", "reset", "access", "commit", "tables", "counters", "schedule"}))
+    begin
       $fatal(1, "unknown test %s", test_name);
     end
 

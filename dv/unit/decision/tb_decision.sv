@@ -12,6 +12,7 @@ module tb_decision;
   };
   localparam int unsigned SLOTS = tt_cand_slots(BUILD);
   localparam int unsigned PORTS = tt_ports(BUILD);
+  localparam int unsigned QUEUE_DEPTH = tt_queue_depth(BUILD);
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned MaxDecisionCycles = 5;
   localparam int unsigned MaxWaitCycles = 2000;
@@ -38,6 +39,7 @@ module tb_decision;
   int unsigned seen_late = 0;
   int unsigned seen_saturated = 0;
   int unsigned seen_raw_unscaled = 0;
+  int unsigned seen_xchg_error = 0;
   int unsigned checked_records;
   int unsigned concurrent_writes = 0;
   int unsigned widest_cycle = 0;
@@ -110,6 +112,10 @@ module tb_decision;
   tt_record_t                                      rec_rd;
   logic                                            late;
   logic                                            trigger;
+  logic                                            xchg_fault;
+  logic        [QUEUE_DEPTH-1:0]                   late_entries;
+  logic        [QUEUE_DEPTH-1:0]                   late_entries_q;
+  logic                                            xchg_error;
 
   tt_decision #(
       .BUILD(BUILD)
@@ -121,6 +127,8 @@ module tb_decision;
       .dec_req_valid_i(dec_req_valid),
       .dec_req_i      (dec_req),
       .dec_req_ready_o(dec_req_ready),
+      .xchg_fault_i   (xchg_fault),
+      .late_entries_i (late_entries),
       .res_valid_i    (res_valid),
       .res_i          (res),
       .live_i         (live),
@@ -139,7 +147,8 @@ module tb_decision;
       .rec_rd_slot_i  (rec_rd_slot),
       .rec_rd_o       (rec_rd),
       .late_o         (late),
-      .trigger_o      (trigger)
+      .trigger_o      (trigger),
+      .xchg_error_o   (xchg_error)
   );
 
   // MODEL
@@ -264,6 +273,8 @@ module tb_decision;
   tt_time_t                 expected_last_time[$];
   logic                     expected_cfg_bank [$];
   logic        [QIDX_W-1:0] expected_qidx     [$];
+  bit                       expected_fault    [$];
+  bit                       word_xchg_error;
   logic                     request_taken;
   int unsigned              accept_cycle;
   int unsigned              words_seen = 0;
@@ -284,7 +295,13 @@ module tb_decision;
       request_taken = 1'b0;
       dec_req_valid = 1'b0;
     end
-    if (!dec_req_valid) dec_req = tt_dec_req_t'({$urandom, $urandom, $urandom, $urandom});
+    if (!dec_req_valid) begin
+      dec_req = tt_dec_req_t'({$urandom, $urandom, $urandom, $urandom});
+      xchg_fault = 1'($urandom);
+    end
+
+    // The late bits may change at any time, so every cycle before the word matters
+    if ($urandom_range(0, 9) == 0) late_entries = QUEUE_DEPTH'({$urandom, $urandom});
     taken = 0;
     res_valid = '0;
     res = '0;
@@ -321,10 +338,17 @@ module tb_decision;
     end
   end
 
+  // The word takes the late bit of its entry from the cycle before it leaves
+  always @(posedge clk) begin
+    late_entries_q <= late_entries;
+  end
+
   always @(posedge clk) begin
     if (rst_n && contrib_valid) begin
       tt_contrib_t expected;
       tt_time_t latency;
+      logic [QIDX_W-1:0] qidx;
+      bit fault;
       if (expected_words.size() == 0) begin
         $error("unexpected contribution word %h", contrib);
         check_errors++;
@@ -332,6 +356,11 @@ module tb_decision;
         expected = expected_words.pop_front();
         latency = now - expected_last_time.pop_front();
         expected.late = 32'(latency) > 32'(evcfg[expected_cfg_bank.pop_front()].budget);
+        qidx = expected_qidx.pop_front();
+        fault = expected_fault.pop_front();
+        expected.xchg_error = !expected.not_processed
+            && (fault || late_entries_q[qidx[$clog2(QUEUE_DEPTH)-1:0]]);
+        word_xchg_error = expected.xchg_error;
         if (contrib !== expected) begin
           $error("event %0d word %h, expected %h", words_seen, contrib, expected);
           check_errors++;
@@ -340,22 +369,24 @@ module tb_decision;
           $error("word left %0d cycles after the request was taken", cycle - accept_cycle);
           check_errors++;
         end
-        if (!dec_done || dec_done_qidx !== expected_qidx.pop_front()) begin
+        if (!dec_done || dec_done_qidx !== qidx) begin
           $error("dec_done missing or wrong queue entry");
           check_errors++;
         end
-        if (late !== expected.late || trigger !== expected.trigger) begin
-          $error("late or trigger pulse differs from the word");
+        if (late !== expected.late || trigger !== expected.trigger
+            || xchg_error !== expected.xchg_error) begin
+          $error("late, trigger or xchg_error pulse differs from the word");
           check_errors++;
         end
         checked_words++;
         if (contrib.trigger) seen_trigger++;
         if (contrib.late) seen_late++;
+        if (contrib.xchg_error) seen_xchg_error++;
         if (contrib.tracks == 8'hff) seen_saturated++;
         if (contrib.raw != contrib.prescaled) seen_raw_unscaled++;
       end
       words_seen++;
-    end else if (rst_n && (dec_done || late || trigger)) begin
+    end else if (rst_n && (dec_done || late || trigger || xchg_error)) begin
       $error("decision pulse without a contribution word");
       check_errors++;
     end
@@ -367,6 +398,7 @@ module tb_decision;
       end else begin
         expected = expected_fmts.pop_front();
         expected.contrib.late = fmt.contrib.late;
+        expected.contrib.xchg_error = word_xchg_error;
         if (fmt !== expected) begin
           $error("event %0d formatter request %h, expected %h", fmts_seen, fmt, expected);
           check_errors++;
@@ -469,6 +501,8 @@ module tb_decision;
   task automatic present_request(tt_dec_req_t request);
     dec_req = request;
     dec_req_valid = 1'b1;
+    xchg_fault = $urandom_range(0, 3) == 0;
+    expected_fault.push_back(xchg_fault);
   endtask
 
   function automatic tt_dec_req_t random_request(int unsigned index, tt_tag_t tag, tt_evcfg_t cfg);
@@ -695,6 +729,8 @@ module tb_decision;
     rec_rd_slot = '0;
     checked_records = 0;
     request_taken = 1'b0;
+    xchg_fault = 1'b0;
+    late_entries = '0;
     next_bank = 1'b0;
     model_live = '0;
     model_prescale_count = '0;
@@ -730,6 +766,11 @@ module tb_decision;
     $display("up to %0d results in one cycle over %0d ports, %0d on the last port", widest_cycle,
              PORTS, seen_last_port);
     $display("%0d results written to idle slots while records were read", concurrent_writes);
+    $display("%0d words with xchg_error", seen_xchg_error);
+    if (seen_xchg_error == 0 || seen_xchg_error == checked_words) begin
+      $error("xchg_error took only one value over the run");
+      errors++;
+    end
     errors += check_errors;
     if (errors != 0 || checked_words != event_total) $fatal(1, "decision test failed");
     $display("TEST PASSED");

@@ -61,6 +61,11 @@ module tb_event_seq;
   tt_meb_cmd_t                   meb_cmd;
   logic                          meb_cmd_ready;
   tt_event_count_t               event_count;
+  tt_commit_at_t                 commit_at;
+  logic                          commit_due;
+  tt_evnum_valid_t               last_evnum;
+  tt_evnum_valid_t               commit_late;
+  logic            [  DEPTH-1:0] late_entries;
 
   tt_event_seq #(
       .BUILD(BUILD)
@@ -84,6 +89,10 @@ module tb_event_seq;
       .bank_acquire_bank_o(bank_acquire_bank),
       .bank_release_o     (bank_release),
       .bank_release_bank_o(bank_release_bank),
+      .commit_at_i        (commit_at),
+      .commit_due_o       (commit_due),
+      .last_evnum_o       (last_evnum),
+      .commit_late_i      (commit_late),
       .slot_avail_i       (slot_avail),
       .slot_next_i        (slot_next),
       .slots_free_i       (slots_free),
@@ -106,6 +115,7 @@ module tb_event_seq;
       .dec_req_ready_i    (dec_req_ready),
       .dec_done_i         (dec_done),
       .dec_done_qidx_i    (dec_done_qidx),
+      .late_entries_o     (late_entries),
       .meb_cmd_valid_o    (meb_cmd_valid),
       .meb_cmd_o          (meb_cmd),
       .meb_cmd_ready_i    (meb_cmd_ready),
@@ -172,6 +182,7 @@ module tb_event_seq;
     int                   dec_done_cycle;
     int                   all_closed_cycle;
     bit                   released;
+    bit                   late;
   } model_event_t;
 
   typedef struct {
@@ -223,6 +234,19 @@ module tb_event_seq;
   bit                         expect_drop_last;
   logic         [EVNUM_W-1:0] pretrigger_evnum_last;
   bit                         expect_drop;
+
+  // Scheduled commit
+  bit                         last_valid_model;
+  logic         [EVNUM_W-1:0] last_evnum_model;
+  int unsigned                due_seen;
+  int unsigned                late_seen;
+
+  // At or after N when (number - N) mod 2^24 < 2^23
+  function automatic bit at_or_after(logic [EVNUM_W-1:0] number, logic [EVNUM_W-1:0] reference);
+    longint unsigned difference;
+    difference = (longint'(number) - longint'(reference) + 64'd16777216) % 64'd16777216;
+    return difference < 64'd8388608;
+  endfunction
 
   function automatic void add_command(int serial, tt_meb_op_e op);
     model_cmd_t command;
@@ -313,6 +337,33 @@ module tb_event_seq;
   endtask
 
   task automatic monitor_cycle();
+    bit due;
+
+    // Scheduled commit compare on the port, dropped pretriggers included
+    due = pretrigger && commit_at.pending
+        && (commit_at.any || at_or_after(pretrigger_evnum, commit_at.evnum));
+    check(commit_due === due, $sformatf("commit_due %b for pretrigger %b number %h against %p",
+                                        commit_due, pretrigger, pretrigger_evnum, commit_at));
+    due_seen += due;
+    if (pretrigger) begin
+      check(last_evnum.valid === 1'b1 && last_evnum.evnum === pretrigger_evnum,
+            "last_evnum without the pretrigger of the cycle");
+    end else begin
+      check(last_evnum.valid === last_valid_model
+              && (!last_valid_model || last_evnum.evnum === last_evnum_model),
+            $sformatf("last_evnum %p", last_evnum));
+    end
+
+    // Late bits of the entries that still wait for their decision
+    foreach (events[serial]) begin
+      if (!events[serial].dec_done) begin
+        logic late_bit;
+        late_bit = late_entries[events[serial].tag.qidx[$clog2(DEPTH)-1:0]];
+        check(late_bit === events[serial].late, $sformatf("late bit of %h is %b",
+                                                          events[serial].evnum, late_bit));
+      end
+    end
+
     // Event open, one cycle after the pretrigger, on the bank active in that cycle
     if (pretrigger_last && !expect_drop_last) begin
       model_event_t event_state;
@@ -351,6 +402,7 @@ module tb_event_seq;
       event_state.dec_done_cycle = -1;
       event_state.all_closed_cycle = -1;
       event_state.released = 1'b0;
+      event_state.late = processed && commit_at.overdue;
       events.push_back(event_state);
       entered++;
       if (processed) begin
@@ -363,6 +415,16 @@ module tb_event_seq;
       check(bank_acquire === 1'b0, "bank acquire without an event");
     end
     apply_strobes();
+
+    // A late COMMIT_AT write flags every processed event at or after its number
+    if (commit_late.valid) begin
+      foreach (events[serial]) begin
+        if (events[serial].tag.processed && at_or_after(events[serial].evnum, commit_late.evnum)) begin
+          late_seen += !events[serial].late && !events[serial].dec_done;
+          events[serial].late = 1'b1;
+        end
+      end
+    end
 
     // Link closes
     for (int link = 0; link < int'(LINKS); link++) begin
@@ -524,6 +586,10 @@ module tb_event_seq;
     if (be_release) bank_busy[be_release_bank] = 1'b0;
     expect_busy = fe_busy || bank_busy == 2'b11 || slots_free < (SLOT_W + 1)'(ctrl.slot_thresh);
 
+    if (pretrigger) begin
+      last_valid_model = 1'b1;
+      last_evnum_model = pretrigger_evnum;
+    end
     pretrigger_last = pretrigger;
     expect_drop_last = expect_drop;
     pretrigger_evnum_last = pretrigger_evnum;
@@ -610,6 +676,7 @@ module tb_event_seq;
     l2a = 1'b0;
     l2r = 1'b0;
     expect_drop = 1'b0;
+    commit_late.valid = 1'b0;
   endtask
 
   task automatic idle(int cycles);
@@ -730,6 +797,12 @@ module tb_event_seq;
     slots_free = 6'd16;
     be_release_bank = 1'b0;
     dec_done_qidx = '0;
+    commit_at = '0;
+    commit_late = '0;
+    last_valid_model = 1'b0;
+    last_evnum_model = '0;
+    due_seen = 0;
+    late_seen = 0;
 
     rst_n = 1'b0;
     idle(4);
@@ -862,6 +935,87 @@ module tb_event_seq;
     ctrl.slot_thresh = 6'd1;
     slots_free = 6'd16;
 
+    // Scheduled commit compare, modulo 2^24, with the number N = 0xFFFFF0
+    begin
+      logic [EVNUM_W-1:0] numbers[6];
+      numbers = '{24'hFFFFEF, 24'hFFFFF0, 24'h000005, 24'h7FFFEF, 24'h7FFFF0, 24'h800000};
+      commit_at.pending = 1'b1;
+      commit_at.evnum = 24'hFFFFF0;
+      foreach (numbers[n]) begin
+        send_pretrigger(numbers[n]);
+        step();
+        idle(2);
+      end
+      drain();
+
+      // The compare is off while no scheduled commit is pending, and on for every number after a
+      // late write
+      commit_at.pending = 1'b0;
+      send_pretrigger(24'hFFFFF8);
+      step();
+      idle(2);
+      commit_at.pending = 1'b1;
+      commit_at.any = 1'b1;
+      send_pretrigger(24'h123456);
+      step();
+      idle(2);
+      commit_at.any = 1'b0;
+      drain();
+    end
+
+    // Dropped pretriggers are compared as well
+    auto_close = 1'b0;
+    commit_at.pending = 1'b0;
+    for (int event_number = 0; event_number < int'(DEPTH); event_number++) begin
+      send_pretrigger(EVNUM_W'(900 + event_number));
+      step();
+    end
+    idle(2);
+    commit_at.pending = 1'b1;
+    commit_at.evnum = 24'd950;
+    send_pretrigger(24'd949, 1'b1);
+    step();
+    send_pretrigger(24'd950, 1'b1);
+    step();
+    commit_at.pending = 1'b0;
+    idle(2);
+    auto_close = 1'b1;
+    drain();
+
+    // Events opened while the swap waits for the unlock take the late bit when processed
+    commit_at.pending = 1'b1;
+    commit_at.overdue = 1'b1;
+    commit_at.evnum = 24'd1000;
+    for (int event_number = 0; event_number < 3; event_number++) begin
+      send_pretrigger(EVNUM_W'(1000 + event_number));
+      step();
+      idle(40);
+    end
+    commit_at = '0;
+    send_pretrigger(24'd1003);
+    step();
+    idle(4);
+    drain();
+
+    // A late write flags the processed entries at or after its number, the entry opened in the
+    // cycle of the pulse included. Decisions are held so that the entries wait.
+    ready_chance = 0;
+    late_seen = 0;
+    send_pretrigger(24'h000FFE);
+    step();
+    idle(40);
+    send_pretrigger(24'h001001);
+    step();
+    commit_late.valid = 1'b1;
+    commit_late.evnum = 24'h000FFF;
+    idle(1);
+    send_pretrigger(24'h001002);
+    step();
+    idle(4);
+    check(late_seen == 1, $sformatf("late write flagged %0d events", late_seen));
+    ready_chance = 100;
+    drain();
+
     // Random traffic
     evnum = 24'h1000;
     close_chance = 20;
@@ -896,8 +1050,19 @@ module tb_event_seq;
         else send_l2(waiting_evnum(WAIT_L1, 0), 1'b1, 1'b0);
       end
       slots_free = (SLOT_W + 1)'($urandom_range(0, 16));
+      if ($urandom_range(0, 49) == 0) begin
+        commit_at.pending = $urandom_range(0, 3) != 0;
+        commit_at.any = $urandom_range(0, 5) == 0;
+        commit_at.overdue = commit_at.pending && $urandom_range(0, 3) == 0;
+        commit_at.evnum = evnum + EVNUM_W'($urandom_range(0, 8)) - EVNUM_W'(4);
+      end
       step();
+      if ($urandom_range(0, 199) == 0) begin
+        commit_late.valid = 1'b1;
+        commit_late.evnum = evnum - EVNUM_W'($urandom_range(0, 6));
+      end
     end
+    commit_at = '0;
     close_chance = 40;
     ready_chance = 100;
     cmd_ready_chance = 100;
@@ -914,6 +1079,8 @@ module tb_event_seq;
     check(next_request == events.size(), "decision requests missing");
     $display("event sequencer: %0d events, %0d lost L1, %0d lost L2, %0d stray L1, %0d stray L2",
              events.size(), model_count[3], model_count[4], model_count[5], model_count[6]);
+    $display("scheduled commit: %0d due pretriggers, %0d events flagged by a late write", due_seen,
+             late_seen);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
