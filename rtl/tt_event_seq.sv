@@ -158,10 +158,10 @@ module tt_event_seq
   logic               last_valid_q;
   logic [EVNUM_W-1:0] last_evnum_q;
 
-  assign commit_due_o = pretrigger_i && commit_at_i.pending
-      && (commit_at_i.any || tt_evnum_at_or_after(
-      pretrigger_evnum_i, commit_at_i.evnum
-  ));
+  logic               at_or_after;
+
+  assign at_or_after  = tt_evnum_at_or_after(pretrigger_evnum_i, commit_at_i.evnum);
+  assign commit_due_o = pretrigger_i && commit_at_i.pending && (commit_at_i.any || at_or_after);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,6 +257,16 @@ module tt_event_seq
 
   assign bank_acquire_o      = open_event;
   assign bank_acquire_bank_o = pre_bank;
+
+  // LATE COMMIT
+  // A processed event takes the late bit when it opens while the swap waits for the unlock. An
+  // event opened in the cycle of the late pulse was pretriggered in the access cycle of the late
+  // write, so it is compared with the pulse's number as well.
+  logic pre_late_after;
+  logic open_late;
+
+  assign pre_late_after = tt_evnum_at_or_after(pre_evnum_q, commit_late_i.evnum);
+  assign open_late = processed && (commit_at_i.overdue || (commit_late_i.valid && pre_late_after));
 
   // STROBE COMPARE
   // The event numbers are compared a cycle ahead of the match. The entry written in that cycle is
@@ -485,7 +495,7 @@ module tt_event_seq
     logic timeout_set;
     logic time_set;
     tt_time_t time_value;
-    logic late_open;
+    logic late_after;
     logic late_set;
 
     assign opened = open_event && tail_q == INDEX;
@@ -494,14 +504,8 @@ module tt_event_seq
     assign l2_accepted = l2_request[entry] && l2_match_accept_q;
     assign rejected = (l1_taken[entry] && !l1_accepted) || (l2_taken[entry] && !l2_accepted);
 
-    // An entry opened in the cycle of the late pulse was pretriggered in the access cycle
-    assign late_open = processed && (commit_at_i.overdue || commit_late_i.valid
-        && tt_evnum_at_or_after(
-        pre_evnum_q, commit_late_i.evnum
-    ));
-    assign late_set = commit_late_i.valid && processed_q[entry] && tt_evnum_at_or_after(
-        evnum_q[entry], commit_late_i.evnum
-    );
+    assign late_after = tt_evnum_at_or_after(evnum_q[entry], commit_late_i.evnum);
+    assign late_set = commit_late_i.valid && processed_q[entry] && late_after;
 
     // Closes of this entry, folded over the links
     always_comb begin
@@ -544,7 +548,7 @@ module tt_event_seq
         dec_done_q[entry]    <= 1'b0;
         released_q[entry]    <= 1'b0;
         cmd_pending_q[entry] <= 1'b0;
-        late_q[entry]        <= late_open;
+        late_q[entry]        <= open_late;
       end else if (retired) begin
         valid_q[entry] <= 1'b0;
       end else begin
