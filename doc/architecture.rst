@@ -507,8 +507,9 @@ Segment exchange
 ----------------
 
 This section describes the exchange of the interface specification (section "Segment exchange").
-It is not yet built. Of the units below only ``tt_projection`` exists in this release, and the
-link inputs use it.
+The collector, the receiver and ``tt_projection`` are built as units, and the link inputs use
+``tt_projection``. The register file and the sequencer carry the exchange registers, the counters
+and the scheduled commit. The top does not instantiate the collector and the receiver yet.
 
 .. code-block:: text
 
@@ -548,10 +549,12 @@ signal                     from, to                   contract
 ``xin_close``              xchg_in to seq             once per awaited event and side, with the status, when the close of every lane has left the lane's datapath, eight cycles after the closing beat or timeout cycle
 ``import_idle``            zsel to seq                the layer's import queue is empty
 ``imp_rd``                 fit to xchg_in             ``P`` read ports per side, data one cycle after the address
-``commit_at``              cfg to seq                 the scheduled event number and its pending bit
+``commit_at``              cfg to seq                 the scheduled event number, its pending bit, the bit that makes the next pretrigger due after a late write, and the overdue bit while the swap waits for the unlock
 ``commit_due``             seq to cfg                 a pretrigger sampled in this cycle is at or after the scheduled number
 ``last_evnum``             seq to cfg                 the number of the last sampled pretrigger and its valid bit, with the pretrigger of the current cycle
 ``commit_late``            cfg to seq                 one cycle after the access cycle of a late ``COMMIT_AT`` write, a pulse with its number
+``late_entries``           seq to decision            the late bit of every queue entry, from a register
+``xchg_fault``             seq to decision            with ``dec_req``, the receive and output faults of the event, tied to zero in the top until the sequencer takes ``xin_close`` and ``xout_done``
 =========================  =========================  ==============================================================
 
 Collector
@@ -668,6 +671,31 @@ because the status of the outputs is part of the decision, and it releases the c
 only after both ``xout_done``, because the collectors read the event's settings until the links
 have closed.
 
+Scheduled commit
+~~~~~~~~~~~~~~~~
+
+The register file keeps the number N of the last ``COMMIT_AT`` write and the state of the
+scheduled commit. The sequencer compares every pretrigger with N at the port, before its input
+register, and raises ``commit_due`` in the same cycle. The register file swaps in that cycle when
+the shadow is free, so the event opened in the next cycle already takes the new bank. The compare
+is one 24-bit subtraction, and the path from the pretrigger port to the bank register holds no
+other arithmetic.
+
+When the shadow is locked at ``commit_due``, the register file sets the overdue bit and raises
+``STATUS[5]`` and the late-commit counter. The swap then waits for the unlock like an immediate
+commit. The sequencer sets the late bit of every processed event that it opens while the overdue
+bit is set, which are exactly the events that take the old bank.
+
+The sequencer also sends ``last_evnum``, its register of the last pretrigger number with a bypass
+from the port, so that a ``COMMIT_AT`` write sees the pretrigger of its own access cycle. The
+register file keeps its own copy of ``last_evnum`` for ``LAST_EVNUM``, because a read returns the
+content of the register in the first cycle of the access phase, without the pretrigger of that
+cycle.
+
+A banked write while a scheduled commit is pending is refused in the first cycle of its access
+phase. A refused table write goes out on the table bus as a read, so it keeps the timing of a table
+access and changes nothing.
+
 Late scheduled commit
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -679,6 +707,11 @@ after it, in a register. The decision reads the late bit of its event in the cyc
 contribution word leaves, so the earliest word that carries the flag leaves three cycles after the
 access cycle, as the specification allows. The entry of a pretrigger sampled in the access cycle is
 included. Later entries are not, because the swap rule of the specification covers them.
+
+The decision takes the late bits of all entries as ``late_entries`` and selects the bit of its
+event in the last stage before the word. It ORs in ``xchg_fault``, which the sequencer will give
+with the decision request once the receivers and collectors report their status, and clears the
+result for a not-processed event.
 
 Source through the back end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

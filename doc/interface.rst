@@ -527,8 +527,14 @@ buffer write and readout on one SRAM bank                 the write goes first, 
 Segment exchange
 ----------------
 
-This part is specified but not yet built. The block of this release has none of its ports,
-registers or fields, and every section above describes the block as released.
+This part is specified and partly built. The block has the registers and counters of section
+"Registers", and the scheduled commit of section "Scheduled commit" works as specified, with the
+``xchg_error`` bit that a late scheduled commit sets. The block has no exchange ports yet, so it
+neither sends nor receives, the exchange settings are stored in both banks without any effect, the
+exchange counters and the ceded-track counter read zero, and ``xchg_error`` has no other cause. The
+DAQ trailer status, the source field of the track record and the ownership rule are not built, and
+``VERSION`` reads 1.0.0 until they are. The sections above describe the block apart from these
+additions.
 
 The sectors of the tracker form a ring in azimuth. Each block sends the segments of its two edge
 bands to its neighbours and takes theirs in return, so that a track that crosses a sector boundary
@@ -899,17 +905,20 @@ after the access cycle, dropped ones included, is compared with N, and it is at 
 cycle when the shadow is unlocked there, so the event takes the new bank. When the shadow is
 locked, the swap follows in the first cycle in which it is unlocked. ``STATUS[5]`` is then set, the
 late-commit counter counts one, and every event pretriggered from that pretrigger until the swap
-takes the old bank, with ``xchg_error`` set when it is processed. ``STATUS[4]`` is high from the access cycle until the
-swap. A banked write while it is high completes at once with ``PSLVERR`` and changes nothing,
-because waiting for an event number could hold the bus without bound. After the swap the copy
-follows as after an immediate commit.
+takes the old bank, with ``xchg_error`` set when it is processed. ``STATUS[5]`` and the counter
+are set at the end of the cycle of that pretrigger, so software can see the late commit before the
+swap. ``STATUS[4]`` is high from the access cycle until the swap. A write to a banked register or
+table entry while it is high completes with ``PSLVERR`` and changes nothing, because waiting for an
+event number could hold the bus without bound. Such a write has the wait states of its kind
+without H (one for a banked register, three for a table entry). After the swap the copy follows as
+after an immediate commit.
 
 The block keeps the number of the last pretrigger it sampled, dropped ones included, and
 ``LAST_EVNUM`` reads it. A write is late when a pretrigger has been sampled since reset in or before
 its access cycle and the last such number is at or after N. Event N has then taken the old bank
 here, while a block that got the write in time gives it the new one. A late write sets
 ``STATUS[5]`` and counts one late commit, once even if the shadow is also locked at the swap, and
-the swap follows at the next pretrigger by the rule above. Every processed event that was
+the swap follows at the next pretrigger by the rule above, whatever the number of that pretrigger. Every processed event that was
 pretriggered in or before the access cycle with a number at or after N has ``xchg_error`` set on
 its contribution word. A word that leaves in the access cycle or in the two cycles after it may lack
 the flag, and one that left earlier cannot carry it, so the host finds such events from
@@ -926,7 +935,7 @@ address         name                 kind  reset        fields
 ==============  ===================  ====  ===========  ================================================
 0x0004          ``BUILD``            RO    build        adds ``[27:24]`` ``EDGE_SEGS``
 0x0008          ``STATUS``           RO    0            adds ``[4]`` scheduled commit pending, ``[5]`` late commit, cleared by the next write of ``COMMIT`` or ``COMMIT_AT``
-0x0020          ``COMMIT_AT``        RW    0            ``[23:0]`` event number, a write requests a scheduled commit
+0x0020          ``COMMIT_AT``        RW    0            ``[23:0]`` event number, a write requests a scheduled commit, reads the last number written
 0x0024          ``LAST_EVNUM``       RO    0            ``[23:0]`` number of the last sampled pretrigger, ``[31]`` a pretrigger was sampled since reset
 0x0070          event counter 12     RO    0            ceded tracks
 0x0074          event counter 13     RO    0            late commits
@@ -989,6 +998,9 @@ case                                                     outcome
 ``COMMIT_AT`` naming a past number                       the write is late, the swap lands at the next pretrigger, and the receivers on both sides flag the events from that number to the swap by ``cfg_id``
 ``COMMIT_AT`` write while a scheduled commit is pending  the new number replaces the old one
 ``COMMIT_AT`` write with an immediate commit pending      the immediate commit is cancelled, and the swap follows the rule of a scheduled commit
+``COMMIT_AT`` write in the cycle of an immediate swap    the swap happens, and the scheduled commit swaps again at its pretrigger once the copy is done, which changes no setting
+``COMMIT`` write while a late swap waits for the unlock  the scheduled commit is cancelled, the swap follows the rule of an immediate commit, and events pretriggered after the access cycle are not flagged
+either write with a locked pretrigger at N in its cycle  the pretrigger at or after N finds the shadow locked, and the write of ``COMMIT`` or ``COMMIT_AT`` replaces the scheduled commit, which is not counted as late
 pretrigger in the access cycle of a ``COMMIT_AT`` write  not compared, the next pretrigger is, and the write is late when this one is at or after N
 header for a newer event while an older one is open      the older ends with a framing error, then the header is handled by the rules of section "Receiving"
 matching marker and the receiver timeout in one cycle    the marker closes the event without the timeout

@@ -557,6 +557,46 @@ compare the counters from the reset on, because the counters are reset with the 
 receiver testbench reads every import back from the import store after its event's close, on read
 port 0 for the lower side and 1 for the upper side, and checks y', pad row and PID.
 
+Exchange registers and scheduled commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbenches of ``tt_cfg``, ``tt_event_seq`` and ``tt_decision`` check the exchange
+registers and the scheduled commit before the exchange units are in the top. Their expected values
+come from section "Segment exchange" of the specification and from the internal interfaces of the
+microarchitecture (``commit_at``, ``commit_due``, ``last_evnum``, ``commit_late`` and
+``late_entries``).
+
+The ``tt_cfg`` testbench drives a pretrigger port of its own with the sequencer's compare, so that
+a pretrigger opens its event in the next cycle on the bank active there. Its wait-state monitor
+takes the landing cycle of a scheduled commit from the block, because the lock model knows only
+immediate commits, and it expects no held cycles for a banked write while ``STATUS[4]`` is high.
+The landing cycles themselves are checked against the specification by the directed steps of
+``cfg_schedule``.
+
+========================  ==========================================================================
+test                      what it does
+========================  ==========================================================================
+cfg_reset                 reset values of every address below ``0x2000``, the new registers included
+cfg_access_*              random writes and read-back through the field masks, exchange settings in
+                          the shadow bank only, layers beyond the build reading zero, ``COMMIT_AT``
+                          keeping 24 bits
+cfg_counters              random increments of event counters 0 to 14 and of both sides' exchange
+                          counters, then ``CNT_CLEAR``
+cfg_schedule              on time, late at the lock (the copy and swap cycles after the release),
+                          late write with the pretrigger of the access cycle, a dropped pretrigger
+                          at N, ``LAST_EVNUM`` in the cycle of a pretrigger, refused banked and table
+                          writes, and the four rows of ``COMMIT`` and ``COMMIT_AT`` meeting
+event_seq, event_seq_*    ``commit_due`` on the port for every pretrigger, with N at 0xFFFFF0 across
+                          the wrap and dropped pretriggers, ``last_evnum`` with its bypass, and the
+                          late bit of every entry that waits for its decision
+decision_*                ``xchg_error`` from ``xchg_fault`` and from the late bit of the entry one
+                          cycle before the word, zero for a not-processed event, and the counter
+                          pulse
+========================  ==========================================================================
+
+The 32-bit wrap of the exchange counters is not reached in simulation, which would take 2^32
+increments.
+
 Choices where the specification is open
 ---------------------------------------
 

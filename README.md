@@ -71,8 +71,10 @@ The segment exchange with the neighbour sectors, the first item of the later wor
 and not part of the block's ports yet. Its specification, design review, Murphi models, reference
 model and three-sector generator are in place, and its collector (`tt_xchg_out`) and receiver
 (`tt_xchg_in`) are built, synthesized, laid out and tested as units, and the receiver's event
-matching and close bound are proved. The top does not instantiate
-them (see Known issues).
+matching and close bound are proved. The register file and the sequencer carry the exchange
+registers and counters and the scheduled commit (`COMMIT_AT`), and a late scheduled commit sets
+`xchg_error` in the contribution word. The top does not instantiate the collector and the receiver
+(see Known issues), and `VERSION` reads 1.0.0 until the whole exchange is in.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the review
 of the plan `doc/design_review.rst`, the lifecycle models `doc/lifecycle_model.rst` and the test
@@ -277,9 +279,11 @@ Each figure names the target that measured it. Targets of the requirements are g
   specification and of the microarchitecture) has had two reviews and a model check (rows XR-1 to
   XR-12 and XM-1 to XM-5 of the design review), and its collector `tt_xchg_out` and receiver
   `tt_xchg_in` pass their unit tests against the exchange reference model. The top does not
-  instantiate them yet, and the link inputs, sorters, sequencer, remover, fit, decision,
-  configuration and formatter do not yet carry the imports, the source field, the ownership rule,
-  the new registers or the scheduled commit. The top-level, ring and latency tests that the design
+  instantiate them yet, and the link inputs, sorters, remover, fit, decision and formatter do not
+  yet carry the imports, the source field or the ownership rule. The sequencer does not yet take
+  the receivers' and collectors' status, so `xchg_error` is set only by a late scheduled commit,
+  and the exchange settings have no effect. The registers, the counters and the scheduled commit
+  are built and tested in the unit testbenches of `tt_cfg`, `tt_event_seq` and `tt_decision`. The top-level, ring and latency tests that the design
   review names are owed and not written, and the exchange's share of the efficiency and exactly-once
   targets is not measured.
 - The exchange reference model and the three-sector generator come from one reading of the
