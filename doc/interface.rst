@@ -902,27 +902,28 @@ Scheduled commit
 A write of an event number N to ``COMMIT_AT`` requests a scheduled commit. Every pretrigger sampled
 after the access cycle, dropped ones included, is compared with N, and it is at or after N when
 ``(number - N) mod 2^24 < 2^23``. At the first such pretrigger the swap happens in the pretrigger's
-cycle when the shadow is unlocked there, so the event takes the new bank. When the shadow is
-locked, the swap follows in the first cycle in which it is unlocked. ``STATUS[5]`` is then set, the
+cycle when the shadow is unlocked there, so the event takes the new bank. When the shadow is locked,
+the swap follows in the first cycle in which it is unlocked. ``STATUS[5]`` is then set, the
 late-commit counter counts one, and every event pretriggered from that pretrigger until the swap
-takes the old bank, with ``xchg_error`` set when it is processed. ``STATUS[5]`` and the counter
-are set at the end of the cycle of that pretrigger, so software can see the late commit before the
-swap. ``STATUS[4]`` is high from the access cycle until the swap. A write to a banked register or
-table entry while it is high completes with ``PSLVERR`` and changes nothing, because waiting for an
-event number could hold the bus without bound. Such a write has the wait states of its kind
-without H (one for a banked register, three for a table entry). After the swap the copy follows as
-after an immediate commit.
+takes the old bank, with ``xchg_error`` set when it is processed. ``STATUS[5]`` and the counter are
+set at the end of the cycle of that pretrigger, so software can see the late commit before the swap.
+``STATUS[5]`` is cleared by the next commit request, a write of ``COMMIT_AT`` or of ``COMMIT`` with
+``[0]`` set, and a write of ``COMMIT_AT`` that is itself late sets it again. ``STATUS[4]`` is high
+from the access cycle until the swap. A write to a banked register or table entry while it is high
+completes with ``PSLVERR`` and changes nothing, because waiting for an event number could hold the
+bus without bound. Such a write has the wait states of its kind without H (one for a banked
+register, three for a table entry). After the swap the copy follows as after an immediate commit.
 
 The block keeps the number of the last pretrigger it sampled, dropped ones included, and
 ``LAST_EVNUM`` reads it. A write is late when a pretrigger has been sampled since reset in or before
 its access cycle and the last such number is at or after N. Event N has then taken the old bank
-here, while a block that got the write in time gives it the new one. A late write sets
-``STATUS[5]`` and counts one late commit, once even if the shadow is also locked at the swap, and
-the swap follows at the next pretrigger by the rule above, whatever the number of that pretrigger. Every processed event that was
-pretriggered in or before the access cycle with a number at or after N has ``xchg_error`` set on
-its contribution word. A word that leaves in the access cycle or in the two cycles after it may lack
-the flag, and one that left earlier cannot carry it, so the host finds such events from
-``LAST_EVNUM`` and the late-commit counter.
+here, while a block that got the write in time gives it the new one. A late write sets ``STATUS[5]``
+and counts one late commit, once even if the shadow is also locked at the swap, and the swap follows
+at the next pretrigger by the rule above, whatever the number of that pretrigger. Every processed
+event that was pretriggered in or before the access cycle with a number at or after N has
+``xchg_error`` set on its contribution word. A word that leaves in the access cycle or in the two
+cycles after it may lack the flag, and one that left earlier cannot carry it, so the host finds such
+events from ``LAST_EVNUM`` and the late-commit counter.
 
 Registers
 ~~~~~~~~~
