@@ -222,7 +222,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | line and branch coverage of the RTL, before the allocator, APB and strobe-match changes (not yet measured on the current RTL) | 100.0% of lines and 99.8% of branches (99.0% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points; the two branches not hit are in `tt_xchg_in` and `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
 | formal proofs | 17 jobs: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), remover slots and claims and remover survivor set (bounded, depth 9, not enough), the slot allocator of the remover (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces | | `make formal` (`formal/README.rst`) |
 | mutants | 36 rows, 18 of them in control logic: 32 killed, m09 and m35 proved equivalent by eqy, m03 and m29 waived; 30 rows drawn at release 1.0 and 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in` | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`) |
-| synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate; `tt_dedup` +85 ps (estimate +5 ps) with the allocator of registered prefix sums, `tt_cfg` +262 ps, `tt_event_seq` +443 ps, `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`tt_dedup`: `make synth-unit-tt_dedup NUM_CORES=2`) |
+| synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate; `tt_dedup` +85 ps (estimate +5 ps) with the allocator of registered prefix sums, `tt_cfg` +159 ps (estimate +88 ps) and `tt_event_seq` +244 ps (estimate +145 ps) with the exchange registers and the scheduled commit, `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`tt_dedup`: `make synth-unit-tt_dedup NUM_CORES=2`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +443 ps; `tt_finder` +70 ps | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
 | synthesis of the whole default build at the slow corner, RTL before the allocator, APB and strobe-match changes | 3,050,122 cells, 317,542 registers, 459,287 um2, no latch; -536.3 ps in the report (layout estimate -11 ps); 10,405 failing endpoints in all: 8,652 in `tt_fit_tables` from `paddr_i`, 768 in the finders, 576 in the fit pipelines, 215 in the slot allocator, 139 in `tt_event_seq`, 34 in `tt_dedup`, 21 in `tt_cfg` (`syn/README.rst`); not yet run on the current RTL | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build), `tt_zsel` and `tt_dedup` (small build), RTL before the allocator, APB and strobe-match changes | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_dedup_small` with the two-stage slot allocator at +661.9 ps setup and +19.3 ps hold slack at worst; not yet run on the current RTL of `tt_dedup`, `tt_cfg` and `tt_event_seq` | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_zsel_small`, `tt_dedup_small` with `NUM_CORES=2`), then `make equiv` (`PNR_TOP=tt_dedup_small`) |
