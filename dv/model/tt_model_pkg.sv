@@ -16,6 +16,11 @@ package tt_model_pkg;
   localparam int unsigned ADDR_WINDOW = 32'h1080;
   localparam int unsigned ADDR_COND = 32'h1100;
   localparam int unsigned ADDR_ZSEL = 32'h1400;
+  localparam int unsigned ADDR_XCHG_ENABLE = 32'h1014;
+  localparam int unsigned ADDR_XCHG_DEADLINE = 32'h1018;
+  localparam int unsigned ADDR_EDGE = 32'h1060;
+  localparam int unsigned ADDR_XFORM_OFS = 32'h1200;
+  localparam int unsigned ADDR_XFORM_MUL = 32'h1204;
   localparam int unsigned ADDR_TILT = 32'h4000;
   localparam int unsigned ADDR_FIT = 32'h8000;
 
@@ -30,10 +35,21 @@ package tt_model_pkg;
   localparam int unsigned ADDR_VERSION = 32'h001C;
   localparam int unsigned ADDR_EVENT_COUNTERS = 32'h0040;
   localparam int unsigned ADDR_LINK_COUNTERS = 32'h0100;
+  localparam int unsigned ADDR_COMMIT_AT = 32'h0020;
+  localparam int unsigned ADDR_LAST_EVNUM = 32'h0024;
+  localparam int unsigned ADDR_XCHG_COUNTERS = 32'h0300;
 
   // IDENTITY
   localparam logic [31:0] ID_VALUE = 32'h5454_5031;
   localparam logic [31:0] VERSION_VALUE = {8'd0, 8'd1, 8'd0, 8'd0};  // 1.0.0
+  localparam logic [31:0] VERSION_EXCHANGE = {8'd0, 8'd1, 8'd1, 8'd0};  // 1.1.0
+
+  // STATUS BITS
+  localparam int STATUS_SCHEDULED = 4;
+  localparam int STATUS_LATE = 5;
+
+  // CONTRIBUTION WORD
+  localparam int CONTRIB_XCHG_ERROR = 54;
 
   localparam int FIT_K = 16;
   localparam int FIT_C2 = 17;
@@ -102,6 +118,28 @@ package tt_model_pkg;
     if (distance[i] == d && order.size() < layers - 3) order.push_back(i);
   endfunction
 
+  // Forwarding capacity per layer and side, by layer count from four layers up
+  function automatic int build_edge_segs(int layers);
+    int table_segs[5] = '{12, 9, 7, 5, 4};
+    if (layers < 4 || layers > 8) return 0;
+    return table_segs[layers-4];
+  endfunction
+
+  function automatic logic [31:0] build_word(int layers, int segs_per_link, int events,
+                                             bit exchange);
+    logic [31:0] word = '0;
+    word[3:0] = 4'(layers);
+    word[15:8] = 8'(segs_per_link - 1);
+    word[21:16] = 6'(events);
+    if (exchange) word[27:24] = 4'(build_edge_segs(layers));
+    return word;
+  endfunction
+
+  // Event numbers compare modulo 2^24, with half the span counting as later
+  function automatic bit at_or_after(int unsigned number, int unsigned target);
+    return ((number - target) & 32'hFF_FFFF) < 32'h80_0000;
+  endfunction
+
   // CONFIGURATION IMAGE
   class tt_config;
     int layers;
@@ -120,6 +158,8 @@ package tt_model_pkg;
       regs[ADDR_TIMEOUT] = 256;
       regs[ADDR_EVENT_LIMIT] = 4096;
       regs[ADDR_BUDGET] = 192;
+      regs[ADDR_XCHG_DEADLINE] = 1024;
+      for (int i = 0; i < layers; i++) regs[ADDR_EDGE+4*i] = 32'h1000_3000;
     endfunction
 
     function tt_config copy();
@@ -146,6 +186,15 @@ package tt_model_pkg;
       end
       if (addr >= ADDR_ZSEL && addr < ADDR_ZSEL + 64 * MAX_LAYERS)
         return ((addr - ADDR_ZSEL) / 64 < layers) ? 32'hFFF : 0;
+      if (addr == ADDR_XCHG_ENABLE) return 32'hF;
+      if (addr == ADDR_XCHG_DEADLINE) return 32'hFFFF;
+      if (addr >= ADDR_EDGE && addr < ADDR_EDGE + 4 * MAX_LAYERS)
+        return ((addr - ADDR_EDGE) / 4 < layers) ? 32'h3FFF_3FFF : 0;
+      if (addr >= ADDR_XFORM_OFS && addr < ADDR_XFORM_OFS + 128) begin
+        offset = (addr - ADDR_XFORM_OFS) % 64;
+        if (offset / 8 >= layers) return 0;
+        return offset % 8 == 0 ? 32'h00FF_3FFF : 32'h000F_FFFF;
+      end
       if (addr >= ADDR_TILT && addr < ADDR_TILT + 64 * MAX_LAYERS)
         return ((addr - ADDR_TILT) / 64 < layers) ? 32'hFFFF : 0;
       if (addr >= ADDR_FIT) begin
@@ -228,7 +277,9 @@ package tt_model_pkg;
 
   // APB ACCESS TIMING
   localparam int EVENT_COUNTERS = 12;
+  localparam int EXCHANGE_EVENT_COUNTERS = 15;
   localparam int LINK_COUNTERS = 6;
+  localparam int XCHG_SIDE_COUNTERS = 15;
   localparam int unsigned ADDR_TABLES = 32'h4000;
   localparam longint LOCK_NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
 
@@ -239,26 +290,35 @@ package tt_model_pkg;
     ACCESS_UNMAPPED
   } tt_access_e;
 
-  // Kind of an address in the register map. Entries beyond the build are mapped and read zero.
-  function automatic tt_access_e access_kind(int unsigned addr);
+  // Kind of an address in the released register map, or with exchange set in the map that adds the
+  // exchange registers. Entries beyond the build are mapped and read zero.
+  function automatic tt_access_e access_kind(int unsigned addr, bit exchange = 0);
     int unsigned a = addr & 32'hFFFC;
+    int counters = exchange ? EXCHANGE_EVENT_COUNTERS : EVENT_COUNTERS;
     if (a <= ADDR_VERSION) return ACCESS_DIRECT;
-    if (a >= ADDR_EVENT_COUNTERS && a < ADDR_EVENT_COUNTERS + 4 * EVENT_COUNTERS) return ACCESS_DIRECT;
+    if (exchange && (a == ADDR_COMMIT_AT || a == ADDR_LAST_EVNUM)) return ACCESS_DIRECT;
+    if (a >= ADDR_EVENT_COUNTERS && a < ADDR_EVENT_COUNTERS + 4 * counters) return ACCESS_DIRECT;
     if (a >= ADDR_LINK_COUNTERS && a < ADDR_LINK_COUNTERS + 32 * MAX_LINKS && (a % 32) / 4 < LINK_COUNTERS)
       return ACCESS_DIRECT;
+    if (exchange && a >= ADDR_XCHG_COUNTERS && a < ADDR_XCHG_COUNTERS + 128 &&
+        (a % 64) / 4 < XCHG_SIDE_COUNTERS)
+      return ACCESS_DIRECT;
     if (a >= ADDR_CFG_ID && a <= ADDR_BUDGET) return ACCESS_BANKED;
+    if (exchange && (a == ADDR_XCHG_ENABLE || a == ADDR_XCHG_DEADLINE)) return ACCESS_BANKED;
     if (a >= ADDR_PROJ && a < ADDR_PROJ + 4 * MAX_LAYERS) return ACCESS_BANKED;
+    if (exchange && a >= ADDR_EDGE && a < ADDR_EDGE + 4 * MAX_LAYERS) return ACCESS_BANKED;
     if (a >= ADDR_WINDOW && a < ADDR_WINDOW + 4 * MAX_LAYERS) return ACCESS_BANKED;
     if (a >= ADDR_COND && a < ADDR_COND + 16 * CONDITIONS && a % 16 != 12) return ACCESS_BANKED;
+    if (exchange && a >= ADDR_XFORM_OFS && a < ADDR_XFORM_OFS + 128) return ACCESS_BANKED;
     if (a >= ADDR_ZSEL && a < ADDR_ZSEL + 64 * MAX_LAYERS) return ACCESS_BANKED;
     if (a >= ADDR_TILT && a < ADDR_TILT + 64 * MAX_LAYERS) return ACCESS_TABLE;
     if (a >= ADDR_FIT && (a % 128) / 4 <= FIT_C2) return ACCESS_TABLE;
     return ACCESS_UNMAPPED;
   endfunction
 
-  function automatic string access_name(int unsigned addr, bit write);
+  function automatic string access_name(int unsigned addr, bit write, bit exchange = 0);
     string kind;
-    case (access_kind(addr))
+    case (access_kind(addr, exchange))
       ACCESS_DIRECT: kind = "direct register";
       ACCESS_BANKED: kind = "banked register";
       ACCESS_TABLE: kind = "table entry";
@@ -274,25 +334,42 @@ package tt_model_pkg;
   endfunction
 
   // Writes that also wait while the shadow is locked or a commit or copy is pending
-  function automatic bit access_held(int unsigned addr, bit write);
-    return write && (access_kind(addr) == ACCESS_BANKED || (addr & 32'hFFFF) >= ADDR_TABLES);
+  function automatic bit access_held(int unsigned addr, bit write, bit exchange = 0);
+    return write && (access_kind(addr, exchange) == ACCESS_BANKED || (addr & 32'hFFFF) >= ADDR_TABLES);
   endfunction
 
   // SHADOW LOCK
   // Swap and copy cycles of the commits, from the cycles in which events take the active bank and
-  // release it. A commit requested in cycle d swaps in the first cycle s > d with the shadow free,
-  // events that take the bank up to s hold the old one, and the copy follows in the first cycle
-  // after both the swap and the last release. The shadow is held from d + 1 to the copy cycle.
-  // Two instances with different release offsets bound the lock of the design from both sides.
+  // release it. A commit requested in cycle d becomes ready in d + 1, a scheduled commit at its first
+  // pretrigger after d at or after its number. It swaps in the first cycle s at or after that with
+  // the shadow free, events that take the bank up to s hold the old one, and the copy follows in the
+  // first cycle after both the swap and the last release. A write of either kind before the swap
+  // cancels the request and takes its place. Two instances with different release offsets bound the
+  // lock of the design from both sides.
   class tt_shadow_lock;
     int release_offset;
     int copy_delay;
     longint taken[$];  // cycle in which the event takes the active bank
     longint released[$];  // last cycle in which it holds its bank, LOCK_NEVER while unknown
-    longint requests[$];  // access cycles of COMMIT writes
+
+    // requests, one entry per COMMIT or COMMIT_AT write
+    longint requests[$];  // access cycle
+    bit scheduled[$];
+    int unsigned target[$];  // event number of a scheduled commit
+    longint ready[$];
+    bit late_write[$];  // the number had been sampled when it was written
+    bit cancelled[$];
+    longint swap_at[$];  // LOCK_NEVER while unknown or cancelled
+    bit late_lock[$];  // the shadow was locked at the ready pretrigger
+
+    // every sampled pretrigger, dropped ones included
+    longint pre_cycles[$];
+    int unsigned pre_numbers[$];
+
+    // walk of the requests not yet settled
     longint swaps[$];
     longint copies[$];
-    longint commits[$];  // requests that were not merged into a pending one
+    longint commits[$];  // last cycle before the swap counts as pending for a held write
     int first_request;
     int first_event;
     longint settled_swap;
@@ -309,6 +386,15 @@ package tt_model_pkg;
       taken.delete();
       released.delete();
       requests.delete();
+      scheduled.delete();
+      target.delete();
+      ready.delete();
+      late_write.delete();
+      cancelled.delete();
+      swap_at.delete();
+      late_lock.delete();
+      pre_cycles.delete();
+      pre_numbers.delete();
       first_request = 0;
       first_event = 0;
       settled_swap = -LOCK_NEVER;
@@ -326,13 +412,39 @@ package tt_model_pkg;
       released[index] = cycle;
     endfunction
 
-    function void add_commit(longint cycle);
+    function void add_request(longint cycle, bit is_scheduled, int unsigned number);
       requests.push_back(cycle);
+      scheduled.push_back(is_scheduled);
+      target.push_back(number & 32'hFF_FFFF);
+      ready.push_back(is_scheduled ? LOCK_NEVER : cycle + 1);
+      late_write.push_back(is_scheduled && pre_cycles.size() > 0 &&
+                           at_or_after(pre_numbers[pre_numbers.size()-1], number));
+      cancelled.push_back(0);
+      swap_at.push_back(LOCK_NEVER);
+      late_lock.push_back(0);
+    endfunction
+
+    function void add_commit(longint cycle);
+      add_request(cycle, 0, 0);
+    endfunction
+
+    // Called before the requests of the same cycle, as the pretrigger in the access cycle of a
+    // COMMIT_AT write counts as sampled in or before it.
+    function void add_scheduled(longint cycle, int unsigned number);
+      add_request(cycle, 1, number);
+    endfunction
+
+    function void add_pretrigger(longint cycle, int unsigned number);
+      int k = requests.size() - 1;
+      pre_cycles.push_back(cycle);
+      pre_numbers.push_back(number & 32'hFF_FFFF);
+      if (k >= 0 && scheduled[k] && ready[k] >= LOCK_NEVER && cycle > requests[k] &&
+          at_or_after(number, target[k]))
+        ready[k] = cycle;
     endfunction
 
     // Commits whose copy ends before cycle limit - 2 no longer change and are dropped from the walk.
     function void schedule(longint limit);
-      longint last_swap = settled_swap;
       longint last_copy = settled_copy;
       int e = first_event;
       bit settling = 1;
@@ -343,11 +455,17 @@ package tt_model_pkg;
         longint swap;
         longint copy;
         longint drained = -LOCK_NEVER;
-        if (requests[k] + 1 <= last_swap) begin
+        if (ready[k] >= LOCK_NEVER || last_copy >= LOCK_NEVER) swap = LOCK_NEVER;
+        else swap = ready[k] > last_copy + 1 ? ready[k] : last_copy + 1;
+
+        // A cancelled request never becomes ready again, so it settles at once
+        if (k + 1 < requests.size() && requests[k+1] < swap) begin
+          cancelled[k] = 1;
+          swap_at[k] = LOCK_NEVER;
           if (settling) first_request = k + 1;
           continue;
         end
-        swap = requests[k] + 1 > last_copy + 1 ? requests[k] + 1 : last_copy + 1;
+
         while (e < taken.size() && taken[e] <= swap) begin
           longint r = released[e] >= LOCK_NEVER ? LOCK_NEVER : released[e] + release_offset;
           if (r > drained) drained = r;
@@ -355,7 +473,10 @@ package tt_model_pkg;
         end
         if (swap >= LOCK_NEVER || drained >= LOCK_NEVER) copy = LOCK_NEVER;
         else copy = (swap > drained ? swap : drained) + 1 + copy_delay;
-        commits.push_back(requests[k]);
+        cancelled[k] = 0;
+        swap_at[k] = swap;
+        late_lock[k] = scheduled[k] && swap < LOCK_NEVER && swap > ready[k];
+        commits.push_back(scheduled[k] ? swap - 1 : requests[k]);
         swaps.push_back(swap);
         copies.push_back(copy);
         if (settling && copy < limit - 2) begin
@@ -365,7 +486,6 @@ package tt_model_pkg;
           settled_copy = copy;
           swap_count++;
         end else settling = 0;
-        last_swap = swap;
         last_copy = copy;
       end
     endfunction
@@ -393,6 +513,74 @@ package tt_model_pkg;
       foreach (commits[k]) if (swaps[k] < cycle) n++;
       return n % 2;
     endfunction
+
+    // SCHEDULED COMMIT STATE
+    // The next three return 2 where the cycle is on a boundary that the bounds leave open.
+    function int last_request(longint cycle);
+      for (int k = requests.size() - 1; k >= 0; k--) if (requests[k] < cycle) return k;
+      return -1;
+    endfunction
+
+    // STATUS[2] with want_scheduled clear, STATUS[4] with it set
+    function int pending(longint cycle, bit want_scheduled);
+      int r;
+      schedule(cycle);
+      r = last_request(cycle);
+      if (r < 0 || scheduled[r] != want_scheduled) return 0;
+      // An unknown swap waits for a release that has not been seen yet, so it lies ahead.
+      if (cancelled[r] || swap_at[r] >= LOCK_NEVER || cycle < swap_at[r]) return 1;
+      return cycle > swap_at[r] ? 0 : 2;
+    endfunction
+
+    // STATUS[5], which the next write of COMMIT or COMMIT_AT clears
+    function int status_late(longint cycle);
+      int r;
+      schedule(cycle);
+      r = last_request(cycle);
+      if (r < 0 || !scheduled[r]) return 0;
+      if (late_write[r]) return 1;
+      if (ready[r] >= LOCK_NEVER || cycle <= ready[r]) return 0;
+      if (cancelled[r] || swap_at[r] >= LOCK_NEVER) return 2;
+      if (swap_at[r] == ready[r]) return 0;
+      return cycle > swap_at[r] ? 1 : 2;
+    endfunction
+
+    // Event counter 13. A late write counts even when a later write cancels it.
+    function int late_commits(longint cycle);
+      int n = 0;
+      schedule(cycle);
+      foreach (requests[k])
+      if (requests[k] < cycle && scheduled[k] && (late_write[k] || (!cancelled[k] && late_lock[k]))) n++;
+      return n;
+    endfunction
+
+    // A pretrigger from the ready one of a scheduled commit up to its swap takes the old bank.
+    function bit late_window(longint cycle);
+      schedule(cycle);
+      foreach (requests[k])
+      if (scheduled[k] && !cancelled[k] && ready[k] < LOCK_NEVER && cycle >= ready[k] && cycle < swap_at[k])
+        return 1;
+      return 0;
+    endfunction
+
+    // xchg_error from late COMMIT_AT writes on an event pretriggered in cycle pre_cycle, 2 where its
+    // contribution word left in the access cycle or the two cycles after it
+    function int write_flag(longint pre_cycle, int unsigned number, longint contrib_cycle);
+      int result = 0;
+      foreach (requests[k])
+      if (scheduled[k] && late_write[k] && requests[k] >= pre_cycle && at_or_after(number, target[k])) begin
+        if (contrib_cycle > requests[k] + 2) return 1;
+        if (contrib_cycle >= requests[k]) result = 2;
+      end
+      return result;
+    endfunction
+
+    // LAST_EVNUM as it reads in a cycle, from the pretriggers sampled before it
+    function logic [31:0] last_evnum(longint cycle);
+      for (int n = pre_cycles.size() - 1; n >= 0; n--)
+      if (pre_cycles[n] < cycle) return {1'b1, 7'd0, pre_numbers[n][23:0]};
+      return '0;
+    endfunction
   endclass
 
   // EVENT INPUT
@@ -404,6 +592,7 @@ package tt_model_pkg;
     bit timer_close[MAX_LINKS];
     bit processed;
     bit slotted;
+    bit late_commit;  // took the old bank of a late scheduled commit, or a late write flagged it
     tt_config cfg;
   endclass
 
@@ -802,6 +991,9 @@ package tt_model_pkg;
       r.contrib[51] = timeout;
       r.contrib[52] = !ev.slotted;
       r.contrib[53] = !ev.processed;
+      // The late-commit rules are the only source of xchg_error until the exchange lanes are in the
+      // top level. Their receive and send errors are to be ORed in here.
+      r.contrib[CONTRIB_XCHG_ERROR] = ev.processed && ev.late_commit;
       r.contrib[63:56] = r.survivors > 255 ? 8'd255 : 8'(r.survivors);
 
       // Merger header

@@ -1,14 +1,6 @@
 package tt_xchg_model_pkg;
   import tt_model_pkg::*;
 
-  // EXCHANGE REGISTERS
-  localparam int unsigned ADDR_XCHG_ENABLE = 32'h1014;
-  localparam int unsigned ADDR_XCHG_DEADLINE = 32'h1018;
-  localparam int unsigned ADDR_EDGE = 32'h1060;
-  localparam int unsigned ADDR_XFORM_OFS = 32'h1200;
-  localparam int unsigned ADDR_XFORM_MUL = 32'h1204;
-  localparam int unsigned ADDR_XCHG_COUNTERS = 32'h0300;
-
   localparam int SIDES = 2;
   localparam int SIDE_LOWER = 0;
   localparam int SIDE_UPPER = 1;
@@ -69,33 +61,10 @@ package tt_xchg_model_pkg;
   endfunction
 
   // CONFIGURATION WITH THE EXCHANGE REGISTERS
-  // The released register map stays in tt_config, which the top-level flow uses.
+  // The register map, with the exchange registers and their reset values, is in tt_config.
   class tt_xchg_config extends tt_config;
     function new(int layers);
       super.new(layers);
-      regs[ADDR_XCHG_DEADLINE] = 1024;
-      for (int i = 0; i < layers; i++) regs[ADDR_EDGE+4*i] = 32'h1000_3000;
-    endfunction
-
-    function bit [31:0] exchange_mask(int unsigned addr);
-      int unsigned offset;
-      if (addr == ADDR_XCHG_ENABLE) return 32'hF;
-      if (addr == ADDR_XCHG_DEADLINE) return 32'hFFFF;
-      if (addr >= ADDR_EDGE && addr < ADDR_EDGE + 4 * MAX_LAYERS)
-        return ((addr - ADDR_EDGE) / 4 < layers) ? 32'h3FFF_3FFF : 0;
-      if (addr >= ADDR_XFORM_OFS && addr < ADDR_XFORM_OFS + 64 * SIDES) begin
-        offset = (addr - ADDR_XFORM_OFS) % 64;
-        if (offset / 8 >= layers) return 0;
-        if (offset % 8 == 0) return 32'h00FF_3FFF;
-        if (offset % 8 == 4) return 32'h000F_FFFF;
-      end
-      return 0;
-    endfunction
-
-    function void write(int unsigned addr, bit [31:0] data);
-      bit [31:0] mask = exchange_mask(addr);
-      if (mask != 0) regs[addr] = data & mask;
-      else super.write(addr, data);
     endfunction
 
     function bit input_enabled(int side);

@@ -71,6 +71,32 @@ task automatic pinned_commit(int offset);
   pins.push_back(pin);
 endtask
 
+// An event number from lowest to highest steps after the last pretrigger
+function automatic int unsigned number_near_last(int lowest, int highest);
+  logic [31:0] last = lock_late.last_evnum(cycle + 1);
+  int unsigned base = last[31] ? int'(last[23:0]) : next_evnum;
+  return (base + lowest + int'(urange(0, highest - lowest))) & 32'hFF_FFFF;
+endfunction
+
+
+// Writes a random subset, or nothing for a repeated commit, and schedules the swap at a random
+// number around the last pretrigger. The host then polls STATUS until the swap, because banked
+// writes are refused while it is pending. The test repeats a quarter of the commits at once, one or
+// two numbers ahead, so that the number comes up while the previous swap still holds the shadow.
+// swapped is clear when the traffic ended with the swap still pending.
+task automatic scheduled_rewrite(bit repeat_commit, output bit swapped);
+  logic [31:0] value;
+  if (!repeat_commit) write_random_changes();
+  apb_write(ADDR_COMMIT_AT, repeat_commit ? number_near_last(1, 2) : number_near_last(-3, 8));
+  expect_last_evnum("after a scheduled rewrite");
+  do begin
+    wait_cycles(16);
+    apb_read(ADDR_STATUS, value);
+    check_status_model(value, apb_cycle - APB_REGISTER_WAITS, "while polling for the swap");
+  end while (value[STATUS_SCHEDULED] && !traffic_finished);
+  swapped = !value[STATUS_SCHEDULED];
+endtask
+
 task automatic rewrite(bit on_pretrigger);
   write_random_changes();
   if (on_pretrigger) begin
@@ -110,6 +136,8 @@ endtask
 
 task automatic test_reconfig();
   int rewrites = plusarg_int("rewrites", 10);
+  int scheduled_percent = exchange_map ? plusarg_int("commit_at", 0) : 0;
+  int scheduled = 0;
   knobs.events = plusarg_int("events", 300);
   knobs.max_segments = 16;
   knobs.tracks_max = 3;
@@ -120,14 +148,34 @@ task automatic test_reconfig();
   knobs.pretrigger_gap_max = 60;
   generated_config();
   fork
-    traffic(knobs.events, 1);
+    begin
+      traffic(knobs.events, 1);
+      traffic_finished = 1;
+    end
     for (int r = 0; r < rewrites; r++) begin
+      bit swapped = 1;
       wait_cycles(int'(urange(50, 2 * 110 * knobs.events / rewrites)));
-      rewrite(chance(knobs.commit_on_pretrigger_percent));
+      if (chance(scheduled_percent)) begin
+        scheduled++;
+        scheduled_rewrite(0, swapped);
+        if (swapped && chance(25)) begin
+          scheduled++;
+          scheduled_rewrite(1, swapped);
+        end
+      end else rewrite(chance(knobs.commit_on_pretrigger_percent));
+      if (!swapped) break;
     end
   join
   $display("commits pinned to a pretrigger: %0d landed, %0d in the access cycle, %0d in the cycle after",
            pretrigger_on_commit, pins_old_bank, pins_new_bank);
+  if (scheduled_percent > 0) begin
+    $display("scheduled commits: %0d rewrites, %0d late writes, %0d late commits, %0d events with xchg_error, %0d left open by the bounds, %0d banked writes refused",
+             scheduled, late_writes, lock_late.late_commits(cycle), flagged[6], xchg_error_open,
+             apb_refused_writes);
+    expect_some(late_writes > 0, "a COMMIT_AT write naming a sampled number");
+    expect_some(lock_early.late_commits(cycle) > late_writes, "a scheduled commit held by the lock");
+    expect_some(flagged[6] > 0, "events with xchg_error");
+  end
 endtask
 
 task automatic test_broken_links();
@@ -1068,7 +1116,8 @@ task automatic test_apb_wait_states();
   int unsigned tilt = ADDR_TILT + 64 * 1 + 4 * 5;
   int unsigned fit = ADDR_FIT + 128 * 15 + 4 * FIT_C2;
   int unsigned fit_beyond = ADDR_FIT + 128 * 255 + 4 * 3;
-  int unsigned unmapped[$] = '{32'h0020, 32'h0070, 32'h0118, 32'h1014, 32'h110C, 32'h2000, 32'h3FFC,
+  // Unmapped in the released map and in the map with the exchange registers
+  int unsigned unmapped[$] = '{32'h0028, 32'h007C, 32'h0118, 32'h101C, 32'h110C, 32'h2000, 32'h3FFC,
                                ADDR_FIT + 4 * 18, ADDR_FIT + 128 * 3 + 4 * 31};
   int burst_start;
   tt_apb_item_t items[$];
@@ -1314,6 +1363,492 @@ task automatic test_apb_after_reset();
   expect_some(apb_after_reset >= 2, "two transfers under way across reset");
 endtask
 
+// SCHEDULED COMMIT HELPERS
+function automatic int status_model(int index, tt_shadow_lock lock, longint at);
+  case (index)
+    0: return lock.active_bank(at);
+    2: return lock.pending(at, 0);
+    STATUS_SCHEDULED: return lock.pending(at, 1);
+    default: return lock.status_late(at);
+  endcase
+endfunction
+
+// STATUS bits 0, 2, 4 and 5 against the lock bounds, where both agree on the first cycle of the
+// access phase and on the cycles either side of it
+function automatic void check_status_model(logic [31:0] value, longint first, string where);
+  int bits[4] = '{0, 2, STATUS_SCHEDULED, STATUS_LATE};
+  update_lock_releases();
+  foreach (bits[n]) begin
+    int expected = status_model(bits[n], lock_early, first);
+    bit open = expected > 1;
+    for (longint at = first - 1; at <= first + 1; at++)
+      if (status_model(bits[n], lock_early, at) != expected || status_model(bits[n], lock_late, at) != expected)
+        open = 1;
+    if (!open && value[bits[n]] != expected[0])
+      fail($sformatf("%s: STATUS %08h, bit %0d expected %0d", where, value, bits[n], expected));
+  end
+endfunction
+
+task automatic expect_schedule(bit pending, bit late, string where);
+  logic [31:0] value;
+  apb_read(ADDR_STATUS, value);
+  if (value[STATUS_SCHEDULED] != pending || value[STATUS_LATE] != late)
+    fail($sformatf("%s: STATUS %08h, expected scheduled commit pending %0d and late commit %0d",
+                   where, value, pending, late));
+  check_status_model(value, apb_cycle - APB_REGISTER_WAITS, where);
+endtask
+
+// A pretrigger next to the read may or may not be in the value
+task automatic expect_last_evnum(string where);
+  logic [31:0] value;
+  longint first;
+  bit ok = 0;
+  apb_read(ADDR_LAST_EVNUM, value);
+  first = apb_cycle - APB_REGISTER_WAITS;
+  for (longint at = first - 1; at <= first + 2; at++) if (value == lock_late.last_evnum(at)) ok = 1;
+  if (!ok)
+    fail($sformatf("%s: LAST_EVNUM %08h, expected %08h", where, value, lock_late.last_evnum(first)));
+endtask
+
+// Waits until every event has left and every link has closed it, and the shadow is free
+task automatic wait_settled();
+  forever begin
+    bit open = 0;
+    foreach (events[n])
+      if (events[n].pretriggered && !events[n].discarded) begin
+        if (!events[n].contrib_seen) open = 1;
+        for (int j = 0; j < LINKS; j++) if (!events[n].closed[j]) open = 1;
+      end
+    if (!open) break;
+    wait_cycles(10);
+  end
+  wait_cycles(LOCK_SLACK + 8);
+endtask
+
+function automatic tt_tb_event planned_event();
+  tt_tb_event ev = new_event();
+  generator.make_event(ev, commits[commits.size()-1].cfg, knobs);
+  return ev;
+endfunction
+
+// Checks the configuration ID and xchg_error of an event once its contribution word has left
+task automatic expect_event(tt_tb_event ev, int cfg_id, bit flagged, string where);
+  wait_for_contribution(ev, 20000);
+  if (!ev.contrib_seen) return;
+  if (int'(ev.contrib[31:24]) != cfg_id)
+    fail($sformatf("%s: %s took configuration %0d, expected %0d", where, event_name(ev),
+                   ev.contrib[31:24], cfg_id));
+  if (ev.contrib[CONTRIB_XCHG_ERROR] != (flagged && !ev.contrib[53]))
+    fail($sformatf("%s: %s has xchg_error %0d, processed %0d", where, event_name(ev),
+                   ev.contrib[CONTRIB_XCHG_ERROR], !ev.contrib[53]));
+endtask
+
+// A banked write and a table write while a scheduled commit is pending are refused at once
+task automatic expect_refused_writes(string where);
+  int unsigned targets[3] = '{ADDR_XCHG_DEADLINE, ADDR_WINDOW + 4, ADDR_TILT + 64 + 8};
+  foreach (targets[n]) begin
+    logic [31:0] value;
+    bit slverr;
+    logic [31:0] kept = shadow.read(targets[n]);
+    apb_access(1, targets[n], ~kept, value, slverr);
+    if (!slverr) fail($sformatf("%s: write of %04h completed without PSLVERR", where, targets[n]));
+    expect_read(targets[n], kept);
+  end
+endtask
+
+// Every new banked address, beyond the build included
+function automatic void exchange_addresses(ref int unsigned list[$]);
+  list.delete();
+  list.push_back(ADDR_XCHG_ENABLE);
+  list.push_back(ADDR_XCHG_DEADLINE);
+  for (int i = 0; i < MAX_LAYERS; i++) list.push_back(ADDR_EDGE + 4 * i);
+  for (int side = 0; side < 2; side++)
+    for (int i = 0; i < MAX_LAYERS; i++) begin
+      list.push_back(ADDR_XFORM_OFS + 64 * side + 8 * i);
+      list.push_back(ADDR_XFORM_MUL + 64 * side + 8 * i);
+    end
+endfunction
+
+task automatic expect_exchange_resets(string where);
+  tt_config fresh = new(LAYERS);
+  int unsigned list[$];
+  exchange_addresses(list);
+  expect_read(ADDR_COMMIT_AT, 0);
+  expect_read(ADDR_LAST_EVNUM, 0);
+  expect_schedule(0, 0, where);
+  for (int n = 12; n < EXCHANGE_EVENT_COUNTERS; n++) expect_read(ADDR_EVENT_COUNTERS + 4 * n, 0);
+  for (int side = 0; side < 2; side++)
+    for (int n = 0; n < XCHG_SIDE_COUNTERS; n++) expect_read(ADDR_XCHG_COUNTERS + 64 * side + 4 * n, 0);
+  foreach (list[n]) expect_read(list[n], fresh.read(list[n]));
+  expect_read(ADDR_XCHG_DEADLINE, 1024);
+  expect_read(ADDR_EDGE, 32'h1000_3000);
+  expect_read(ADDR_EDGE + 4 * (LAYERS - 1), 32'h1000_3000);
+endtask
+
+// NEW REGISTERS
+task automatic test_xchg_registers();
+  int unsigned list[$];
+  int unsigned beyond = LAYERS < MAX_LAYERS ? LAYERS : MAX_LAYERS - 1;
+  int unsigned unmapped[$] = '{32'h0028, 32'h007C, 32'h033C, 32'h037C, 32'h0380, 32'h101C, 32'h1280};
+  longint first;
+  knobs.max_segments = 6;
+  knobs.pretrigger_gap_min = 4;
+  knobs.pretrigger_gap_max = 12;
+  exchange_addresses(list);
+
+  // Reset values before the first pretrigger
+  expect_exchange_resets("after reset");
+  foreach (unmapped[n]) begin
+    check_unmapped(0, unmapped[n]);
+    check_unmapped(1, unmapped[n]);
+  end
+
+  // Field masks, then random values
+  foreach (list[n]) begin
+    apb_write(list[n], 32'hFFFF_FFFF);
+    expect_read(list[n], shadow.read(list[n]));
+  end
+  expect_read(ADDR_XCHG_ENABLE, 32'h0000_000F);
+  expect_read(ADDR_XCHG_DEADLINE, 32'h0000_FFFF);
+  expect_read(ADDR_EDGE, 32'h3FFF_3FFF);
+  expect_read(ADDR_XFORM_OFS + 64 + 8 * (LAYERS - 1), 32'h00FF_3FFF);
+  expect_read(ADDR_XFORM_MUL + 8, 32'h000F_FFFF);
+  if (LAYERS < MAX_LAYERS) begin
+    expect_read(ADDR_EDGE + 4 * beyond, 0);
+    expect_read(ADDR_XFORM_OFS + 8 * beyond, 0);
+    expect_read(ADDR_XFORM_MUL + 64 + 8 * beyond, 0);
+  end
+  foreach (list[n]) begin
+    apb_write(list[n], $urandom);
+    expect_read(list[n], shadow.read(list[n]));
+  end
+
+  // COMMIT_AT holds 24 bits. With no pretrigger sampled since reset the write is not late.
+  apb_write(ADDR_CFG_ID, take_cfg_id());
+  apb_write(ADDR_COMMIT_AT, 32'hFFFF_FFFF);
+  expect_read(ADDR_COMMIT_AT, 32'h00FF_FFFF);
+  expect_schedule(1, 0, "COMMIT_AT before the first pretrigger");
+  expect_refused_writes("COMMIT_AT before the first pretrigger");
+  apb_write(ADDR_COMMIT, 1);
+  wait_cycles(LOCK_SLACK + 4);
+  expect_schedule(0, 0, "COMMIT after COMMIT_AT");
+  expect_read(ADDR_CFG_ID, shadow.cfg_id());
+
+  // Events on the committed values, then the new registers held in the old bank by an event
+  traffic(4, 1);
+  wait_settled();
+  expect_last_evnum("after four events");
+  begin
+    tt_tb_event holder = paused_event(200);
+    logic [31:0] old_deadline = shadow.read(ADDR_XCHG_DEADLINE);
+    logic [31:0] old_edge = shadow.read(ADDR_EDGE + 4);
+    apb_write(ADDR_CFG_ID, take_cfg_id());
+    apb_write(ADDR_XCHG_DEADLINE, 321);
+    apb_write(ADDR_EDGE + 4, 32'h0ABC_3123);
+    send_event(holder, 1);
+    wait_cycles(4);
+    apb_write(ADDR_COMMIT, 1);
+    check_status(1, 0, shadow.cfg_id());
+    expect_read(ADDR_XCHG_DEADLINE, old_deadline);
+    expect_read(ADDR_EDGE + 4, old_edge);
+    expect_held_write(ADDR_XFORM_MUL + 64, 32'h0003_8001, holder);
+    expect_read(ADDR_XCHG_DEADLINE, 321);
+    expect_read(ADDR_EDGE + 4, 32'h0ABC_3123);
+    expect_read(ADDR_XFORM_MUL + 64, 32'h0003_8001);
+  end
+  wait_settled();
+  expect_last_evnum("after the held event");
+
+  // Reset with a scheduled commit pending takes every new register to its reset value
+  apb_write(ADDR_COMMIT_AT, next_evnum + 40);
+  expect_schedule(1, 0, "COMMIT_AT before reset");
+  pulse_reset(first);
+  wait_cycles(3);
+  expect_exchange_resets("after a reset in operation");
+  generated_config();
+  traffic(4, 1);
+  wait_settled();
+  expect_last_evnum("after reset and four events");
+endtask
+
+// ON TIME
+// The shadow is free at the first pretrigger at or after the number, so that event takes the new
+// bank. Odd rounds name a number between two events.
+task automatic test_commit_at_on_time();
+  int rounds = plusarg_int("rounds", 6);
+  knobs.max_segments = 10;
+  knobs.tracks_max = 3;
+  knobs.pretrigger_gap_min = 4;
+  knobs.pretrigger_gap_max = 40;
+  generated_config();
+  for (int round = 0; round < rounds; round++) begin
+    tt_tb_event planned[$];
+    int old_id = commits[commits.size()-1].cfg.cfg_id();
+    int first_new = int'(urange(1, 3));
+    int unsigned target;
+    traffic(int'(urange(1, 3)), 1);
+    wait_settled();
+    write_random_changes();
+    for (int n = 0; n < 5; n++) planned.push_back(planned_event());
+    target = round % 2 == 0 ? planned[first_new].evnum : (planned[first_new-1].evnum + 1) & 32'hFF_FFFF;
+    // Bits above the number are ignored
+    apb_write(ADDR_COMMIT_AT, target | (round % 3 == 0 ? 32'hA500_0000 : 0));
+    expect_read(ADDR_COMMIT_AT, target);
+    expect_schedule(1, 0, "on-time COMMIT_AT");
+    expect_refused_writes("on-time COMMIT_AT");
+    foreach (planned[n]) send_event(planned[n], 1);
+    foreach (planned[n])
+      expect_event(planned[n], n < first_new ? old_id : shadow.cfg_id(), 0, "on-time COMMIT_AT");
+    expect_schedule(0, 0, "after an on-time swap");
+  end
+  expect_some(apb_refused_writes >= 3 * rounds, "banked writes refused while pending");
+endtask
+
+// LATE WRITE
+// The number has been sampled when COMMIT_AT is written. Even rounds hold a processed event at or
+// after the number, odd rounds a processed event before it and a not-processed one at it.
+task automatic test_commit_at_late_write();
+  int rounds = plusarg_int("rounds", 6);
+  int flagged_events = 0;
+  knobs.max_segments = 8;
+  knobs.min_segments = 2;
+  generated_config();
+  for (int round = 0; round < rounds; round++) begin
+    tt_tb_event held = paused_event(150);
+    tt_tb_event second;
+    tt_tb_event next;
+    int old_id = commits[commits.size()-1].cfg.cfg_id();
+    int unsigned target;
+    wait_settled();
+    write_random_changes();
+    send_event(held, 1);
+    if (round % 2 == 0) target = (held.evnum - urange(0, 3)) & 32'hFF_FFFF;
+    else begin
+      second = planned_event();
+      second.force_pretrigger = 1;
+      send_event(second, 0);
+      target = (held.evnum + 1) & 32'hFF_FFFF;
+    end
+    wait_cycles(6);
+    apb_write(ADDR_COMMIT_AT, target);
+    expect_schedule(1, 1, "late COMMIT_AT write");
+    expect_last_evnum("late COMMIT_AT write");
+    next = planned_event();
+    send_event(next, 1);
+    expect_event(held, old_id, round % 2 == 0, "late COMMIT_AT write, held event");
+    if (round % 2 == 1) expect_event(second, old_id, 1, "late COMMIT_AT write, second event");
+    expect_event(next, shadow.cfg_id(), 0, "event after a late COMMIT_AT write");
+    expect_schedule(0, 1, "after a late swap");
+    if (held.contrib_seen && held.contrib[CONTRIB_XCHG_ERROR]) flagged_events++;
+  end
+
+  // The next commit write clears the late flag
+  wait_settled();
+  write_random_changes();
+  apb_write(ADDR_COMMIT, 1);
+  expect_schedule(0, 0, "COMMIT after a late commit");
+  expect_some(flagged_events > 0, "a processed event flagged by a late write");
+endtask
+
+// LOCKED AT THE PRETRIGGER
+// The first scheduled commit lands on time while an event of the old bank keeps a disabled link
+// open, so the shadow is locked when the number of the second comes up. The events from that
+// pretrigger to the swap take the old bank with xchg_error. No setting can change between the two,
+// because the shadow does not take writes while it is locked, so the flag tells the banks apart.
+task automatic test_commit_at_locked();
+  int j = test_link();
+  int rounds = plusarg_int("rounds", 3);
+  int flagged_events = 0;
+  knobs.max_segments = 8;
+  knobs.min_segments = 2;
+  knobs.pretrigger_gap_min = 4;
+  knobs.pretrigger_gap_max = 20;
+  generated_config(((32'd1 << LINKS) - 1) & ~(32'd1 << j));
+  set_timers(1000, 4000);
+  for (int round = 0; round < rounds; round++) begin
+    tt_tb_event holder;
+    tt_tb_event lander;
+    tt_tb_event late[$];
+    tt_tb_event later;
+    int new_id;
+    wait_settled();
+    new_id = take_cfg_id();
+    apb_write(ADDR_CFG_ID, new_id);
+    holder = paused_event(600);
+    lander = planned_event();
+    apb_write(ADDR_COMMIT_AT, lander.evnum);
+    send_event(holder, 1);
+    send_event(lander, 1);
+    wait_cycles(8);
+    expect_schedule(0, 0, "first scheduled commit");
+    apb_write(ADDR_COMMIT_AT, next_evnum);
+    expect_schedule(1, 0, "second COMMIT_AT with the shadow locked");
+    for (int n = 0; n < 3; n++) begin
+      late.push_back(planned_event());
+      send_event(late[n], 1);
+    end
+    if (holder.closed[j]) fail("the held link closed before the late events were sent");
+    wait_settled();
+    expect_schedule(0, 1, "after the late swap");
+    later = planned_event();
+    send_event(later, 1);
+    expect_event(lander, new_id, 0, "lander of the first scheduled commit");
+    foreach (late[n]) begin
+      expect_event(late[n], new_id, 1, "event between the locked pretrigger and the swap");
+      if (late[n].contrib[CONTRIB_XCHG_ERROR]) flagged_events++;
+    end
+    expect_event(later, new_id, 0, "event after the late swap");
+  end
+  expect_some(flagged_events >= rounds, "processed events in the late window");
+endtask
+
+// PRETRIGGER IN THE ACCESS CYCLE
+// It is not compared. In even rounds its number is the one written, so the write is late and it
+// carries xchg_error, in odd rounds it is one below and the next event lands on time.
+task automatic test_commit_at_access_cycle();
+  int rounds = plusarg_int("rounds", 6);
+  knobs.max_segments = 10;
+  knobs.tracks_max = 3;
+  generated_config();
+  for (int round = 0; round < rounds; round++) begin
+    tt_tb_event pinned;
+    tt_tb_event next;
+    int old_id = commits[commits.size()-1].cfg.cfg_id();
+    bit late = round % 2 == 0;
+    longint setup;
+    traffic(int'(urange(1, 2)), 1);
+    wait_settled();
+    write_random_changes();
+    pinned = planned_event();
+    pinned.force_pretrigger = 1;
+    next = planned_event();
+    do @(negedge clk_i); while (busy || cycle < next_pretrigger_cycle);
+    setup = cycle + 2;
+    pinned_pretrigger_cycle = setup + 1 + APB_REGISTER_WAITS;
+    fork
+      send_event(pinned, 1);
+      apb_write(ADDR_COMMIT_AT, late ? pinned.evnum : (pinned.evnum + 1) & 32'hFF_FFFF, setup);
+    join
+    if (pinned.pre_cycle != apb_cycle)
+      fail($sformatf("%s: pretrigger in cycle %0d, COMMIT_AT access in cycle %0d", event_name(pinned),
+                     pinned.pre_cycle, apb_cycle));
+    expect_schedule(1, late, "pretrigger in the access cycle of COMMIT_AT");
+    send_event(next, 1);
+    expect_event(pinned, old_id, late, "pretrigger in the access cycle");
+    expect_event(next, shadow.cfg_id(), 0, "event after the access cycle");
+    expect_schedule(0, late, "after the swap");
+  end
+endtask
+
+// WHERE COMMIT AND COMMIT_AT MEET
+task automatic test_commit_at_interplay();
+  int j = test_link();
+  logic [31:0] value;
+  knobs.max_segments = 8;
+  knobs.min_segments = 2;
+  generated_config();
+  for (int round = 0; round < 2; round++) begin
+    tt_tb_event planned[$];
+    int old_id;
+    int bank;
+    longint setup;
+
+    // COMMIT while a scheduled commit is pending cancels it and swaps at once
+    wait_settled();
+    write_random_changes();
+    for (int n = 0; n < 4; n++) planned.push_back(planned_event());
+    apb_write(ADDR_COMMIT_AT, planned[2].evnum);
+    expect_schedule(1, 0, "COMMIT_AT before a COMMIT");
+    apb_write(ADDR_COMMIT, 1);
+    wait_cycles(4);
+    expect_schedule(0, 0, "COMMIT cancelling COMMIT_AT");
+    apb_read(ADDR_STATUS, value);
+    bank = value[0];
+    foreach (planned[n]) send_event(planned[n], 1);
+    foreach (planned[n]) expect_event(planned[n], shadow.cfg_id(), 0, "after the cancelling COMMIT");
+    wait_settled();
+    expect_schedule(0, 0, "number of the cancelled COMMIT_AT passed");
+    apb_read(ADDR_STATUS, value);
+    if (value[0] != bank) fail("the cancelled scheduled commit swapped the banks at its number");
+    planned.delete();
+
+    // COMMIT in the cycle the scheduled commit lands swaps again after the copy
+    write_random_changes();
+    old_id = commits[commits.size()-1].cfg.cfg_id();
+    planned.push_back(planned_event());
+    planned[0].force_pretrigger = 1;
+    planned.push_back(planned_event());
+    apb_write(ADDR_COMMIT_AT, planned[0].evnum);
+    apb_read(ADDR_STATUS, value);
+    bank = value[0];
+    do @(negedge clk_i); while (busy || cycle < next_pretrigger_cycle);
+    setup = cycle + 2;
+    pinned_pretrigger_cycle = setup + 1 + APB_REGISTER_WAITS;
+    fork
+      send_event(planned[0], 1);
+      apb_write(ADDR_COMMIT, 1, setup);
+    join
+    if (planned[0].pre_cycle != apb_cycle)
+      fail($sformatf("%s: pretrigger in cycle %0d, COMMIT access in cycle %0d", event_name(planned[0]),
+                     planned[0].pre_cycle, apb_cycle));
+    send_event(planned[1], 1);
+    expect_event(planned[0], shadow.cfg_id(), 0, "scheduled commit landing with a COMMIT");
+    expect_event(planned[1], shadow.cfg_id(), 0, "after the second swap");
+    if (shadow.cfg_id() == old_id) fail("the landing round did not change the configuration");
+    wait_settled();
+    expect_schedule(0, 0, "after the second swap");
+    apb_read(ADDR_STATUS, value);
+    if (value[0] != bank) fail("the COMMIT in the landing cycle did not swap a second time");
+    planned.delete();
+
+    // COMMIT_AT while a scheduled commit is pending replaces the number
+    write_random_changes();
+    old_id = commits[commits.size()-1].cfg.cfg_id();
+    for (int n = 0; n < 4; n++) planned.push_back(planned_event());
+    apb_write(ADDR_COMMIT_AT, round == 0 ? planned[1].evnum : planned[3].evnum);
+    apb_write(ADDR_COMMIT_AT, planned[2].evnum);
+    expect_read(ADDR_COMMIT_AT, planned[2].evnum);
+    expect_schedule(1, 0, "second COMMIT_AT");
+    foreach (planned[n]) send_event(planned[n], 1);
+    foreach (planned[n])
+      expect_event(planned[n], n < 2 ? old_id : shadow.cfg_id(), 0, "replaced COMMIT_AT number");
+    planned.delete();
+
+    // COMMIT_AT with an immediate commit pending cancels the commit. The second COMMIT waits for
+    // the held event, which keeps the old bank locked after the first.
+    wait_settled();
+    begin
+      tt_tb_event holder = paused_event(200);
+      apb_write(ADDR_CFG_ID, take_cfg_id());
+      send_event(holder, 1);
+      wait_cycles(4);
+      apb_write(ADDR_COMMIT, 1);
+      apb_write(ADDR_COMMIT, 1);
+      check_status(1, 1, shadow.cfg_id());
+      apb_read(ADDR_STATUS, value);
+      bank = value[0];
+      for (int n = 0; n < 3; n++) planned.push_back(new_event());
+      apb_write(ADDR_COMMIT_AT, planned[1].evnum);
+      expect_schedule(1, 0, "COMMIT_AT with a commit pending");
+      apb_read(ADDR_STATUS, value);
+      if (value[2]) fail($sformatf("STATUS %08h: the pending commit survived COMMIT_AT", value));
+      wait_settled();
+      apb_read(ADDR_STATUS, value);
+      if (value[0] != bank) fail("the cancelled commit swapped the banks after the held event");
+      foreach (planned[n]) begin
+        generator.make_event(planned[n], commits[commits.size()-1].cfg, knobs);
+        send_event(planned[n], 1);
+      end
+      foreach (planned[n]) expect_event(planned[n], shadow.cfg_id(), 0, "COMMIT_AT after a pending commit");
+      wait_settled();
+      expect_schedule(0, 0, "after the scheduled swap");
+      apb_read(ADDR_STATUS, value);
+      if (value[0] == bank) fail("the scheduled commit that replaced a pending commit did not swap");
+    end
+    planned.delete();
+  end
+endtask
+
 task automatic run_test();
   wait_cycles(5);
   check_identity();
@@ -1348,6 +1883,12 @@ task automatic run_test();
     "disabled_link_errors": test_disabled_link_errors();
     "apb_wait_states": test_apb_wait_states();
     "apb_after_reset": test_apb_after_reset();
+    "xchg_registers": test_xchg_registers();
+    "commit_at_on_time": test_commit_at_on_time();
+    "commit_at_late_write": test_commit_at_late_write();
+    "commit_at_locked": test_commit_at_locked();
+    "commit_at_access_cycle": test_commit_at_access_cycle();
+    "commit_at_interplay": test_commit_at_interplay();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   drain();

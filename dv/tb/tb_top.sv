@@ -103,6 +103,9 @@ module tb_top #(
   string test_name;
   bit verbose;
   string seed_name;
+  bit exchange_map;  // register map with the exchange registers
+  bit exchange_identity;  // ID, BUILD and VERSION of the exchange release
+  bit identity_known;
   longint watchdog_cycles;
   int results_fd;
   int errors;
@@ -118,6 +121,7 @@ module tb_top #(
   int next_cfg_id;
   int oldest_unsettled;
   logic [31:0] thresh_reg;
+  logic [31:0] commit_at_reg;
 
   tt_tb_event events[$];
   tt_tb_event by_evnum[int unsigned];
@@ -166,9 +170,10 @@ module tb_top #(
   longint last_processed_close;
   bit stray_words_expected;
   bit stuck;
+  bit traffic_finished;
 
   // statistics and expected counters
-  int count_expected[12];
+  int count_expected[EXCHANGE_EVENT_COUNTERS];
   int merger_drops;
   int readouts;
   int max_latency_32;
@@ -181,7 +186,8 @@ module tb_top #(
   int saturated_positive;
   int saturated_negative;
   int max_candidates;
-  int flagged[6];  // trigger, late, link error, timeout, overflow, not processed
+  int flagged[7];  // trigger, late, link error, timeout, overflow, not processed, xchg_error
+  int xchg_error_open;  // processed events whose flag the late-commit bounds leave open
 
   // APB
   semaphore apb_lock;
@@ -203,6 +209,8 @@ module tb_top #(
   int apb_back_to_back;
   int apb_after_reset;
   int apb_held_writes;  // writes with a lock wait
+  int apb_refused_writes;
+  int late_writes;
   int apb_classes[4][2];  // completed transfers by kind and direction
   tt_shadow_lock lock_early;
   tt_shadow_lock lock_late;
@@ -234,6 +242,23 @@ module tb_top #(
     commits.delete();
     commits.push_back(c);
     thresh_reg = 32'h0101;
+    commit_at_reg = '0;
+  endfunction
+
+  // A scheduled commit is in force from its ready pretrigger on, and is settled at the latest swap
+  // that the lock bounds allow.
+  function automatic void refresh_scheduled();
+    update_lock_releases();
+    lock_late.schedule(cycle);
+    foreach (commits[n]) begin
+      int k = commits[n].request;
+      if (!commits[n].scheduled) continue;
+      if (lock_early.ready[k] < LOCK_NEVER) commits[n].done = lock_early.ready[k] - 1;
+      if (lock_late.swap_at[k] < LOCK_NEVER && (!commits[n].settled_known || lock_late.swap_at[k] < commits[n].settled)) begin
+        commits[n].settled = lock_late.swap_at[k];
+        commits[n].settled_known = 1;
+      end
+    end
   endfunction
 
   // Picks the configuration named by cfg_id among those that can be in force at the pretrigger.
@@ -397,6 +422,7 @@ module tb_top #(
     ev.contrib = word;
     ev.contrib_cycle = cycle;
 
+    refresh_scheduled();
     cfg = config_for(ev, int'(word[31:24]), allowed);
     if (!allowed)
       fail($sformatf(
@@ -411,6 +437,16 @@ module tb_top #(
     check_pinned(ev, int'(word[31:24]));
 
     input_data = event_input(ev, cfg, word);
+    begin
+      int written = lock_late.write_flag(ev.pre_cycle, ev.evnum, cycle);
+      bit surely = lock_early.late_window(ev.pre_cycle) || written == 1;
+      bit maybe = lock_late.late_window(ev.pre_cycle) || written == 2;
+      input_data.late_commit = surely;
+      if (!word[53] && maybe && !surely) begin
+        mask[CONTRIB_XCHG_ERROR] = 1'b0;
+        xchg_error_open++;
+      end
+    end
     for (int j = 0; j < LINKS; j++) begin
       if (!cfg.link_enabled(j)) continue;
       if (!ev.closed[j])
@@ -425,7 +461,7 @@ module tb_top #(
     contrib_cover.sample(word);
     if (!word[53]) sample_corners(ev, cfg);
 
-    if ((word & mask) !== ev.result.contrib)
+    if ((word & mask) !== (ev.result.contrib & mask))
       fail($sformatf(
            "%s: contribution %016h, model %016h (late bit ignored)",
            event_name(
@@ -461,7 +497,8 @@ module tb_top #(
              cfg.budget()
              ));
 
-    for (int n = 0; n < 6; n++) flagged[n] += int'(word[48+n]);
+    for (int n = 0; n < 7; n++) flagged[n] += int'(word[48+n]);
+    count_expected[14] += int'(word[CONTRIB_XCHG_ERROR]);
     count_expected[1] += int'(word[53]);
     count_expected[2] += int'(word[52]);
     count_expected[7] += int'(word[49]);
@@ -690,14 +727,20 @@ module tb_top #(
     int unsigned a = addr & 32'hFFFC;
     ok = 1;
     expected = 'x;
-    case (access_kind(a))
+    case (access_kind(a, exchange_map))
       ACCESS_DIRECT: begin
         if (a == ADDR_ID) expected = ID_VALUE;
-        else if (a == ADDR_BUILD) expected = {10'd0, 6'(EVENTS), 8'(SEGS_PER_LINK - 1), 4'd0, 4'(LAYERS)};
-        else if (a == ADDR_VERSION) expected = VERSION_VALUE;
+        else if ((a == ADDR_BUILD || a == ADDR_VERSION) && !identity_known) return 0;
+        else if (a == ADDR_BUILD) expected = build_word(LAYERS, SEGS_PER_LINK, EVENTS, exchange_identity);
+        else if (a == ADDR_VERSION) expected = exchange_identity ? VERSION_EXCHANGE : VERSION_VALUE;
         else if (a == ADDR_COMMIT || a == ADDR_CNT_CLEAR) expected = '0;
         else if (a == ADDR_THRESH) expected = thresh_reg;
-        else if (a >= ADDR_LINK_COUNTERS && (a - ADDR_LINK_COUNTERS) / 32 >= LINKS) expected = '0;
+        else if (a == ADDR_COMMIT_AT) expected = commit_at_reg;
+        else if (a >= ADDR_LINK_COUNTERS && a < ADDR_XCHG_COUNTERS && (a - ADDR_LINK_COUNTERS) / 32 >= LINKS)
+          expected = '0;
+        // Nothing moves the exchange counters or the ceded-track counter until the lanes are in the
+        // top level.
+        else if (a >= ADDR_XCHG_COUNTERS || a == ADDR_EVENT_COUNTERS + 4 * 12) expected = '0;
         else return 0;
         ok = data == expected;
       end
@@ -711,12 +754,20 @@ module tb_top #(
   function automatic void apb_complete();
     longint first = apb_setup + 1;
     int unsigned addr = 32'(apb_addr_seen);
-    tt_access_e kind = access_kind(addr);
+    tt_access_e kind = access_kind(addr, exchange_map);
     longint least = access_waits(addr);
     longint most = least;
-    string what = $sformatf("%s with setup in cycle %0d (seed %s)", access_name(addr, apb_write_seen),
-                            apb_setup, seed_name);
-    if (access_held(addr, apb_write_seen)) begin
+    bit refused = 0;  // banked write while a scheduled commit is pending
+    bit refusal_open = 0;
+    string what = $sformatf("%s with setup in cycle %0d (seed %s)",
+                            access_name(addr, apb_write_seen, exchange_map), apb_setup, seed_name);
+    if (apb_write_seen && (kind == ACCESS_BANKED || kind == ACCESS_TABLE)) begin
+      int early = lock_early.pending(first, 1);
+      int late = lock_late.pending(first, 1);
+      refused = early == 1 && late == 1;
+      refusal_open = !refused && (early != 0 || late != 0);
+    end
+    if (access_held(addr, apb_write_seen, exchange_map) && !refused && !(refusal_open && pslverr)) begin
       update_lock_releases();
       least += lock_early.held(first);
       most += lock_late.held(first);
@@ -731,8 +782,12 @@ module tb_top #(
         fail($sformatf("%s: %0d wait states, expected at least %0d", what, apb_waits, least));
       else fail($sformatf("%s: %0d wait states, expected %0d to %0d", what, apb_waits, least, most));
     end
-    if (pslverr != (kind == ACCESS_UNMAPPED))
-      fail($sformatf("%s: PSLVERR %0d in the access cycle", what, pslverr));
+    if (!refusal_open && pslverr != (kind == ACCESS_UNMAPPED || refused)) begin
+      string reason = "";
+      if (refused) reason = " while a scheduled commit was pending";
+      fail($sformatf("%s: PSLVERR %0d in the access cycle%s", what, pslverr, reason));
+    end
+    if (refused) apb_refused_writes++;
     if (!apb_write_seen && !pslverr) begin
       logic [31:0] expected;
       bit ok;
@@ -742,6 +797,11 @@ module tb_top #(
     if (apb_write_seen && !pslverr && addr == ADDR_COMMIT && apb_wdata_seen[0]) begin
       lock_early.add_commit(cycle);
       lock_late.add_commit(cycle);
+    end
+    if (apb_write_seen && !pslverr && exchange_map && addr == ADDR_COMMIT_AT) begin
+      lock_early.add_scheduled(cycle, apb_wdata_seen[23:0]);
+      lock_late.add_scheduled(cycle, apb_wdata_seen[23:0]);
+      if (lock_late.late_write[lock_late.requests.size()-1]) late_writes++;
     end
     apb_classes[int'(kind)][apb_write_seen]++;
     apb_transfers++;
@@ -778,11 +838,12 @@ module tb_top #(
       apb_across_reset = 0;
       if (!penable) return;
       if (pready) fail($sformatf("%s completed in the first cycle after reset, which counts as its setup phase",
-                                 access_name(32'(paddr), pwrite)));
+                                 access_name(32'(paddr), pwrite, exchange_map)));
       return;
     end
     if (!penable) begin
-      fail($sformatf("%s: PENABLE low after the setup phase", access_name(32'(apb_addr_seen), apb_write_seen)));
+      fail($sformatf("%s: PENABLE low after the setup phase",
+                     access_name(32'(apb_addr_seen), apb_write_seen, exchange_map)));
       return;
     end
     if (pready) apb_complete();
@@ -848,6 +909,8 @@ module tb_top #(
         end
       end
       l1_waiting.push_back(ev.index);
+      lock_early.add_pretrigger(cycle, pretrigger_evnum);
+      lock_late.add_pretrigger(cycle, pretrigger_evnum);
       lock_open.push_back(lock_early.add_event(cycle + 1));
       void'(lock_late.add_event(cycle + 1));
       lock_events.push_back(ev);
@@ -1025,7 +1088,7 @@ module tb_top #(
     @(apb_done);
     rdata  = apb_rdata;
     slverr = apb_slverr;
-    if (write) note_write(addr, data, apb_cycle);
+    if (write && (!slverr || access_kind(addr, exchange_map) == ACCESS_UNMAPPED)) note_write(addr, data, apb_cycle);
     @(negedge clk_i);
     psel = 0;
     penable = 0;
@@ -1035,20 +1098,33 @@ module tb_top #(
     apb_lock.put();
   endtask
 
-  // Only writes that wait for the shadow show that it was free
+  // Only writes that wait for the shadow show that it was free, unmapped table writes included.
+  // Refused writes are left out, as they change nothing. A scheduled commit that has not
+  // met its number when the next COMMIT or COMMIT_AT write lands is cancelled. Banked writes are
+  // refused while it is pending, so the request that replaces it carries the same settings.
   function automatic void note_write(int unsigned addr, logic [31:0] data, longint at);
-    if (access_held(addr, 1)) begin
+    if (access_held(addr, 1, exchange_map)) begin
       shadow.write(addr, data);
       if (!commits[commits.size()-1].settled_known) begin
         commits[commits.size()-1].settled = at;
         commits[commits.size()-1].settled_known = 1;
       end
-    end else if (addr == ADDR_COMMIT && data[0]) begin
+    end else if ((addr == ADDR_COMMIT && data[0]) || (exchange_map && addr == ADDR_COMMIT_AT)) begin
       tt_tb_commit c = new();
-      if (verbose) $display("[%0d] commit of configuration %0d", at, shadow.cfg_id());
+      tt_tb_commit last = commits[commits.size()-1];
+      if (verbose) $display("[%0d] commit of configuration %0d, scheduled %0d at event %0d", at,
+                            shadow.cfg_id(), addr == ADDR_COMMIT_AT, data[23:0]);
+      if (commits.size() > 1 && last.scheduled && lock_early.ready[last.request] >= LOCK_NEVER)
+        void'(commits.pop_back());
       c.cfg = shadow.copy();
       c.done = at;
       c.settled_known = 0;
+      c.request = lock_early.requests.size() - 1;
+      if (addr == ADDR_COMMIT_AT) begin
+        c.scheduled = 1;
+        c.done = LOCK_NEVER;
+        commit_at_reg = data & 32'hFF_FFFF;
+      end
       commits.push_back(c);
     end else if (addr == ADDR_THRESH) thresh_reg = data & 32'h7F3F;
   endfunction
@@ -1087,7 +1163,8 @@ module tb_top #(
       rdata.push_back(apb_rdata);
       slverr.push_back(apb_slverr);
       done.push_back(apb_cycle);
-      if (items[n].write) note_write(items[n].addr, items[n].data, apb_cycle);
+      if (items[n].write && (!apb_slverr || access_kind(items[n].addr, exchange_map) == ACCESS_UNMAPPED))
+        note_write(items[n].addr, items[n].data, apb_cycle);
       @(negedge clk_i);
     end
     psel = 0;
@@ -1236,7 +1313,7 @@ module tb_top #(
   endtask
 
   task automatic check_counters();
-    string names[12] = '{
+    string names[EXCHANGE_EVENT_COUNTERS] = '{
         "pretriggers",
         "not processed",
         "overflow",
@@ -1248,31 +1325,55 @@ module tb_top #(
         "triggers",
         "merger drops",
         "readouts",
-        "queue full"
+        "queue full",
+        "ceded tracks",
+        "late commits",
+        "xchg_error events"
     };
+    int counters = exchange_map ? EXCHANGE_EVENT_COUNTERS : EVENT_COUNTERS;
+    int late_least;
+    int late_most;
     // Stray strobes stop before the reads, so that none lands in the access cycle of its counter
     knobs.stray_percent = 0;
     repeat (2) @(negedge clk_i);
+    update_lock_releases();
+    late_least = lock_early.late_commits(cycle);
+    late_most = lock_late.late_commits(cycle);
+    if (late_least > late_most) begin
+      int swap = late_least;
+      late_least = late_most;
+      late_most = swap;
+    end
     count_expected[9]  = merger_drops;
     count_expected[10] = readouts;
     count_expected[11] = 0;
-    for (int n = 0; n < 12; n++) begin
+    count_expected[12] = 0;
+    count_expected[13] = late_least;
+    for (int n = 0; n < counters; n++) begin
       logic [31:0] value;
       apb_read(ADDR_EVENT_COUNTERS + 4 * n, value);
+      if (n == 13 && value >= late_least && value <= late_most) continue;
       if (value != 32'(count_expected[n]))
-        fail($sformatf("counter %s reads %0d, expected %0d", names[n], value, count_expected[n]));
+        fail($sformatf("counter %s reads %0d, expected %0d (late commits %0d to %0d)", names[n], value,
+                       count_expected[n], late_least, late_most));
     end
   endtask
 
+  // VERSION is read first, as software must. A test of the released map also accepts the identity
+  // of the exchange release, whose map is compatible with the released one.
   task automatic check_identity();
     logic [31:0] value;
     apb_read(ADDR_ID, value);
     if (value != ID_VALUE) fail($sformatf("ID reads %08h", value));
-    apb_read(ADDR_BUILD, value);
-    if (value != {10'd0, 6'(EVENTS), 8'(SEGS_PER_LINK - 1), 4'd0, 4'(LAYERS)})
-      fail($sformatf("BUILD reads %08h", value));
     apb_read(ADDR_VERSION, value);
-    if (value != VERSION_VALUE) fail($sformatf("VERSION reads %08h", value));
+    exchange_identity = exchange_map || value == VERSION_EXCHANGE;
+    identity_known = 1;
+    if (value != (exchange_identity ? VERSION_EXCHANGE : VERSION_VALUE))
+      fail($sformatf("VERSION reads %08h", value));
+    apb_read(ADDR_BUILD, value);
+    if (value != build_word(LAYERS, SEGS_PER_LINK, EVENTS, exchange_identity))
+      fail($sformatf("BUILD reads %08h, expected %08h", value,
+                     build_word(LAYERS, SEGS_PER_LINK, EVENTS, exchange_identity)));
   endtask
 
   task automatic finish();
@@ -1331,6 +1432,7 @@ module tb_top #(
     merger_backpressured = 0;
     stray_words_expected = 0;
     stuck = 0;
+    traffic_finished = 0;
     contrib_next = 0;
     merger_next = 0;
     oldest_unsettled = 0;
@@ -1366,6 +1468,9 @@ module tb_top #(
     apb_back_to_back = 0;
     apb_after_reset = 0;
     apb_held_writes = 0;
+    apb_refused_writes = 0;
+    late_writes = 0;
+    xchg_error_open = 0;
     foreach (apb_classes[k, w]) apb_classes[k][w] = 0;
     knobs = new();
     generator = new(LAYERS, SEGS_PER_LINK);
@@ -1383,6 +1488,9 @@ module tb_top #(
     for (int j = 0; j < MAX_LINKS; j++) expiry[j] = NEVER;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     verbose = $test$plusargs("verbose");
+    exchange_map = $test$plusargs("exchange");
+    exchange_identity = exchange_map;
+    identity_known = 0;
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "oak";
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 2_000_000;
     results_fd = 0;

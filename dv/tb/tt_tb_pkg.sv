@@ -413,6 +413,8 @@ package tt_tb_pkg;
     longint done;
     longint settled;
     bit settled_known;
+    bit scheduled;  // COMMIT_AT, in force from its ready pretrigger
+    int request;  // index in the shadow lock models
   endclass
 
   // PRETRIGGER PINNED TO A COMMIT
