@@ -14,6 +14,8 @@
 #define TT_FREE                     0x0014u
 #define TT_CNT_CLEAR                0x0018u
 #define TT_VERSION                  0x001Cu
+#define TT_COMMIT_AT                0x0020u
+#define TT_LAST_EVNUM               0x0024u
 
 #define TT_ID_VALUE                 0x54545031u
 
@@ -23,6 +25,8 @@
 #define TT_BUILD_SEGS_M1_MASK       0x0000FF00u
 #define TT_BUILD_EVENTS_SHIFT       16u
 #define TT_BUILD_EVENTS_MASK        0x003F0000u
+#define TT_BUILD_EDGE_SEGS_SHIFT    24u
+#define TT_BUILD_EDGE_SEGS_MASK     0x0F000000u
 
 /* A driver refuses a block whose major version differs from its own */
 #define TT_VERSION_MAJOR_SHIFT      16u
@@ -32,18 +36,23 @@
 #define TT_VERSION_PATCH_SHIFT      0u
 #define TT_VERSION_PATCH_MASK       0x000000FFu
 #define TT_VERSION_MAJOR            1u
-#define TT_VERSION_MINOR            0u
+#define TT_VERSION_MINOR            1u
 #define TT_VERSION_PATCH            0u
-#define TT_VERSION_VALUE            0x00010000u
+#define TT_VERSION_VALUE            0x00010100u
 
 #define TT_STATUS_ACTIVE_BANK       0x00000001u
 #define TT_STATUS_SHADOW_LOCKED     0x00000002u
 #define TT_STATUS_COMMIT_PENDING    0x00000004u
 #define TT_STATUS_BUSY              0x00000008u
+#define TT_STATUS_SCHEDULED         0x00000010u
+#define TT_STATUS_LATE_COMMIT       0x00000020u
 #define TT_STATUS_CFG_ID_SHIFT      8u
 #define TT_STATUS_CFG_ID_MASK       0x0000FF00u
 
 #define TT_COMMIT_REQUEST           0x00000001u
+#define TT_COMMIT_AT_MASK           0x00FFFFFFu
+#define TT_LAST_EVNUM_MASK          0x00FFFFFFu
+#define TT_LAST_EVNUM_SAMPLED       0x80000000u
 #define TT_CNT_CLEAR_ALL            0x00000001u
 
 #define TT_THRESH_SLOT_SHIFT        0u
@@ -73,7 +82,10 @@ enum tt_event_counter {
   TT_CNT_MERGER_DROP = 9,
   TT_CNT_READOUTS = 10,
   TT_CNT_QUEUE_FULL = 11,
-  TT_EVENT_COUNTERS = 12
+  TT_CNT_CEDED = 12,
+  TT_CNT_LATE_COMMITS = 13,
+  TT_CNT_XCHG_ERROR = 14,
+  TT_EVENT_COUNTERS = 15
 };
 
 /* LINK COUNTERS */
@@ -89,6 +101,28 @@ enum tt_link_counter {
   TT_LINK_COUNTERS = 6
 };
 
+/* EXCHANGE COUNTERS (side 0 lower, 1 upper) */
+#define TT_XCHG_COUNTER(side, n)    (0x0300u + 64u * (uint32_t)(side) + 4u * (uint32_t)(n))
+
+enum tt_xchg_counter {
+  TT_XCNT_BEATS = 0,
+  TT_XCNT_PARITY = 1,
+  TT_XCNT_FRAMING = 2,
+  TT_XCNT_COUNT = 3,
+  TT_XCNT_CAPACITY = 4,
+  TT_XCNT_STALE = 5,
+  TT_XCNT_NEWER = 6,
+  TT_XCNT_UNAWAITED = 7,
+  TT_XCNT_MISSING = 8,
+  TT_XCNT_TIMEOUT = 9,
+  TT_XCNT_SATURATED = 10,
+  TT_XCNT_SENT = 11,
+  TT_XCNT_LEFT_TRUNCATED = 12,
+  TT_XCNT_LEFT_DEADLINE = 13,
+  TT_XCNT_MISMATCH = 14,
+  TT_XCHG_COUNTERS = 15
+};
+
 /* BANKED REGISTERS (read and written in the shadow bank) */
 #define TT_CFG_ID                   0x1000u
 #define TT_LINK_ENABLE              0x1004u
@@ -98,6 +132,11 @@ enum tt_link_counter {
 #define TT_PROJ(layer)              (0x1040u + 4u * (uint32_t)(layer))
 #define TT_WINDOW(layer)            (0x1080u + 4u * (uint32_t)(layer))
 #define TT_COND(k)                  (0x1100u + 16u * (uint32_t)(k))
+#define TT_XCHG_ENABLE              0x1014u
+#define TT_XCHG_DEADLINE            0x1018u
+#define TT_EDGE(layer)              (0x1060u + 4u * (uint32_t)(layer))
+#define TT_XFORM_OFS(side, layer)   (0x1200u + 64u * (uint32_t)(side) + 8u * (uint32_t)(layer))
+#define TT_XFORM_MUL(side, layer)   (0x1204u + 64u * (uint32_t)(side) + 8u * (uint32_t)(layer))
 #define TT_COND_QPT(k)              (0x1104u + 16u * (uint32_t)(k))
 #define TT_COND_PRESCALE(k)         (0x1108u + 16u * (uint32_t)(k))
 #define TT_ZSEL(layer, padrow)      (0x1400u + 64u * (uint32_t)(layer) + 4u * (uint32_t)(padrow))
@@ -139,6 +178,28 @@ enum tt_link_counter {
 #define TT_ZSEL_MEMBER(c)           (0x8u << (4u * (uint32_t)(c)))
 #define TT_ZSEL_SUB_SHIFT(c)        (4u * (uint32_t)(c))
 #define TT_ZSEL_SUB_MASK(c)         (0x7u << (4u * (uint32_t)(c)))
+
+#define TT_XCHG_IN_LOWER            0x00000001u
+#define TT_XCHG_IN_UPPER            0x00000002u
+#define TT_XCHG_OUT_LOWER           0x00000004u
+#define TT_XCHG_OUT_UPPER           0x00000008u
+#define TT_XCHG_DEADLINE_RESET      1024u
+#define TT_XCHG_DEADLINE_MASK       0x0000FFFFu
+
+#define TT_EDGE_LO_SHIFT            0u
+#define TT_EDGE_LO_MASK             0x00003FFFu
+#define TT_EDGE_HI_SHIFT            16u
+#define TT_EDGE_HI_MASK             0x3FFF0000u
+#define TT_EDGE_RESET               0x10003000u
+
+#define TT_XFORM_A_SHIFT            0u
+#define TT_XFORM_A_MASK             0x00003FFFu
+#define TT_XFORM_C_SHIFT            16u
+#define TT_XFORM_C_MASK             0x00FF0000u
+#define TT_XFORM_B_SHIFT            0u
+#define TT_XFORM_B_MASK             0x0000FFFFu
+#define TT_XFORM_K_SHIFT            16u
+#define TT_XFORM_K_MASK             0x000F0000u
 
 /* TABLES (shadow bank over the table bus, with two more wait states than a register) */
 #define TT_TILT(layer, padrow)      (0x4000u + 64u * (uint32_t)(layer) + 4u * (uint32_t)(padrow))
