@@ -104,8 +104,6 @@ module tb_top #(
   bit verbose;
   string seed_name;
   bit exchange_map;  // register map with the exchange registers
-  bit exchange_identity;  // ID, BUILD and VERSION of the exchange release
-  bit identity_known;
   longint watchdog_cycles;
   int results_fd;
   int errors;
@@ -730,10 +728,10 @@ module tb_top #(
     case (access_kind(a, exchange_map))
       ACCESS_DIRECT: begin
         if (a == ADDR_ID) expected = ID_VALUE;
-        else if ((a == ADDR_BUILD || a == ADDR_VERSION) && !identity_known) return 0;
-        else if (a == ADDR_BUILD) expected = build_word(LAYERS, SEGS_PER_LINK, EVENTS, exchange_identity);
-        else if (a == ADDR_VERSION) expected = exchange_identity ? VERSION_EXCHANGE : VERSION_VALUE;
-        else if (a == ADDR_COMMIT || a == ADDR_CNT_CLEAR) expected = '0;
+        else if (a == ADDR_BUILD || a == ADDR_VERSION) begin
+          ok = identity_ok(a, data, expected);
+          return 1;
+        end else if (a == ADDR_COMMIT || a == ADDR_CNT_CLEAR) expected = '0;
         else if (a == ADDR_THRESH) expected = thresh_reg;
         else if (a == ADDR_COMMIT_AT) expected = commit_at_reg;
         else if (a >= ADDR_LINK_COUNTERS && a < ADDR_XCHG_COUNTERS && (a - ADDR_LINK_COUNTERS) / 32 >= LINKS)
@@ -1359,21 +1357,31 @@ module tb_top #(
     end
   endtask
 
-  // VERSION is read first, as software must. A test of the released map also accepts the identity
-  // of the exchange release, whose map is compatible with the released one.
+  // A test of the released map is software of minor number 0, which the exchange release must
+  // serve as well. It takes VERSION 1.0.0 or 1.1.0 and leaves BUILD[27:24] unchecked.
+  function automatic bit identity_ok(int unsigned addr, logic [31:0] data, output logic [31:0] expected);
+    logic [31:0] mask = '1;
+    if (addr == ADDR_VERSION) begin
+      expected = exchange_map ? VERSION_EXCHANGE : VERSION_VALUE;
+      return data == expected || (!exchange_map && data == VERSION_EXCHANGE);
+    end
+    expected = build_word(LAYERS, SEGS_PER_LINK, EVENTS, exchange_map);
+    if (!exchange_map) mask[27:24] = '0;
+    return (data & mask) == (expected & mask);
+  endfunction
+
+  // VERSION is read first, as software must
   task automatic check_identity();
     logic [31:0] value;
+    logic [31:0] expected;
     apb_read(ADDR_ID, value);
     if (value != ID_VALUE) fail($sformatf("ID reads %08h", value));
     apb_read(ADDR_VERSION, value);
-    exchange_identity = exchange_map || value == VERSION_EXCHANGE;
-    identity_known = 1;
-    if (value != (exchange_identity ? VERSION_EXCHANGE : VERSION_VALUE))
-      fail($sformatf("VERSION reads %08h", value));
+    if (!identity_ok(ADDR_VERSION, value, expected))
+      fail($sformatf("VERSION reads %08h, expected %08h", value, expected));
     apb_read(ADDR_BUILD, value);
-    if (value != build_word(LAYERS, SEGS_PER_LINK, EVENTS, exchange_identity))
-      fail($sformatf("BUILD reads %08h, expected %08h", value,
-                     build_word(LAYERS, SEGS_PER_LINK, EVENTS, exchange_identity)));
+    if (!identity_ok(ADDR_BUILD, value, expected))
+      fail($sformatf("BUILD reads %08h, expected %08h", value, expected));
   endtask
 
   task automatic finish();
@@ -1489,8 +1497,6 @@ module tb_top #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     verbose = $test$plusargs("verbose");
     exchange_map = $test$plusargs("exchange");
-    exchange_identity = exchange_map;
-    identity_known = 0;
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "oak";
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 2_000_000;
     results_fd = 0;
