@@ -81,13 +81,41 @@ pretriggered in the access cycle of the commit write or earlier must carry the o
 An event pretriggered later may carry either until the next banked write has completed, because the
 swap waits while the shadow is locked.
 
+Scheduled commit
+~~~~~~~~~~~~~~~~
+
+The register map of the exchange release (interface specification, section "Segment exchange",
+subsection "Registers") is in ``tt_config``, and ``access_kind`` takes the released map or the map
+with the exchange registers. Tests with ``+exchange`` use the second. The scheduled commit is
+modelled in ``tt_shadow_lock``, which already bounds the swap and copy of each ``COMMIT``. It takes
+every pretrigger with its number and every ``COMMIT_AT`` write, and applies these rules:
+
+* A ``COMMIT_AT`` request becomes ready at the first pretrigger after its access cycle whose number
+  is at or after N (``(number - N) mod 2^24 < 2^23``). It swaps there, or at the first cycle after
+  the copy of the previous swap when that is later.
+* A write is late when the last pretrigger sampled since reset, in or before its access cycle, is at
+  or after N.
+* A ``COMMIT`` or ``COMMIT_AT`` write before the swap of the pending request cancels it and takes
+  its place. A ``COMMIT`` in the swap cycle does not, and swaps again after the copy.
+* ``STATUS[2]``, ``STATUS[4]``, ``STATUS[5]``, the active bank and event counter 13 follow from the
+  requests and swaps.
+
+An event gets ``xchg_error`` from the model when it is processed and either its pretrigger lies
+between the ready pretrigger and the swap of a scheduled commit, or a late write whose access cycle
+is at or after the event's pretrigger names a number at or before the event's. The flag of a late
+write is left open when the contribution word leaves in the access cycle or the two cycles after it.
+Where the two lock instances place the swap differently, the flag of an event between their swaps
+is left open and counted. These rules are the only source of ``xchg_error`` until the exchange
+lanes are in the top level, so the exchange counters and the ceded-track counter must read zero.
+
 Segment exchange
 ~~~~~~~~~~~~~~~~
 
 The exchange of the interface specification (section "Segment exchange") is modelled in
 ``dv/model/tt_xchg_model_pkg.sv``, beside the released model and unused by the top-level testbench
-until the block has the exchange. ``tt_xchg_config`` extends ``tt_config`` with the exchange
-registers, so the released register map is unchanged. The package has these parts:
+until the block has the exchange lanes. ``tt_xchg_config`` adds the accessors of the exchange
+registers to ``tt_config``, which holds their addresses, masks and reset values. The package has
+these parts:
 
 * ``edge_marks`` and ``send``, which take the words and markers of one event with their port cycles
   and return the beats of every lane of one output side, the edge words left out with their reason
@@ -141,8 +169,17 @@ APB transfer                       wait states as in the interface specification
                                    timing"), ``PSLVERR`` on unmapped addresses only, and the read
                                    data of the identity, write-only, ``THRESH``, banked and table
                                    addresses equal to the model
-counters                           the twelve event counters equal the testbench's own counts
+counters                           the twelve event counters equal the testbench's own counts, and
+                                   with ``+exchange`` also counters 12 to 14
 identity                           ``ID``, ``BUILD`` and ``VERSION`` read as specified
+scheduled commit                   an event takes the bank of the last swap at or before its
+                                   pretrigger, with the swaps placed by the rules above, and
+                                   ``xchg_error`` equals the model's where the bounds decide it
+refused write                      a banked or table write while a scheduled commit is pending
+                                   completes with ``PSLVERR`` after 1 or 3 wait states and leaves
+                                   the shadow as it was
+schedule status                    ``STATUS[0]``, ``[2]``, ``[4]`` and ``[5]`` equal the model where
+                                   both lock instances agree on the read and the cycles either side
 =================================  ===============================================================
 
 The latency of an event is counted from the last word or marker on an enabled link, or from the
@@ -241,6 +278,24 @@ top_apb_wait_states         every kind of access of the register map in both dir
                             write behind a pending commit
 top_late_budget             four batches of events with ``BUDGET`` at 192, 10, 40 and
                             80 cycles, so the late flag is set and clear
+top_xchg_registers          reset values, field masks, banking and reset in operation of
+                            every new register, ``COMMIT_AT`` before the first
+                            pretrigger, refused writes, ``LAST_EVNUM``, the unmapped
+                            neighbours of the new ranges. Also at four layers
+top_commit_at_on_time       six scheduled commits with the shadow free, on a number and
+                            between two numbers, with refused banked and table writes
+top_commit_at_late_write    six ``COMMIT_AT`` writes naming a sampled number, with a
+                            processed event at or after it and a processed event before
+                            it in flight
+top_commit_at_locked        three scheduled commits whose number comes up while an event
+                            of the old bank keeps a disabled link open
+top_commit_at_access_cycle  a pretrigger in the access cycle of ``COMMIT_AT``, on the
+                            number (late) and one below it
+top_commit_at_interplay     the rows of ``COMMIT`` and ``COMMIT_AT`` meeting in the table
+                            of the specification, twice
+top_reconfig_commit_at      400 events and 24 rewrites, 60% of them by ``COMMIT_AT`` at
+                            numbers from 3 below to 8 above the last pretrigger, a
+                            quarter of those repeated at once
 top_case_*                  hand-written and generated case files
 top_l4_*, top_l8_*          smoke and random tests at LAYERS=4 SEGS_PER_LINK=16 EVENTS=4
                             and LAYERS=8 SEGS_PER_LINK=128 EVENTS=32
@@ -575,6 +630,23 @@ Choices where the specification is open
 * The design frees queue entries in event order, so an event held at L2 blocks new pretriggers
   after ``2 * EVENTS`` events even with free slots. DR-9 is tested below that depth.
 
+The scheduled commit leaves these open. The testbench reads them as follows:
+
+* ``STATUS[5]`` of a commit that the lock made late is checked only after the swap, because it may
+  be set at the ready pretrigger or at the swap. A late write sets it from its access cycle on.
+* A table write while a scheduled commit is pending is refused with the 3 wait states of the table
+  bus, a banked register write with 1.
+* A late write counts one late commit even when a later write cancels it. No test cancels one.
+* A pretrigger in the cycle before, in or after the first cycle of the access phase of a
+  ``LAST_EVNUM`` or ``STATUS`` read may or may not be in the value.
+* ``BUILD[27:24]`` is checked against ``EDGE_SEGS`` of 12, 9, 7, 5 and 4 at 4 to 8 layers, the
+  table that replaces the formula ``20 - 2 * LAYERS`` in section "Edge capacity". On this branch
+  the interface specification and ``edge_segs`` of ``tt_xchg_model_pkg`` still give the formula.
+* A test of the released map acts as software of minor number 0, which a block of a higher minor
+  number must serve as well. It takes ``VERSION`` 1.0.0 or 1.1.0 and leaves ``BUILD[27:24]``
+  unchecked. The tests with ``+exchange`` require 1.1.0 and ``EDGE_SEGS``. The unmapped addresses of
+  ``top_apb_wait_states`` are unmapped in both maps.
+
 The exchange part leaves these open. The model and the generator read them the same way:
 
 * A word at or after the deadline that would also be past ``EDGE_SEGS`` is left out for the
@@ -623,6 +695,39 @@ four-state simulator, two jobs                  130 of 130 in 2,123 s     ``make
 
 The four-state run came before ``top_reconfig_pinned`` and ``top_commit_at_pretrigger`` were
 added. The coverage figures of the Verilator run are in ``doc/coverage.rst``.
+
+Exchange registers and scheduled commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The new tests were run against the released RTL and against the first RTL with the exchange
+registers, the exchange counters and the scheduled commit, with ``python3 dv/run_tests.py --filter
+REGEX -j 2``. On the released RTL every new test fails at its first access to a new register, as
+it should, and the existing tests pass with the new model.
+
+On the RTL with the new registers, every check of the scheduled commit passed. Each new test failed
+only on the identity of the block (``dv/known_failures.txt``):
+
+* ``VERSION`` reads 1.0.0, where the exchange release reads 1.1.0 (interface specification, section
+  "Segment exchange", subsection "Registers").
+* ``BUILD[27:24]`` reads 8 at six layers, which is ``20 - 2 * LAYERS``, where the table of
+  ``EDGE_SEGS`` gives 7. At four layers both give 12, so ``top_l4_xchg_registers`` fails on
+  ``VERSION`` alone.
+
+==========================  ==============  ===================================================
+run                         result          notes
+==========================  ==============  ===================================================
+released RTL, new tests     fail            first run, before the identity rule of the released
+                                            map. The five existing tests of that run passed
+register RTL, ``dv/tb``,    44 of 52 pass   the 44 existing tests of ``dv/tb``, ``l4s16e4`` and
+``l4s16e4``, ``l4s32e8``                    ``l4s32e8`` pass. The eight new tests fail on
+                                            ``VERSION`` and ``BUILD`` only
+``top_reconfig_commit_at``  fail            also misses its target of a scheduled commit held
+                                            by the lock. Of its 10 scheduled rewrites 3 were
+                                            late writes, and one event carried ``xchg_error``
+==========================  ==============  ===================================================
+
+The tests of ``l5s32e8``, ``l7s32e8`` and ``l8s128e32`` were not run on either RTL in this round,
+because their builds did not finish in the time available on a loaded machine.
 
 Pinned commits and the model helpers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
