@@ -905,8 +905,9 @@ after the access cycle, dropped ones included, is compared with N, and it is at 
 cycle when the shadow is unlocked there, so the event takes the new bank. When the shadow is locked,
 the swap follows in the first cycle in which it is unlocked. ``STATUS[5]`` is then set, the
 late-commit counter counts one, and every event pretriggered from that pretrigger until the swap
-takes the old bank, with ``xchg_error`` set when it is processed. ``STATUS[5]`` and the counter are
-set at the end of the cycle of that pretrigger, so software can see the late commit before the swap.
+takes the old bank, with ``xchg_error`` set when it is processed. ``STATUS[5]`` is
+set at the end of the cycle of that pretrigger and the counter one cycle later, so software can see
+the late commit before the swap.
 ``STATUS[5]`` is cleared by the next commit request, a write of ``COMMIT_AT`` or of ``COMMIT`` with
 ``[0]`` set, and a write of ``COMMIT_AT`` that is itself late sets it again. ``STATUS[4]`` is high
 from the access cycle until the swap. A write to a banked register or table entry while it is high

@@ -559,6 +559,7 @@ module tt_cfg
   logic commit_at_write;
   logic late_write;
   logic late_locked;
+  logic late_count_q;  // counted one cycle late, which keeps the pretrigger port off the counter
 
   assign commit_write = direct_write && {word_addr, 2'b00} == ADDR_COMMIT && wdata_q[0];
   assign commit_at_write = direct_write && {word_addr, 2'b00} == ADDR_COMMIT_AT;
@@ -583,6 +584,7 @@ module tt_cfg
       scheduled_any_q  <= 1'b0;
       overdue_q        <= 1'b0;
       late_commit_q    <= 1'b0;
+      late_count_q     <= 1'b0;
     end else begin
       if (swap) begin
         active_q         <= !active_q;
@@ -600,6 +602,7 @@ module tt_cfg
       if (late_locked) begin
         late_commit_q <= 1'b1;
       end
+      late_count_q <= late_locked || late_write;
 
       // Each request cancels a pending request of the other kind
       if (commit_write) begin
@@ -725,7 +728,7 @@ module tt_cfg
     event_increment[10] = INCREMENT_W'(event_count_i.readout);
     event_increment[11] = INCREMENT_W'(event_count_i.queue_full);
     event_increment[12] = event_count_i.ceded;
-    event_increment[13] = INCREMENT_W'(late_locked || late_write);
+    event_increment[13] = INCREMENT_W'(late_count_q);
     event_increment[14] = INCREMENT_W'(event_count_i.xchg_error);
   end
 
