@@ -284,18 +284,20 @@ top_xchg_registers          reset values, field masks, banking and reset in oper
                             neighbours of the new ranges. Also at four layers
 top_commit_at_on_time       six scheduled commits with the shadow free, on a number and
                             between two numbers, with refused banked and table writes
-top_commit_at_late_write    six ``COMMIT_AT`` writes naming a sampled number, with a
-                            processed event at or after it and a processed event before
-                            it in flight
+top_commit_at_late_write    six ``COMMIT_AT`` writes naming a sampled number. In flight
+                            are a processed event at or after it (even rounds), or a
+                            processed event before it and a not-processed one at it
 top_commit_at_locked        three scheduled commits whose number comes up while an event
                             of the old bank keeps a disabled link open
 top_commit_at_access_cycle  a pretrigger in the access cycle of ``COMMIT_AT``, on the
                             number (late) and one below it
 top_commit_at_interplay     the rows of ``COMMIT`` and ``COMMIT_AT`` meeting in the table
                             of the specification, twice
-top_reconfig_commit_at      400 events and 24 rewrites, 60% of them by ``COMMIT_AT`` at
-                            numbers from 3 below to 8 above the last pretrigger, a
-                            quarter of those repeated at once
+top_reconfig_commit_at      600 events and up to 60 rewrites, 60% of them by
+                            ``COMMIT_AT`` at numbers from 3 below to 8 above the last
+                            pretrigger, a quarter of those repeated at once one or two
+                            numbers ahead. Rewrites stop when the traffic ends with a
+                            scheduled commit pending
 top_case_*                  hand-written and generated case files
 top_l4_*, top_l8_*          smoke and random tests at LAYERS=4 SEGS_PER_LINK=16 EVENTS=4
                             and LAYERS=8 SEGS_PER_LINK=128 EVENTS=32
@@ -701,8 +703,8 @@ Exchange registers and scheduled commit
 
 The new tests were run against the released RTL and against the first RTL with the exchange
 registers, the exchange counters and the scheduled commit, with ``python3 dv/run_tests.py --filter
-REGEX -j 2``. On the released RTL every new test fails at its first access to a new register, as
-it should, and the existing tests pass with the new model.
+REGEX -j 2``. On the released RTL every new test fails on the identity and on every access to a
+new register, as it should, and the existing tests pass with the new model.
 
 On the RTL with the new registers, every check of the scheduled commit passed. Each new test failed
 only on the identity of the block (``dv/known_failures.txt``):
@@ -716,8 +718,8 @@ only on the identity of the block (``dv/known_failures.txt``):
 ==========================  ==============  ===================================================
 run                         result          notes
 ==========================  ==============  ===================================================
-released RTL, new tests     fail            first run, before the identity rule of the released
-                                            map. The five existing tests of that run passed
+released RTL, ``dv/tb``,    44 of 52 pass   the 44 existing tests pass. The eight new tests
+``l4s16e4``, ``l4s32e8``                    fail, as the registers are not there
 register RTL, ``dv/tb``,    44 of 52 pass   the 44 existing tests of ``dv/tb``, ``l4s16e4`` and
 ``l4s16e4``, ``l4s32e8``                    ``l4s32e8`` pass. The eight new tests fail on
                                             ``VERSION`` and ``BUILD`` only
