@@ -404,13 +404,17 @@ module tb_xchg_out_smoke;
         close_one();
         tick();
       end
-      for (int step = 0; step < EDGE_SEGS / 2; step++) begin
+      // EDGE_SEGS words per lane, in pairs, with a single half-chamber 0 word last when it is odd
+      for (int step = 0; step < (int'(EDGE_SEGS) + 1) / 2; step++) begin
         for (int link = 0; link < LINKS; link++) begin
-          give(link, 10 * round + step, 1'b1, 1'b0);
+          if (2 * step + link % 2 < int'(EDGE_SEGS)) give(link, 10 * round + step, 1'b1, 1'b0);
         end
         for (int layer = 0; layer < LAYERS; layer++) begin
-          expected[layer].push_back(data_beat(layer, 0, 10 * round + step));
-          expected[layer].push_back(data_beat(layer, 1, 10 * round + step));
+          for (int half = 0; half < 2; half++) begin
+            if (2 * step + half < int'(EDGE_SEGS)) begin
+              expected[layer].push_back(data_beat(layer, half, 10 * round + step));
+            end
+          end
         end
         tick();
       end
@@ -456,8 +460,10 @@ module tb_xchg_out_smoke;
       $error("%0d done pulses missing", expected_status.size());
       errors++;
     end
-    if (sent_total != EDGE_SEGS + 3 + 2 + 1 + 2 * LAYERS * EDGE_SEGS || truncated_total != 4 || late_total != 1
-        || forwarded_total != sent_total || withheld_total != 5) begin
+    // Lane 0 of the first processed event is offered 12 words, so 12 - EDGE_SEGS are truncated
+    if (sent_total != EDGE_SEGS + 3 + 2 + 1 + 2 * LAYERS * EDGE_SEGS
+        || truncated_total != 12 - EDGE_SEGS || late_total != 1
+        || forwarded_total != sent_total || withheld_total != 13 - EDGE_SEGS) begin
       $error("counters: sent %0d, truncated %0d, late %0d, forwarded %0d, withheld %0d",
              sent_total, truncated_total, late_total, forwarded_total, withheld_total);
       errors++;
