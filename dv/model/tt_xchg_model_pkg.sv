@@ -367,7 +367,7 @@ package tt_xchg_model_pkg;
     tt_xchg_open_e open;
     int numbered;
     tt_xchg_close_t errors;
-    int unsigned counters[XCHG_COUNTERS];
+    int unsigned counters[XCHG_SIDE_COUNTERS];
     tt_xchg_closed_t closed[$];
     tt_xchg_import_t imports[$];
 

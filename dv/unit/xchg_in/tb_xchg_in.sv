@@ -134,12 +134,12 @@ module tb_xchg_in;
   int imports_taken[2][Layers];
   expected_close_t closes_due[2][$];
   expected_import_t imports_due[2][Layers][$];
-  longint model_counters[2][XCHG_COUNTERS];
+  longint model_counters[2][XCHG_SIDE_COUNTERS];
   longint last_import[2][int unsigned];
   expected_import_t reads_due[2][Layers][$];  // store reads after the close, port s for side s
   expected_import_t reads_out[2][Layers][$];  // read in the last cycle, data due now
   expected_import_t imported[2][int unsigned][$];  // imports of an event as they came
-  longint dut_counters[2][XCHG_COUNTERS];
+  longint dut_counters[2][XCHG_SIDE_COUNTERS];
   plan_event_t awaited_plan[2][$];  // events each side awaits, in order
 
   function automatic void fail(string what);
@@ -868,7 +868,7 @@ module tb_xchg_in;
              closes_due[s].size(),
              awaited_plan[s].size() - closes_taken[s]
              ));
-      for (int n = 0; n < XCHG_COUNTERS; n++)
+      for (int n = 0; n < XCHG_SIDE_COUNTERS; n++)
       if ((n < XCNT_SENT || n == XCNT_MISMATCH) && dut_counters[s][n] != model_counters[s][n])
         fail($sformatf(
              "seed %s side %0d: exchange counter %0d is %0d, expected %0d",

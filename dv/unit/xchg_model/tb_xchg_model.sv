@@ -81,7 +81,7 @@ module tb_xchg_model;
   int build_events;
   tt_xchg_config cfg[Sectors];
   ring_event events[$];
-  int unsigned expected_counters[Sectors][SIDES][XCHG_COUNTERS];
+  int unsigned expected_counters[Sectors][SIDES][XCHG_SIDE_COUNTERS];
   lane_case lanes[$];
 
   int errors = 0;
@@ -256,7 +256,7 @@ module tb_xchg_model;
                 values[13],
                 values[14]
             ));
-            for (int n = 0; n < XCHG_COUNTERS; n++) expected_counters[a][b][n] = values[n];
+            for (int n = 0; n < XCHG_SIDE_COUNTERS; n++) expected_counters[a][b][n] = values[n];
           end else begin
             int values[16];
             void'($sscanf(
@@ -519,7 +519,7 @@ module tb_xchg_model;
 
     for (int s = 0; s < Sectors; s++)
     for (int side = 0; side < SIDES; side++)
-    for (int n = 0; n < XCHG_COUNTERS; n++)
+    for (int n = 0; n < XCHG_SIDE_COUNTERS; n++)
     if (expected_counters[s][side][n] != 0)
       mismatch($sformatf(
                "sector %0d side %0d: exchange counter %0d is off by %0d",
