@@ -84,16 +84,14 @@ every instance.
 ===========================  =====  ===========================================================
 point                        arm    reason
 ===========================  =====  ===========================================================
-``tt_cfg.sv:323``            case   unreachable, the decode answers field 3 of a condition with
+``tt_cfg.sv:410``            case   unreachable, the decode answers field 3 of a condition with
                                     an error, so no banked write carries it
-``tt_cfg.sv:338``            case   unreachable, only the five single banked addresses reach
-                                    this ``case``
 ``tt_meb.sv:247``            case   unreachable, three of the eight slot state codes are never
                                     loaded
 ``tt_meb.sv:699``            case   unreachable, the eighth readout state code is never loaded
 ``tt_outfmt.sv:120``         case   unreachable, three of the eight formatter state codes are
                                     never loaded
-``tt_zsel.sv:152``           if     unreachable, the two links of a layer store at most
+``tt_zsel.sv:153``           if     unreachable, the two links of a layer store at most
                                     ``2 * SEGS_PER_LINK`` segments, which is ``DEPTH``, and the
                                     assertion on ``total`` checks it
 ``tt_fit.sv:42``             if     ``sat16`` saturating high, taken by ``fit_extreme`` but not
@@ -104,6 +102,10 @@ point                        arm    reason
                                     pool holds ``LINKS * SEGS_PER_LINK / 4 + 7P`` slots, and the
                                     assertion on ``short`` checks it
 ===========================  =====  ===========================================================
+
+The default of the single banked registers in ``write_cfg`` was excluded as well while only those
+five addresses reached it. With the exchange registers, ``XCHG_ENABLE`` and ``XCHG_DEADLINE`` reach
+it too, so it is covered and no longer excluded.
 
 The two points of ``sat16`` are a measurement error. Verilator 5.052 never counts the then arm of
 an ``if`` inside a function when that arm is a ``return``, even when it is taken. We reproduced

@@ -221,52 +221,43 @@ Each figure names the target that measured it. Targets of the requirements are g
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL, before the allocator, APB and strobe-match changes (not yet measured on the current RTL) | 100.0% of lines and 99.8% of branches (99.0% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points; the two branches not hit are in `tt_xchg_in` and `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
-| formal proofs | 17 jobs: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, final flag of the remover (unbounded), configuration lock (bounded, depth 10), remover slots and claims and remover survivor set (bounded, depth 9, not enough), the slot allocator of the remover (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces | | `make formal` (`formal/README.rst`) |
+| formal proofs | 18 jobs pass: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, the remover's slot bookkeeping and final flag (unbounded, with the slot allocator replaced by its proved contract), the remover's claims and survivor set (bounded, depth 9, not enough), configuration lock (bounded, depth 10), the slot allocator itself (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces; 331 s of wall time in a clean-clone `.ci/run` | | `make formal` (`formal/README.rst`) |
 | mutants | 36 rows, 18 of them in control logic: 32 killed, m09 and m35 proved equivalent by eqy, m03 and m29 waived; 30 rows drawn at release 1.0 and 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in` | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`) |
-| synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate; `tt_dedup` +85 ps (estimate +5 ps) with the allocator of registered prefix sums, `tt_cfg` +159 ps (estimate +88 ps) and `tt_event_seq` +244 ps (estimate +145 ps) with the exchange registers and the scheduled commit, `tt_fit` +50 ps, `tt_fit_tables` at nine ports +83 ps, others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`tt_dedup`: `make synth-unit-tt_dedup NUM_CORES=2`) |
-| synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +437 ps (estimate +574 ps) with the edge path of the exchange; `tt_finder` +70 ps | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
-| synthesis of the whole default build at the slow corner, RTL before the allocator, APB and strobe-match changes | 3,050,122 cells, 317,542 registers, 459,287 um2, no latch; -536.3 ps in the report (layout estimate -11 ps); 10,405 failing endpoints in all: 8,652 in `tt_fit_tables` from `paddr_i`, 768 in the finders, 576 in the fit pipelines, 215 in the slot allocator, 139 in `tt_event_seq`, 34 in `tt_dedup`, 21 in `tt_cfg` (`syn/README.rst`); not yet run on the current RTL | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
-| layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build), `tt_zsel` and `tt_dedup` (small build), RTL before the allocator, APB and strobe-match changes | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_dedup_small` with the two-stage slot allocator at +661.9 ps setup and +19.3 ps hold slack at worst; not yet run on the current RTL of `tt_dedup`, `tt_cfg` and `tt_event_seq` | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_zsel_small`, `tt_dedup_small` with `NUM_CORES=2`), then `make equiv` (`PNR_TOP=tt_dedup_small`) |
+| synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate; `tt_dedup` +85 ps (estimate +5 ps) with the allocator of registered prefix sums, before the delayed generation raise; `tt_cfg` +159 ps (estimate +88 ps) and `tt_event_seq` +244 ps (estimate +145 ps) with the exchange registers and the scheduled commit; `tt_fit` +237 ps (estimate +427 ps) with the half products; `tt_zsel` +468 ps (estimate +187 ps) with the wider stream entry; `tt_fit_tables` at nine ports +83 ps; others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`tt_dedup`: `make synth-unit-tt_dedup NUM_CORES=2`) |
+| synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +437 ps (estimate +574 ps) with the edge path of the exchange; `tt_finder` +271 ps (estimate +11 ps) with the view formed for both step outcomes and the stream rows in registers | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
+| synthesis of the whole default build at the slow corner, commit `e55bfc5` (before the exchange registers and the edge path were merged) | 3,355,556 cells, 353,709 registers, 505,471 um2, no latch; -80.4 ps in the report, layout estimate met with 18 ps to spare; 63 failing endpoints in all, every one in the fit pipelines (half products of `yp_q`); the run before, on commit `4c65a29`, gave -116.9 ps, +16 ps and 190 failing endpoints (`syn/README.rst`) | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
+| layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build) and `tt_zsel` (small build), RTL before the allocator, APB and strobe-match changes; `tt_dedup` (small build) on the current remover | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_dedup_small` with the allocator of registered prefix sums and the delayed generation raise at +823.0 ps setup and +32.1 ps hold slack at the slow corner and +907.0 ps and +17.5 ps at the fast one; `tt_cfg` and `tt_event_seq` not yet laid out again | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_zsel_small`, `tt_dedup_small` with `NUM_CORES=2`), then `make equiv` (`PNR_TOP=tt_dedup_small`) |
 | layout of the exchange units `tt_xchg_out` and `tt_xchg_in` (default build, not yet in the top) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; synthesis +649 ps and +96 ps in the report | routed, no DRC violation, setup and hold met at both corners; 2,600 ps | `make synth-unit-tt_xchg_out`, `make synth-unit-tt_xchg_in`, `make pnr PNR_TOP=tt_xchg_out`, `make pnr PNR_TOP=tt_xchg_in` (`syn/README.rst`) |
 | exchange units against the exchange reference model | 10 collector and 22 receiver tests pass, plus the designers' own smoke and random tests and the model's check against the three-sector generator | | `make test` (`xchg_out_*`, `xchg_in_*`, `xchg_model_ring`) |
 | layout of `tt_fit`, `tt_link_input` (default build, nine read ports), `tt_fit_tables` and `tt_finder` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_fit`, `tt_link_input_default`, `tt_fit_tables_small` and `tt_finder_small`, then `make equiv` |
 | layout of `tt_decision` (small build, three register files) | routed, no DRC violation, setup and hold met at both corners (third run, register files placed by a script), equivalent to RTL; the first two runs left 319 and 655 router DRC violations | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_decision_small`, `make equiv PNR_TOP=tt_decision_small` |
-| gate-level run of the synthesized small build, RTL before the allocator, APB and strobe-match changes (not yet run on the current RTL) | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified); the small build meets 2,600 ps in synthesis (+8.6 ps report, +3 ps estimate) | | `make gls NUM_CORES=2` (`syn/README.rst`) |
+| gate-level run of the synthesized small build | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified); the small build meets 2,600 ps in synthesis (+139.0 ps report, +42 ps estimate, 526,499 cells) | | `make gls NUM_CORES=2` (`syn/README.rst`) |
 | whole suite in the four-state simulator, on the release RTL | 130 of 130 tests passed (2,123 s at two jobs), every test but `top_reconfig_pinned` and `top_commit_at_pretrigger`, which were added after the run (`top_commit_at_pretrigger` passed there alone later) | | `make sim-alt TEST_ARGS="-j 2"` |
 
 ## Known issues
 
-- The whole default build has not been synthesized on the current RTL, so it is not known to meet
-  2,600 ps. On the RTL before the changes below, `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input
-  tt_zsel tt_finder tt_fit"` missed by 536.3 ps in the report and by 11 ps in the layout estimate,
-  with 10,405 failing endpoints (`syn/README.rst`). Since then the slot allocator keeps registered
-  prefix sums, the remover registers its clear before the allocator, `tt_cfg` registers the APB
-  request (which also drives the table bus into `tt_fit_tables` from registers), and the strobe
-  match of `tt_event_seq` is a parallel prefix, and each of these units meets the clock alone. Two
-  runs of the whole build on the new RTL did not finish on the shared machine, one stopped for want
-  of memory and one stopped for time.
-- The fit pipelines (576 endpoints, worst -254.8 ps) and the finder lanes (768 endpoints, worst
-  -227.8 ps) are not yet fixed. Both meet the clock alone but not in the whole build, whose timing
-  report loads every wire for the area of the whole design. The next step is to take the fit's
-  products as two half products and its sums two words at a time (fit latency 14 to 18 cycles,
-  which takes the exchange's latency budget past 192 cycles at five, six and seven layers unless
-  `EDGE_SEGS` drops), and to form the finder lane's view for both outcomes of the step decision.
-- The layout of `tt_dedup_small` and the gate-level run (`make pnr PNR_TOP=tt_dedup_small`,
-  `make equiv`, `make gls`) have not been run on the current RTL of the remover, `tt_cfg` and
-  `tt_event_seq`.
-- The whole test suite, line and branch coverage and the cover points have not been run on the
-  merged tree of this landing (see CI above). The tests of each change passed on that change.
-- The formal proofs of the duplicate remover that no slot is live twice, that no two live
-  candidates share a segment and that the live set at final is the survivor set are bounded at
-  depth 9, which reaches one event per bank and no slot reused across events. Slot reuse is
-  checked in simulation only. The final flag bound is proved. The slot allocator's own properties
-  (no slot offered twice, the pool split exactly, the counts consistent with the free vector, every
-  request served in the cycle) are proved by induction at 3 ports and 19 slots and at 2 ports and
-  16 slots (`dedup_alloc_ports3`, `dedup_alloc_ports2`), but the remover's jobs do not yet use that
-  contract in place of the allocator (assume-guarantee), so they stay bounded.
+- The whole default build misses 2,600 ps in the synthesis report by 80.4 ps, while the layout
+  estimate meets it with 18 ps to spare (`make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel
+  tt_finder tt_fit"` on commit `e55bfc5`, `syn/README.rst`). All 63 failing endpoints are in the fit
+  pipelines (`tt_fit`), on the half products of the tilt-corrected position `yp_q` with the low
+  byte of the coefficients `A` and `B`, which the report times with a ripple-carry final add. This
+  was the second of two runs on the current design. The first (commit `4c65a29`) missed by 116.9 ps
+  with 190 failing endpoints in the finder lanes, the fit tables' bank select and the remover's
+  generations, which the second run no longer shows. The next step is to end the product stage of
+  the fit in carry-save form, or to split the low byte into two nibbles.
+- The whole build has not been synthesized with the exchange registers, the scheduled commit and
+  the edge path of the link inputs, which were merged after that run. Their units meet the clock
+  alone (`make synth-unit-tt_cfg` +159 ps, `make synth-unit-tt_event_seq` +244 ps, the link input
+  +437 ps). The `small` build, synthesized for the gate-level run before the late-commit counter
+  was registered, missed by 55.2 ps on the path from `pretrigger_i` into that counter.
+- The remover's proofs of the claims and of the survivor set at final (`dedup_claims`,
+  `dedup_survivors`) are bounded at depth 9, which reaches one event per bank and no slot reused
+  across events. The slot bookkeeping (`dedup_slots`) and the final flag are proved by induction
+  with the slot allocator replaced by its proved contract. Slot reuse for the claims and survivors
+  is checked in simulation only.
 - The allocator's prefix sums have nine bits at builds of the test sweep with more than 255 slots
   (eight layers at 64 segments per link) and ten at the `large` build (617 slots), against eight at
-  the default build.
+  the default build. With the imports of the exchange the default pool would pass 255 as well.
 - The bounded configuration-lock proof (`cfg_lock`, depth 10) reaches fewer APB transfers than
   before, because every transfer now takes at least three cycles.
 - Event queue entries are freed in event order. An event held at L2 keeps `busy_o` high once
@@ -279,14 +270,20 @@ Each figure names the target that measured it. Targets of the requirements are g
   exchange is in progress. Its specification (section "Segment exchange" of the interface
   specification and of the microarchitecture) has had two reviews and a model check (rows XR-1 to
   XR-12 and XM-1 to XM-5 of the design review), and its collector `tt_xchg_out` and receiver
-  `tt_xchg_in` pass their unit tests against the exchange reference model. The top does not
-  instantiate them yet, and the link inputs, sorters, remover, fit, decision and formatter do not
-  yet carry the imports, the source field or the ownership rule. The sequencer does not yet take
-  the receivers' and collectors' status, so `xchg_error` is set only by a late scheduled commit,
-  and the exchange settings have no effect. The registers, the counters and the scheduled commit
-  are built and tested in the unit testbenches of `tt_cfg`, `tt_event_seq` and `tt_decision`. The top-level, ring and latency tests that the design
-  review names are owed and not written, and the exchange's share of the efficiency and exactly-once
-  targets is not measured.
+  `tt_xchg_in` pass their unit tests against the exchange reference model. Built and tested so far:
+  the registers, the counters and the scheduled commit (unit tests of `tt_cfg`, `tt_event_seq` and
+  `tt_decision`, and the top-level tests `top_xchg_registers`, `top_commit_at_*` and
+  `top_reconfig_commit_at`), the edge path of the link inputs (`link_input_exchange*` and the pair
+  testbench `xchg_link_*` with both collectors), and the source and forwarding fields of the
+  segment identity and the stream entry, which hold local values only. The top does not
+  instantiate the collectors and receivers yet, and the sorters, remover, fit, decision and
+  formatter do not yet take imports or apply the ownership rule. `xchg_error` is set only by a late
+  scheduled commit, and the exchange settings have no effect. The insertion of imports into the
+  sorters, with streams of `2 * SEGS_PER_LINK + 2 * EDGE_SEGS` entries, is not yet in the RTL,
+  because it grows the sorters and finders and must be timed in the whole build first. The
+  top-level, ring and latency tests with neighbours that the design
+  review names are owed and not written, and the exchange's share of the efficiency and
+  exactly-once targets is not measured.
 - The exchange reference model and the three-sector generator come from one reading of the
   specification, so their agreement is weaker evidence than two independent implementations
   would give. The model does not
