@@ -197,9 +197,9 @@ and the run on the final commit is recorded below the table.
 
 The run on the final commit (`fe70ded`, the same RTL) passed lint (285 s), the test step (203
 tests passed, `top_reconfig_commit_at` counted as a known failure, 2,123 s, with the physics checks),
-coverage (100.0% of lines, 99.8% of branches, 31 of 31 cover points, 9 s), elab (11 s) and formal
-(18 jobs, 337 s). Its mutant step was still running when this text was written. It ran on the same
-RTL in the run above and passed there.
+coverage (100.0% of lines, 99.8% of branches, 31 of 31 cover points, 9 s), elab (11 s), formal
+(18 jobs, 337 s) and mutants (32 killed, 2 proved, 2 waived, 488 s), 3,254 s in all while the
+machine was shared.
 
 The test step dominates, and its builds dominate it (see above). The release run, before the
 larger C++ files, took 2,544 s for the test step of 130 tests and 3,588 s in all.
