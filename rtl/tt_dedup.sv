@@ -419,8 +419,8 @@ module tt_dedup
   end
 
   // A released slot steps its generation one cycle later, which takes the release decode out of
-  // the loop through the holder check. The slot is no longer live by then, and it is picked again
-  // at the earliest in that cycle, so S1 reads the new generation.
+  // the loop through the holder check. The slot is no longer live by then, and it returns to the
+  // free vector at the end of that same cycle, so S1 reads the new generation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_step_q <= '0;
