@@ -78,7 +78,7 @@ endif
 # it was the whole suite on the current sources, and runs the suite itself otherwise.
 test:
 	$(PYTHON) dv/gen/test_gen.py
-	$(PYTHON) dv/run_tests.py --coverage $(TEST_ARGS)
+	$(PYTHON) dv/run_tests.py --coverage --prune $(TEST_ARGS)
 	$(MAKE) --no-print-directory physics-check
 
 # The figures count the RTL alone, against dv/coverage_exclusions.txt (doc/coverage.rst).

@@ -71,6 +71,7 @@ class Bench:
     build_ok: bool = False
     build_done: bool = False
     build_log: Path | None = None
+    prune: bool = False
 
 
 @dataclass
@@ -297,6 +298,11 @@ def bench_recipe(bench, build_root, commands):
                   f"{make_escape(shlex.join(rules))} >> {log} 2>&1",
                   f"@date +%s.%N >> {relative(output / 'verilated')}",
                   f"+$(MAKE) --no-print-directory {make_escape(shlex.join(compile_words))} >> {log} 2>&1"]
+    if bench.prune:
+        # Only the linked model is run, so the C++ files, objects and precompiled headers go once
+        # it is linked. A build of the suite keeps a few GB less on the disk.
+        lines.append(f"@find {relative(output)} -maxdepth 1 -type f \\( -name '*.o' -o -name '*.a' "
+                     f"-o -name '*.gch' -o -name '*.cpp' -o -name '*.d' \\) -delete")
     # The runner polls for this stamp, so it appears only once its time is in it
     built = relative(output / "built")
     lines.append(f"@date +%s.%N > {built}.part && mv {built}.part {built}")
@@ -522,6 +528,9 @@ def main():
                         help="mixed into every test's seed, which is otherwise fixed by its name")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage into build/cov and write one .dat per test")
+    parser.add_argument("--prune", action="store_true",
+                        help="delete each model's C++ files and objects once it is linked "
+                             "(saves disk, but the next build compiles everything again)")
     parser.add_argument("--cxx-opt", default=CXX_OPT, metavar="FLAG",
                         help=f"C++ optimization of the models' evaluation code (default {CXX_OPT})")
     parser.add_argument("--timeout", type=float, default=900, help="seconds before a test is stopped")
@@ -571,6 +580,8 @@ def main():
     build_root.mkdir(parents=True, exist_ok=True)
     jobs = max(1, args.jobs)
     benches = list({id(test.bench): test.bench for test in tests}.values())
+    for bench in benches:
+        bench.prune = args.prune
     started = time.monotonic()
     if args.coverage:
         (build_root / COVERAGE_MANIFEST).unlink(missing_ok=True)
