@@ -394,6 +394,28 @@ package tt_pkg;
   // Three bits per link (timeout, framing or capacity, parity)
   localparam int unsigned SUMMARY_W = 3 * MAX_LINKS;
 
+  // Receive status of one side and event, bits +0 to +4 of the side status
+  typedef struct packed {
+    logic cut;      // a marker with truncated or deadline
+    logic flagged;  // a marker with not_processed, disabled or another cfg_id
+    logic timeout;
+    logic missing;
+    logic error;    // parity, framing, count or capacity
+  } tt_xin_status_t;
+
+  // Send status of one side and event, from the collector's xout_done: [0] edge words left out
+  // past EDGE_SEGS, [1] closed at the deadline
+  typedef logic [1:0] tt_xout_status_t;
+
+  // Exchange status of one side and event, bits +0 to +6 of the side status in the DAQ trailer.
+  // The sequencer clears the receive bits of a side whose input is disabled in the event's
+  // configuration, the send bits of a side whose output is disabled, and all of them for a
+  // not-processed event.
+  typedef struct packed {
+    tt_xout_status_t out;  // +6 closed at the deadline, +5 left out past EDGE_SEGS
+    tt_xin_status_t  in;   // +4 to +0
+  } tt_xside_status_t;
+
   // Decision request, issued in event order once the event's input has closed
   typedef struct packed {
     logic [QIDX_W-1:0]    qidx;
@@ -408,6 +430,7 @@ package tt_pkg;
     logic                 timeout;
     tt_time_t             last_time;
     logic [SUMMARY_W-1:0] summary;
+    tt_xside_status_t [1:0] xstatus;  // [side], final; any bit set gives xchg_error
   } tt_dec_req_t;
 
   // Formatter request, issued in event order with the contribution word
@@ -419,6 +442,7 @@ package tt_pkg;
     logic [TRACKS_W-1:0]  tracks;
     tt_contrib_t          contrib;
     logic [SUMMARY_W-1:0] summary;
+    tt_xside_status_t [1:0] xstatus;  // [side], for the DAQ trailer
   } tt_fmt_req_t;
 
   // Multievent buffer interfaces
@@ -452,6 +476,7 @@ package tt_pkg;
   typedef struct packed {
     logic [SLOT_W-1:0]   slot;
     logic [TRACKS_W-1:0] count;
+    tt_xside_status_t [1:0] xstatus;  // [side], trailer bits [54:48] and [61:55]
   } tt_trk_done_t;
 
   // SEGMENT EXCHANGE
@@ -529,15 +554,6 @@ package tt_pkg;
     logic              be_bank;
     logic [XIDX_W-1:0] index;
   } tt_import_rd_t;
-
-  // Receive status of one side and event, bits +0 to +4 of the side status
-  typedef struct packed {
-    logic cut;      // a marker with truncated or deadline
-    logic flagged;  // a marker with not_processed, disabled or another cfg_id
-    logic timeout;
-    logic missing;
-    logic error;    // parity, framing, count or capacity
-  } tt_xin_status_t;
 
   typedef struct packed {
     logic [QIDX_W-1:0] qidx;
