@@ -443,6 +443,7 @@ module tt_decision
       fmt_o.tracks     <= TRACKS_W'(survivors2_q);
       fmt_o.contrib    <= word;
       fmt_o.summary    <= req2_q.summary;
+      fmt_o.xstatus    <= req2_q.xstatus;
     end
   end
 

@@ -4,6 +4,7 @@ module tt_event_seq
 #(
     parameter  tt_build_t   BUILD       = TT_BUILD_DEFAULT,
     localparam int unsigned LINKS       = tt_links(BUILD),
+    localparam int unsigned LAYERS      = BUILD.layers,
     localparam int unsigned QUEUE_DEPTH = tt_queue_depth(BUILD)
 ) (
     input  logic                              clk_i,
@@ -45,6 +46,15 @@ module tt_event_seq
     // Link closes
     input  logic            [      LINKS-1:0] close_valid_i,
     input  tt_close_t       [      LINKS-1:0] close_i,
+    // Exchange: settings, receiver closes, collector reports and the sorters' import queues
+    /* verilator lint_off UNUSEDSIGNAL */  // the close rule does not take the exchange yet
+    input  tt_xchg_cfg_t    [            1:0] xcfg_i,
+    input  logic            [            1:0] xin_close_valid_i,  // [side], once per awaited event
+    input  tt_xin_close_t   [            1:0] xin_close_i,
+    input  logic            [            1:0] xout_done_i,        // [side], once per opened event, in order
+    input  tt_xout_status_t [            1:0] xout_status_i,
+    input  logic            [     LAYERS-1:0] import_idle_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Front end
     output logic                              fe_start_o,
     output logic                              fe_be_bank_o,

@@ -727,7 +727,7 @@ module tt_meb
 
   logic unused_signals;
   assign unused_signals = ^{read_desc_q.closed, read_desc_q.trk_done, readout_head.op, cmd_count,
-                            readout_count, fetch_push_ready};
+                            readout_count, fetch_push_ready, trk_done_i.xstatus};
 
   // ASSERTIONS
   if (SEGS % 4 != 0) begin : g_segs_check

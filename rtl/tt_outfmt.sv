@@ -245,6 +245,7 @@ module tt_outfmt
     if (packet_end) begin
       trk_done_o.slot  <= current_q.slot;
       trk_done_o.count <= TRACKS_W'(track_index_q);
+      trk_done_o.xstatus <= current_q.xstatus;
     end
   end
 

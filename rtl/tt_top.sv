@@ -156,6 +156,7 @@ module tt_top
   );
 
   // EVENT SEQUENCER
+  tt_xchg_cfg_t [1:0] xcfg;
   tt_time_t now;
   logic slot_avail;
   logic [SLOT_W-1:0] slot_next;
@@ -218,6 +219,12 @@ module tt_top
       .ev_tag_o           (ev_tag),
       .close_valid_i      (close_valid),
       .close_i            (close),
+      .xcfg_i             (xcfg),
+      .xin_close_valid_i  ('0),
+      .xin_close_i        ('0),
+      .xout_done_i        ('0),
+      .xout_status_i      ('0),
+      .import_idle_i      ('1),
       .fe_start_o         (fe_start),
       .fe_be_bank_o       (fe_be_bank),
       .fe_cfg_bank_o      (fe_cfg_bank),
@@ -248,7 +255,6 @@ module tt_top
   tt_stored_seg_t [PORTS-1:0][LINKS-1:0] fit_seg_rd_data;
 
   // Exchange settings and collector replies are held at zero until the collectors are placed here.
-  tt_xchg_cfg_t [1:0] xcfg;
   logic [LINKS-1:0][1:0] withhold;
   logic [LINKS-1:0][1:0] fwd_valid;
   logic [LINKS-1:0][1:0][XIDX_W-1:0] fwd_number;
@@ -263,6 +269,20 @@ module tt_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign xcfg       = '0;
+
+  // Exchange lanes idle until the collectors and receivers are placed here
+  assign xout_lo_valid_o  = '0;
+  assign xout_lo_data_o   = '0;
+  assign xout_lo_half_o   = '0;
+  assign xout_lo_parity_o = '0;
+  assign xout_hi_valid_o  = '0;
+  assign xout_hi_data_o   = '0;
+  assign xout_hi_half_o   = '0;
+  assign xout_hi_parity_o = '0;
+
+  logic unused_xin;
+  assign unused_xin = ^{xin_lo_valid_i, xin_lo_data_i, xin_lo_half_i, xin_lo_parity_i,
+                        xin_hi_valid_i, xin_hi_data_i, xin_hi_half_i, xin_hi_parity_i};
   assign withhold   = '0;
   assign fwd_valid  = '0;
   assign fwd_number = '0;
