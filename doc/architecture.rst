@@ -569,7 +569,7 @@ signal                     from, to                   contract
 ``last_evnum``             seq to cfg                 the number of the last sampled pretrigger and its valid bit, with the pretrigger of the current cycle
 ``commit_late``            cfg to seq                 one cycle after the access cycle of a late ``COMMIT_AT`` write, a pulse with its number
 ``late_entries``           seq to decision            the late bit of every queue entry, from a register
-``xchg_fault``             seq to decision            with ``dec_req``, the receive and output faults of the event, tied to zero in the top until the sequencer takes ``xin_close`` and ``xout_done``
+``xstatus``                seq to decision to meb     with ``dec_req``, the final status of each side (receive bits from ``xin_close``, send bits from ``xout_done``), cleared for a disabled input or output and for a not-processed event; the decision sets ``xchg_error`` when any bit is set and passes the status with the formatter request and the track-done report to the DAQ trailer
 =========================  =========================  ==============================================================
 
 Collector
@@ -764,9 +764,8 @@ access cycle, as the specification allows. The entry of a pretrigger sampled in 
 included. Later entries are not, because the swap rule of the specification covers them.
 
 The decision takes the late bits of all entries as ``late_entries`` and selects the bit of its
-event in the last stage before the word. It ORs in ``xchg_fault``, which the sequencer will give
-with the decision request once the receivers and collectors report their status, and clears the
-result for a not-processed event.
+event in the last stage before the word. It ORs in any bit of ``xstatus``, which the sequencer gives
+with the decision request, and clears the result for a not-processed event.
 
 Source through the back end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
