@@ -50,6 +50,15 @@ module tb_top #(
   logic [     31:0]       prdata;
   logic                   pready;
   logic                   pslverr;
+  // Exchange lanes, [0] lower and [1] upper neighbour; inputs idle unless a test drives them
+  logic [1:0][LAYERS-1:0]       xout_valid;
+  logic [1:0][LAYERS-1:0][31:0] xout_data;
+  logic [1:0][LAYERS-1:0]       xout_half;
+  logic [1:0][LAYERS-1:0]       xout_parity;
+  logic [1:0][LAYERS-1:0]       xin_valid = '0;
+  logic [1:0][LAYERS-1:0][31:0] xin_data = '0;
+  logic [1:0][LAYERS-1:0]       xin_half = '0;
+  logic [1:0][LAYERS-1:0]       xin_parity = '0;
 
   // The gate-level netlist is synthesized for one build and takes no parameters.
 `ifdef TT_GATE_LEVEL
@@ -65,6 +74,22 @@ module tb_top #(
       .link_valid_i(link_valid),
       .link_data_i(link_data),
       .link_parity_i(link_parity),
+      .xout_lo_valid_o(xout_valid[0]),
+      .xout_lo_data_o(xout_data[0]),
+      .xout_lo_half_o(xout_half[0]),
+      .xout_lo_parity_o(xout_parity[0]),
+      .xout_hi_valid_o(xout_valid[1]),
+      .xout_hi_data_o(xout_data[1]),
+      .xout_hi_half_o(xout_half[1]),
+      .xout_hi_parity_o(xout_parity[1]),
+      .xin_lo_valid_i(xin_valid[0]),
+      .xin_lo_data_i(xin_data[0]),
+      .xin_lo_half_i(xin_half[0]),
+      .xin_lo_parity_i(xin_parity[0]),
+      .xin_hi_valid_i(xin_valid[1]),
+      .xin_hi_data_i(xin_data[1]),
+      .xin_hi_half_i(xin_half[1]),
+      .xin_hi_parity_i(xin_parity[1]),
       .pretrigger_i(pretrigger),
       .pretrigger_evnum_i(pretrigger_evnum),
       .l1a_i(l1a),
