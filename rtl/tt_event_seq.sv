@@ -47,14 +47,14 @@ module tt_event_seq
     input  logic            [      LINKS-1:0] close_valid_i,
     input  tt_close_t       [      LINKS-1:0] close_i,
     // Exchange: settings, receiver closes, collector reports and the sorters' import queues
-    /* verilator lint_off UNUSEDSIGNAL */  // the close rule does not take the exchange yet
+    /* verilator lint_off UNUSEDSIGNAL */  // only the enable bits are read here
     input  tt_xchg_cfg_t    [            1:0] xcfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic            [            1:0] xin_close_valid_i,  // [side], once per awaited event
     input  tt_xin_close_t   [            1:0] xin_close_i,
     input  logic            [            1:0] xout_done_i,        // [side], once per opened event, in order
     input  tt_xout_status_t [            1:0] xout_status_i,
     input  logic            [     LAYERS-1:0] import_idle_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Front end
     output logic                              fe_start_o,
     output logic                              fe_be_bank_o,
@@ -85,6 +85,7 @@ module tt_event_seq
   localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
   localparam logic [QIDX_W:0] FULL = (QIDX_W + 1)'(DEPTH);
   localparam int unsigned CMD_DEPTH = 4;
+  localparam tt_time_t XIN_CLOSE_DELAY = tt_time_t'(8);  // receiver close after its last input
 
   typedef enum logic [1:0] {
     TRIG_WAIT_L1,
@@ -118,11 +119,17 @@ module tt_event_seq
   endfunction
 
   // CYCLE COUNTER
+  // The receiver stamp runs XIN_CLOSE_DELAY cycles behind the counter, so that a receiver close
+  // takes the cycle of its closing beat or timeout without an adder on the update path.
+  tt_time_t xin_stamp_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_o <= '0;
+      now_o       <= '0;
+      xin_stamp_q <= '0 - XIN_CLOSE_DELAY;
     end else begin
-      now_o <= now_o + 1'b1;
+      now_o       <= now_o + 1'b1;
+      xin_stamp_q <= now_o - XIN_CLOSE_DELAY + 1'b1;
     end
   end
 
@@ -215,14 +222,25 @@ module tt_event_seq
   tt_time_t                       last_time_q   [DEPTH];
   logic           [SUMMARY_W-1:0] summary_q     [DEPTH];
 
+  // Exchange sides of each entry, [0] lower and [1] upper
+  logic             [        1:0] xin_wait_q    [DEPTH];  // input enabled in a processed event
+  logic             [        1:0] xout_used_q   [DEPTH];  // output enabled in a processed event
+  logic             [        1:0] xin_closed_q  [DEPTH];
+  logic             [        1:0] xout_done_q   [DEPTH];
+  tt_xside_status_t [        1:0] xstatus_q     [DEPTH];
+  logic             [  PTR_W-1:0] xout_ptr_q    [2];     // oldest entry without xout_done
+
   logic           [    LINKS-1:0] enabled       [DEPTH];
   tt_entry_mask_t                 input_closed;
   tt_entry_mask_t                 all_closed;
+  tt_entry_mask_t                 outputs_done;
 
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
     assign enabled[entry] = evcfg_i[cfg_bank_q[entry]].link_enable[LINKS-1:0];
-    assign input_closed[entry] = valid_q[entry] && (closed_q[entry] | ~enabled[entry]) == '1;
+    assign input_closed[entry] = valid_q[entry] && (closed_q[entry] | ~enabled[entry]) == '1
+        && (xin_closed_q[entry] | ~xin_wait_q[entry]) == 2'b11;
     assign all_closed[entry] = valid_q[entry] && closed_q[entry] == '1;
+    assign outputs_done[entry] = xout_done_q[entry] == 2'b11;
   end
 
   // PROCESSED DECISION
@@ -412,7 +430,8 @@ module tt_event_seq
   logic [PTR_W-1:0] dec_ptr_q;
   logic             dec_take;
 
-  assign dec_req_valid_o = input_closed[dec_ptr_q] && !requested_q[dec_ptr_q];
+  assign dec_req_valid_o = input_closed[dec_ptr_q] && outputs_done[dec_ptr_q]
+      && !requested_q[dec_ptr_q];
   assign dec_take        = dec_req_valid_o && dec_req_ready_i;
 
   always_comb begin
@@ -429,17 +448,19 @@ module tt_event_seq
     dec_req_o.timeout    = timeout_q[dec_ptr_q];
     dec_req_o.last_time  = last_time_q[dec_ptr_q];
     dec_req_o.summary    = summary_q[dec_ptr_q];
+    dec_req_o.xstatus    = xstatus_q[dec_ptr_q];
   end
 
   // CONFIGURATION RELEASE
-  // A bank is given back in event order once the contribution word has left and every link,
-  // enabled or not, has closed the event. A disabled link still reads its enable bit and timers
-  // from the bank until it closes.
+  // A bank is given back in event order once the contribution word has left, every link, enabled
+  // or not, has closed the event and both collectors have reported it. A disabled link still reads
+  // its enable bit and timers from the bank until it closes, and a collector reads the event's
+  // settings until its links have closed.
   logic [PTR_W-1:0] release_ptr_q;
   logic             release_now;
 
-  assign release_now = all_closed[release_ptr_q] && dec_done_q[release_ptr_q]
-      && !released_q[release_ptr_q];
+  assign release_now = all_closed[release_ptr_q] && outputs_done[release_ptr_q]
+      && dec_done_q[release_ptr_q] && !released_q[release_ptr_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,6 +490,7 @@ module tt_event_seq
       count_q       <= '0;
       dec_ptr_q     <= '0;
       release_ptr_q <= '0;
+      xout_ptr_q    <= '{default: '0};
     end else begin
       if (open_event) begin
         tail_q <= next_ptr(tail_q);
@@ -487,6 +509,11 @@ module tt_event_seq
       end
       if (release_now) begin
         release_ptr_q <= next_ptr(release_ptr_q);
+      end
+      for (int unsigned side = 0; side < 2; side++) begin
+        if (xout_done_i[side]) begin
+          xout_ptr_q[side] <= next_ptr(xout_ptr_q[side]);
+        end
       end
     end
   end
@@ -507,6 +534,10 @@ module tt_event_seq
     tt_time_t time_value;
     logic late_after;
     logic late_set;
+    logic [1:0] xin_closing;
+    logic [1:0] xout_closing;
+    tt_time_t xin_difference;
+    logic xin_time_set;
 
     assign opened = open_event && tail_q == INDEX;
     assign retired = retire && head_q == INDEX;
@@ -516,6 +547,17 @@ module tt_event_seq
 
     assign late_after = tt_evnum_at_or_after(evnum_q[entry], commit_late_i.evnum);
     assign late_set = commit_late_i.valid && processed_q[entry] && late_after;
+
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      assign xin_closing[side] = xin_close_valid_i[side] && xin_close_i[side].qidx == QIDX;
+      assign xout_closing[side] = xout_done_i[side] && xout_ptr_q[side] == INDEX;
+    end
+
+    // A receiver close counts for the late flag only when it is later than the inputs so far. Link
+    // closes need no compare: they reach the sequencer five cycles after their input, in input
+    // order, so a link close in or after the cycle of a receiver close is never the older one.
+    assign xin_difference = xin_stamp_q - last_time_q[entry];
+    assign xin_time_set = (xin_closing & xin_wait_q[entry]) != '0 && !xin_difference[TIME_W-1];
 
     // Closes of this entry, folded over the links
     always_comb begin
@@ -550,6 +592,8 @@ module tt_event_seq
         cmd_pending_q[entry] <= 1'b0;
         cmd_op_q[entry]      <= MEB_FREE;
         late_q[entry]        <= 1'b0;
+        xin_closed_q[entry]  <= '0;
+        xout_done_q[entry]   <= '0;
       end else if (opened) begin
         valid_q[entry]       <= 1'b1;
         trig_q[entry]        <= TRIG_WAIT_L1;
@@ -559,10 +603,14 @@ module tt_event_seq
         released_q[entry]    <= 1'b0;
         cmd_pending_q[entry] <= 1'b0;
         late_q[entry]        <= open_late;
+        xin_closed_q[entry]  <= '0;
+        xout_done_q[entry]   <= '0;
       end else if (retired) begin
         valid_q[entry] <= 1'b0;
       end else begin
-        closed_q[entry] <= closed_q[entry] | closing;
+        closed_q[entry]     <= closed_q[entry] | closing;
+        xin_closed_q[entry] <= xin_closed_q[entry] | xin_closing;
+        xout_done_q[entry]  <= xout_done_q[entry] | xout_closing;
         if (late_set) begin
           late_q[entry] <= 1'b1;
         end
@@ -602,22 +650,44 @@ module tt_event_seq
         timeout_q[entry]    <= 1'b0;
         last_time_q[entry]  <= now_o - 1'b1;
         summary_q[entry]    <= '0;
+        xin_wait_q[entry]   <= processed ? xcfg_i[pre_bank].enable[1:0] : '0;
+        xout_used_q[entry]  <= processed ? xcfg_i[pre_bank].enable[3:2] : '0;
+        xstatus_q[entry]    <= '0;
       end else begin
         link_error_q[entry] <= link_error_q[entry] || error_set;
         timeout_q[entry]    <= timeout_q[entry] || timeout_set;
         summary_q[entry]    <= summary_q[entry] | summary_set;
         if (time_set) begin
           last_time_q[entry] <= time_value;
+        end else if (xin_time_set) begin
+          last_time_q[entry] <= xin_stamp_q;
+        end
+        // Status of a disabled side stays zero
+        for (int unsigned side = 0; side < 2; side++) begin
+          if (xin_closing[side] && xin_wait_q[entry][side]) begin
+            xstatus_q[entry][side].in <= xin_close_i[side].status;
+          end
+          if (xout_closing[side] && xout_used_q[entry][side]) begin
+            xstatus_q[entry][side].out <= xout_status_i[side];
+          end
         end
       end
     end
   end
 
   // FRONT END AND BACK-END BANKS
+  // The front end starts once the input has closed and the import queues have drained into the
+  // sorters. The close is kept in a flag, because the entry can retire while the imports drain.
+  logic fe_closed_q;
+  logic fe_ready;
+
+  assign fe_ready = fe_active_q && (fe_closed_q || input_closed[fe_qidx_q]) && import_idle_i == '1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fe_active_q   <= 1'b0;
       fe_started_q  <= 1'b0;
+      fe_closed_q   <= 1'b0;
       fe_qidx_q     <= '0;
       fe_be_bank_o  <= 1'b0;
       fe_cfg_bank_o <= 1'b0;
@@ -625,7 +695,12 @@ module tt_event_seq
       bank_busy_q   <= '0;
       be_cfg_bank_o <= '0;
     end else begin
-      fe_start_o <= fe_active_q && !fe_started_q && input_closed[fe_qidx_q];
+      fe_start_o <= fe_ready && !fe_started_q;
+      if (open_event && processed) begin
+        fe_closed_q <= 1'b0;
+      end else if (input_closed[fe_qidx_q]) begin
+        fe_closed_q <= 1'b1;
+      end
       if (open_event && processed) begin
         fe_active_q            <= 1'b1;
         fe_started_q           <= 1'b0;
@@ -635,7 +710,7 @@ module tt_event_seq
         be_cfg_bank_o[be_bank] <= pre_bank;
       end else if (fe_done_i) begin
         fe_active_q <= 1'b0;
-      end else if (fe_active_q && input_closed[fe_qidx_q]) begin
+      end else if (fe_ready) begin
         fe_started_q <= 1'b1;
       end
       for (int unsigned bank = 0; bank < 2; bank++) begin
@@ -763,6 +838,20 @@ module tt_event_seq
 
   assert property ((late_q & ~processed_q & valid_q) == '0)
   else $error("late commit flag on an event that was not processed");
+
+  assert property (retire |-> outputs_done[head_q])
+  else $error("entry retired before both collectors reported it");
+
+  for (genvar side = 0; side < 2; side++) begin : g_xchg_check
+    assert property (xin_close_valid_i[side] |-> valid_q[PTR_W'(xin_close_i[side].qidx)]
+        && xin_wait_q[PTR_W'(xin_close_i[side].qidx)][side]
+        && !xin_closed_q[PTR_W'(xin_close_i[side].qidx)][side])
+    else $error("exchange input %0d closed an entry that does not await it", side);
+
+    assert property (xout_done_i[side] |-> valid_q[xout_ptr_q[side]]
+        && !xout_done_q[xout_ptr_q[side]][side])
+    else $error("exchange output %0d reported with no opened event outstanding", side);
+  end
 
   for (genvar link = 0; link < LINKS; link++) begin : g_close_check
     assert property (close_valid_i[link] |-> valid_q[PTR_W'(close_i[link].qidx)]

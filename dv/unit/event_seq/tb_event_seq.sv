@@ -14,6 +14,8 @@ module tb_event_seq;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned RANDOM_CYCLES = 40_000;
   localparam int unsigned DISABLED_LINK = 5;
+  localparam int unsigned LAYERS = BUILD.layers;
+  localparam int unsigned XIN_DELAY = 8;  // receiver close after the closing beat or timeout
 
   // DUT
   logic                          clk;
@@ -66,6 +68,12 @@ module tb_event_seq;
   tt_evnum_valid_t               last_evnum;
   tt_evnum_valid_t               commit_late;
   logic            [  DEPTH-1:0] late_entries;
+  tt_xchg_cfg_t    [        1:0] xcfg;
+  logic            [        1:0] xin_close_valid;
+  tt_xin_close_t   [        1:0] xin_close;
+  logic            [        1:0] xout_done;
+  tt_xout_status_t [        1:0] xout_status;
+  logic            [ LAYERS-1:0] import_idle;
 
   tt_event_seq #(
       .BUILD(BUILD)
@@ -103,6 +111,12 @@ module tb_event_seq;
       .ev_tag_o           (ev_tag),
       .close_valid_i      (close_valid),
       .close_i            (close),
+      .xcfg_i             (xcfg),
+      .xin_close_valid_i  (xin_close_valid),
+      .xin_close_i        (xin_close),
+      .xout_done_i        (xout_done),
+      .xout_status_i      (xout_status),
+      .import_idle_i      (import_idle),
       .fe_start_o         (fe_start),
       .fe_be_bank_o       (fe_be_bank),
       .fe_cfg_bank_o      (fe_cfg_bank),
@@ -132,9 +146,11 @@ module tb_event_seq;
   endfunction
 
   string seed_name;
+  string test_name;
 
   initial begin
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "cobalt";
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
   end
 
   // CLOCK AND WATCHDOG
@@ -183,6 +199,14 @@ module tb_event_seq;
     int                   all_closed_cycle;
     bit                   released;
     bit                   late;
+    int                   open_cycle;
+    int                   links_closed_cycle;
+    logic [1:0]           xin_wait;
+    logic [1:0]           xout_used;
+    logic [1:0]           xin_closed;
+    int                   xout_done_cycle [2];
+    tt_xside_status_t [1:0] xstatus;
+    bit                   xin_latest;
   } model_event_t;
 
   typedef struct {
@@ -206,6 +230,18 @@ module tb_event_seq;
   int                         ready_chance;
   int                         cmd_ready_chance;
   int                         link_next             [LINKS];
+  bit           [        1:0] xin_hold;
+  bit           [        1:0] xout_hold;
+  bit                         xin_follow;
+  int                         xin_chance;
+  int                         xout_chance;
+  int                         idle_chance;
+  logic         [ LAYERS-1:0] idle_hold;
+  bit                         status_ones;
+  int                         xout_next             [2];
+  logic         [ LAYERS-1:0] idle_last;
+  int unsigned                xstatus_seen;
+  int unsigned                xin_latest_seen;
 
   model_event_t               events                [    $];
   model_cmd_t                 expected_cmds         [    $];
@@ -303,6 +339,30 @@ module tb_event_seq;
     match_strobe(1'b1, strobe_l2_valid, strobe_l2_accept, strobe_l2_both, strobe_l2_evnum, prior);
   endfunction
 
+  // The later of two cycle stamps, which wrap
+  function automatic tt_time_t later(tt_time_t current, tt_time_t candidate);
+    tt_time_t difference;
+    difference = candidate - current;
+    return difference[$bits(tt_time_t)-1] ? current : candidate;
+  endfunction
+
+  // The input closes once every enabled link and every awaited exchange input has closed
+  function automatic void update_input_close(int serial);
+    if (events[serial].links_closed_cycle < 0
+        && (events[serial].closed | ~events[serial].enabled) == '1) begin
+      events[serial].links_closed_cycle = cycle;
+    end
+    if (events[serial].input_closed_cycle < 0 && events[serial].links_closed_cycle >= 0
+        && (events[serial].xin_closed | ~events[serial].xin_wait) == 2'b11) begin
+      events[serial].input_closed_cycle = cycle;
+    end
+  endfunction
+
+  function automatic bit outputs_done_before(int serial, int limit);
+    return events[serial].xout_done_cycle[0] >= 0 && events[serial].xout_done_cycle[0] < limit
+        && events[serial].xout_done_cycle[1] >= 0 && events[serial].xout_done_cycle[1] < limit;
+  endfunction
+
   function automatic logic [SUMMARY_W-1:0] summary_bits(int link, tt_link_err_t err);
     logic [SUMMARY_W-1:0] bits;
     bits = '0;
@@ -364,6 +424,19 @@ module tb_event_seq;
       end
     end
 
+    // An entry stays in the queue until both collectors have reported its event, and entries
+    // retire in event order
+    begin
+      int held;
+      held = 0;
+      foreach (events[serial]) begin
+        if (held > 0 || !outputs_done_before(serial, cycle)) held++;
+      end
+      check(int'(queue_free) <= int'(DEPTH) - held,
+            $sformatf("%0d free entries with %0d events unreported by a collector", queue_free,
+                      held));
+    end
+
     // Event open, one cycle after the pretrigger, on the bank active in that cycle
     if (pretrigger_last && !expect_drop_last) begin
       model_event_t event_state;
@@ -403,6 +476,15 @@ module tb_event_seq;
       event_state.all_closed_cycle = -1;
       event_state.released = 1'b0;
       event_state.late = processed && commit_at.overdue;
+      event_state.open_cycle = cycle;
+      event_state.links_closed_cycle = event_state.enabled == '0 ? cycle : -1;
+      event_state.xin_wait = processed ? xcfg[active_bank].enable[1:0] : 2'b00;
+      event_state.xout_used = processed ? xcfg[active_bank].enable[3:2] : 2'b00;
+      event_state.xin_closed = '0;
+      event_state.xout_done_cycle = '{-1, -1};
+      event_state.xstatus = '0;
+      event_state.xin_latest = 1'b0;
+      if (event_state.xin_wait != '0) event_state.input_closed_cycle = -1;
       events.push_back(event_state);
       entered++;
       if (processed) begin
@@ -440,18 +522,65 @@ module tb_event_seq;
             events[serial].timeout |= close[link].err.timeout;
             events[serial].last_time = close[link].last_time;
           end
-          if (events[serial].input_closed_cycle < 0
-              && (events[serial].closed | ~events[serial].enabled) == '1) begin
-            events[serial].input_closed_cycle = cycle;
-          end
+          update_input_close(serial);
           if (events[serial].closed == '1) events[serial].all_closed_cycle = cycle;
         end
       end
     end
 
-    // Front end
+    // Receiver closes, whose closing beat or timeout was XIN_DELAY cycles ago
+    for (int side = 0; side < 2; side++) begin
+      if (xin_close_valid[side]) begin
+        int serial;
+        tt_time_t stamp;
+        serial = -1;
+        foreach (events[index]) begin
+          if (serial < 0 && events[index].xin_wait[side] && !events[index].xin_closed[side]) begin
+            serial = index;
+          end
+        end
+        check(serial >= 0 && events[serial].tag.qidx == xin_close[side].qidx,
+              $sformatf("exchange input %0d closed entry %0d, which does not await it", side,
+                        xin_close[side].qidx));
+        if (serial >= 0) begin
+          stamp = now - tt_time_t'(XIN_DELAY);
+          events[serial].xin_closed[side] = 1'b1;
+          events[serial].xstatus[side].in = xin_close[side].status;
+          if (later(events[serial].last_time, stamp) != events[serial].last_time) begin
+            events[serial].xin_latest = 1'b1;
+          end
+          events[serial].last_time = later(events[serial].last_time, stamp);
+          update_input_close(serial);
+        end
+      end
+    end
+
+    // Collector reports, once per opened event and side in event order
+    for (int side = 0; side < 2; side++) begin
+      if (xout_done[side]) begin
+        int serial;
+        serial = -1;
+        foreach (events[index]) begin
+          if (serial < 0 && events[index].xout_done_cycle[side] < 0) serial = index;
+        end
+        check(serial >= 0, $sformatf("exchange output %0d reported without an open event", side));
+        if (serial >= 0) begin
+          events[serial].xout_done_cycle[side] = cycle;
+          if (events[serial].xout_used[side]) events[serial].xstatus[side].out = xout_status[side];
+        end
+      end
+    end
+
+    // Front end, started in the cycle after the input close once every import queue is idle
+    if (fe_serial >= 0 && fe_busy && !fe_started && !fe_start
+        && events[fe_serial].input_closed_cycle >= 0
+        && events[fe_serial].input_closed_cycle < cycle - 1 && idle_last == '1) begin
+      check(1'b0, $sformatf("no front-end start for %0d with its input closed and imports idle %p",
+                            events[fe_serial].evnum, events[fe_serial]));
+    end
     if (fe_start) begin
       check(fe_serial >= 0 && !fe_started, "front-end start without a waiting processed event");
+      check(idle_last == '1, "front-end start while an import queue held imports");
       if (fe_serial >= 0) begin
         check(
             events[fe_serial].input_closed_cycle >= 0
@@ -475,6 +604,12 @@ module tb_event_seq;
         event_state = events[next_request];
         check(event_state.input_closed_cycle >= 0 && event_state.input_closed_cycle < cycle,
               $sformatf("decision request of %0d before its input closed", event_state.evnum));
+        check(outputs_done_before(next_request, cycle),
+              $sformatf("decision request of %0d before both collectors reported it",
+                        event_state.evnum));
+        check(dec_req.xstatus === event_state.xstatus,
+              $sformatf("decision request of %0d exchange status %h, expected %h",
+                        event_state.evnum, dec_req.xstatus, event_state.xstatus));
         check(
             dec_req.qidx === event_state.tag.qidx && dec_req.evnum === event_state.evnum
               && dec_req.cfg_id === event_state.cfg_id
@@ -491,6 +626,8 @@ module tb_event_seq;
               && dec_req.last_time === event_state.last_time,
             $sformatf("decision request of %0d error fields %p", event_state.evnum, dec_req));
         if (dec_req_ready) begin
+          xstatus_seen += dec_req.xstatus != '0;
+          xin_latest_seen += event_state.xin_latest;
           events[next_request].requested = 1'b1;
           decision_queue.push_back(next_request);
           decision_due.push_back(cycle + $urandom_range(1, 12));
@@ -520,6 +657,8 @@ module tb_event_seq;
             events[next_release].all_closed_cycle >= 0
               && events[next_release].all_closed_cycle < cycle,
             "bank release before every close");
+        check(outputs_done_before(next_release, cycle),
+              "bank release before both collectors reported the event");
         check(bank_release_bank === events[next_release].tag.cfg_bank, "bank release bank");
         events[next_release].released = 1'b1;
         next_release++;
@@ -593,6 +732,7 @@ module tb_event_seq;
     pretrigger_last = pretrigger;
     expect_drop_last = expect_drop;
     pretrigger_evnum_last = pretrigger_evnum;
+    idle_last = import_idle;
     strobe_l1_valid = l1a || l1r;
     strobe_l1_accept = l1a;
     strobe_l1_both = l1a && l1r;
@@ -628,6 +768,13 @@ module tb_event_seq;
       fe_done = 1'b0;
       dec_done = 1'b0;
       be_release = 1'b0;
+      xin_close_valid = '0;
+      xin_close = '0;
+      xout_done = '0;
+      xout_status = '0;
+      for (int layer = 0; layer < int'(LAYERS); layer++) begin
+        import_idle[layer] = !idle_hold[layer] && $urandom_range(0, 99) >= idle_chance;
+      end
       dec_req_ready = $urandom_range(0, 99) < ready_chance;
       meb_cmd_ready = $urandom_range(0, 99) < cmd_ready_chance;
       if (rst_n) begin
@@ -646,6 +793,33 @@ module tb_event_seq;
                 link_next[link]++;
               end
             end
+          end
+        end
+        // A receiver awaits one processed event at a time and closes it no earlier than
+        // XIN_DELAY cycles after the pretrigger
+        for (int side = 0; side < 2; side++) begin
+          int serial;
+          serial = -1;
+          foreach (events[index]) begin
+            if (serial < 0 && events[index].xin_wait[side] && !events[index].xin_closed[side]) begin
+              serial = index;
+            end
+          end
+          if (serial >= 0 && !xin_hold[side] && cycle >= events[serial].open_cycle + XIN_DELAY - 1
+              && (xin_follow ? events[serial].links_closed_cycle >= 0
+                                 && events[serial].links_closed_cycle < cycle
+                             : $urandom_range(0, 99) < xin_chance)) begin
+            xin_close_valid[side] = 1'b1;
+            xin_close[side].qidx = events[serial].tag.qidx;
+            xin_close[side].status = status_ones ? '1 : tt_xin_status_t'($urandom());
+          end
+        end
+        for (int side = 0; side < 2; side++) begin
+          if (xout_next[side] < events.size() && events[xout_next[side]].open_cycle < cycle
+              && !xout_hold[side] && $urandom_range(0, 99) < xout_chance) begin
+            xout_done[side] = 1'b1;
+            xout_status[side] = status_ones ? '1 : tt_xout_status_t'($urandom());
+            xout_next[side]++;
           end
         end
         if (fe_start) fe_done_due = cycle + $urandom_range(1, 10);
@@ -753,6 +927,7 @@ module tb_event_seq;
   // TESTS
   initial begin
     logic [EVNUM_W-1:0] evnum;
+    int serial;
     #0;
     void'($urandom(seed_from_name(seed_name)));
     $display("seed name %s", seed_name);
@@ -778,6 +953,19 @@ module tb_event_seq;
     ready_chance = 100;
     cmd_ready_chance = 100;
     link_next = '{default: 0};
+    xcfg = '0;
+    xin_hold = '0;
+    xout_hold = '0;
+    xin_follow = 1'b0;
+    xin_chance = 30;
+    xout_chance = 30;
+    idle_chance = 0;
+    idle_hold = '0;
+    status_ones = 1'b0;
+    xout_next = '{default: 0};
+    idle_last = '1;
+    xstatus_seen = 0;
+    xin_latest_seen = 0;
     pretrigger = 1'b0;
     pretrigger_evnum = '0;
     expect_drop = 1'b0;
@@ -809,6 +997,7 @@ module tb_event_seq;
     rst_n = 1'b1;
     idle(2);
 
+    if (test_name != "xchg") begin
     // Ordinary event through L1 and L2 accept
     send_pretrigger(24'd100);
     step();
@@ -1015,9 +1204,193 @@ module tb_event_seq;
     check(late_seen == 1, $sformatf("late write flagged %0d events", late_seen));
     ready_chance = 100;
     drain();
+    end
+
+    // EXCHANGE
+    // Every exchange test starts with the front end and both back-end banks free
+    idle(30);
+    // The input waits for the receiver close of every enabled input side
+    xcfg[0].enable = 4'b0011;
+    xcfg[1].enable = 4'b0001;
+    active_bank = 1'b0;
+    xin_hold = 2'b11;
+    serial = events.size();
+    send_pretrigger(24'd2000);
+    step();
+    idle(40);
+    check(events[serial].links_closed_cycle >= 0 && !fe_started && next_request == serial,
+          "input closed before the exchange inputs");
+    xin_hold = 2'b01;
+    idle(20);
+    check(events[serial].xin_closed == 2'b10 && !fe_started && next_request == serial,
+          "input closed with the lower exchange input open");
+    xin_hold = 2'b00;
+    idle(20);
+    check(fe_started && next_request == serial + 1, "input open after both exchange inputs closed");
+    drain();
+    idle(30);
+
+    // A disabled input side is not awaited, and neither input of a not-processed event
+    active_bank = 1'b1;
+    xin_hold = 2'b10;
+    serial = events.size();
+    send_pretrigger(24'd2010);
+    step();
+    step();
+    active_bank = 1'b0;
+    idle(40);
+    check(fe_started && next_request == serial + 1, $sformatf(
+          "input waited for a disabled upper input: %p", events[serial]));
+    xin_hold = 2'b00;
+    drain();
+    idle(30);
+    xcfg[1].enable = 4'b1100;
+    active_bank = 1'b1;
+    xin_hold = 2'b11;
+    serial = events.size();
+    send_pretrigger(24'd2011);
+    step();
+    step();
+    active_bank = 1'b0;
+    idle(40);
+    check(fe_started && next_request == serial + 1, "input waited for an exchange output");
+    xin_hold = 2'b00;
+    drain();
+    idle(30);
+    auto_close = 1'b0;
+    xin_hold = 2'b11;
+    serial = events.size() + 1;
+    send_pretrigger(24'd2020);
+    step();
+    send_pretrigger(24'd2021);
+    step();
+    auto_close = 1'b1;
+    idle(40);
+    check(!events[serial].tag.processed && events[serial].input_closed_cycle >= 0
+            && events[serial - 1].input_closed_cycle < 0,
+          "not-processed event awaits an exchange input");
+    xin_hold = 2'b00;
+    idle(40);
+    check(next_request == serial + 1, "not-processed event not requested after its links closed");
+    drain();
+    idle(30);
+
+    // The decision request waits for the report of both collectors, the front end does not
+    xcfg[0].enable = 4'b1111;
+    xout_hold = 2'b11;
+    serial = events.size();
+    send_pretrigger(24'd2030);
+    step();
+    idle(40);
+    check(events[serial].input_closed_cycle >= 0 && fe_started && next_request == serial,
+          "decision request before the collectors reported");
+    xout_hold = 2'b01;
+    idle(20);
+    check(next_request == serial, "decision request before the lower collector reported");
+    xout_hold = 2'b00;
+    idle(20);
+    check(next_request == serial + 1, "no decision request after both collectors reported");
+    drain();
+    idle(30);
+
+    // A late report of one collector holds the bank and the queue entries
+    xout_hold = 2'b10;
+    serial = events.size();
+    send_pretrigger(24'd2040);
+    step();
+    idle(30);
+    send_pretrigger(24'd2041);
+    step();
+    send_l1(24'd2040, 1'b1, 1'b0);
+    step();
+    send_l1(24'd2041, 1'b1, 1'b0);
+    send_l2(24'd2040, 1'b1, 1'b0);
+    step();
+    send_l2(24'd2041, 1'b0, 1'b1);
+    step();
+    idle(60);
+    check(next_release == serial && queue_free == (QIDX_W + 1)'(DEPTH - 2)
+            && events[serial + 1].xout_done_cycle[0] >= 0,
+          "bank released or entry retired before the upper collector reported");
+    xout_hold = 2'b00;
+    drain();
+    idle(30);
+
+    // Exchange status of each side, masked by the enables of the event's bank
+    status_ones = 1'b1;
+    xcfg[0].enable = 4'b0101;
+    xcfg[1].enable = 4'b1010;
+    xstatus_seen = 0;
+    send_pretrigger(24'd2050);
+    step();
+    idle(40);
+    drain();
+    idle(30);
+    active_bank = 1'b1;
+    send_pretrigger(24'd2051);
+    step();
+    step();
+    active_bank = 1'b0;
+    idle(40);
+    drain();
+    idle(30);
+    auto_close = 1'b0;
+    send_pretrigger(24'd2052);
+    step();
+    send_pretrigger(24'd2053);
+    step();
+    auto_close = 1'b1;
+    drain();
+    idle(30);
+    check(xstatus_seen == 3, $sformatf("%0d requests with an exchange status, expected 3",
+                                       xstatus_seen));
+    status_ones = 1'b0;
+
+    // The front end waits for the import queues
+    xcfg[0].enable = 4'b0011;
+    idle_hold = LAYERS'(4);
+    serial = events.size();
+    send_pretrigger(24'd2060);
+    step();
+    idle(40);
+    check(events[serial].input_closed_cycle >= 0 && !fe_started,
+          "front end started with imports queued");
+    idle_hold = '0;
+    idle(3);
+    check(fe_started, "front end not started once the imports drained");
+    drain();
+    idle(30);
+
+    // A receiver close after the last link close is the last input, one soon after it is not
+    xin_latest_seen = 0;
+    xin_hold = 2'b11;
+    serial = events.size();
+    send_pretrigger(24'd2070);
+    step();
+    idle(40);
+    xin_hold = 2'b00;
+    drain();
+    idle(30);
+    check(events[serial].xin_latest, "late receiver close not taken as the last input");
+    close_chance = 10;
+    xin_follow = 1'b1;
+    serial = events.size();
+    send_pretrigger(24'd2071);
+    step();
+    drain();
+    idle(30);
+    check(!events[serial].xin_latest && xin_latest_seen == 1,
+          "receiver close taken over a later link close");
+    xin_follow = 1'b0;
+    close_chance = 30;
 
     // Random traffic
     evnum = 24'h1000;
+    xcfg[0].enable = 4'b1111;
+    xcfg[1].enable = 4'b0110;
+    xin_chance = 15;
+    xout_chance = 20;
+    idle_chance = 20;
     close_chance = 20;
     ready_chance = 60;
     cmd_ready_chance = 70;
@@ -1066,6 +1439,9 @@ module tb_event_seq;
     close_chance = 40;
     ready_chance = 100;
     cmd_ready_chance = 100;
+    xin_chance = 50;
+    xout_chance = 50;
+    idle_chance = 0;
     drain();
 
     // TOTALS
@@ -1081,6 +1457,8 @@ module tb_event_seq;
              events.size(), model_count[3], model_count[4], model_count[5], model_count[6]);
     $display("scheduled commit: %0d due pretriggers, %0d events flagged by a late write", due_seen,
              late_seen);
+    $display("exchange: %0d requests with a status, %0d with a receiver close as the last input",
+             xstatus_seen, xin_latest_seen);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
