@@ -1,4 +1,4 @@
-// Formal harness of the event order, strobe matching and retirement of tt_event_seq.
+// Formal harness of the event order, strobe matching, close rule and retirement of tt_event_seq.
 module tt_event_seq_formal
   import tt_pkg::*;
 #(
@@ -33,6 +33,12 @@ module tt_event_seq_formal
     input logic      [   SLOT_W:0] slots_free_i,
     input logic      [  LINKS-1:0] close_valid_i,
     input tt_close_t [  LINKS-1:0] close_i,
+    input logic      [        1:0][3:0] xchg_enable_i,  // [bank] exchange enables
+    input logic      [        1:0] xin_close_valid_i,
+    input tt_xin_close_t [    1:0] xin_close_i,
+    input logic      [        1:0] xout_done_i,
+    input tt_xout_status_t [  1:0] xout_status_i,
+    input logic      [ LAYERS-1:0] import_idle_i,
     input logic                    fe_done_i,
     input logic                    be_release_i,
     input logic                    be_release_bank_i,
@@ -78,6 +84,14 @@ module tt_event_seq_formal
   tt_evnum_valid_t             last_evnum;
   logic            [DEPTH-1:0] late_entries;
   logic                        unused_outputs;
+  tt_xchg_cfg_t    [      1:0] xcfg;
+
+  always_comb begin
+    xcfg = '0;
+    for (int bank = 0; bank < 2; bank++) begin
+      xcfg[bank].enable = xchg_enable_i[bank];
+    end
+  end
 
   tt_event_seq #(
       .BUILD(BUILD)
@@ -115,6 +129,12 @@ module tt_event_seq_formal
       .ev_tag_o           (ev_tag),
       .close_valid_i      (close_valid_i),
       .close_i            (close_i),
+      .xcfg_i             (xcfg),
+      .xin_close_valid_i  (xin_close_valid_i),
+      .xin_close_i        (xin_close_i),
+      .xout_done_i        (xout_done_i),
+      .xout_status_i      (xout_status_i),
+      .import_idle_i      (import_idle_i),
       .fe_start_o         (fe_start),
       .fe_be_bank_o       (fe_be_bank),
       .fe_cfg_bank_o      (fe_cfg_bank),
@@ -186,6 +206,10 @@ module tt_event_seq_formal
   logic        [DEPTH-1:0]            requested_q;
   logic        [DEPTH-1:0]            decided_q;
   logic        [DEPTH-1:0]            commanded_q;
+  logic        [DEPTH-1:0][      1:0] xin_wait_q;   // [side] processed with the input enabled
+  logic        [DEPTH-1:0][      1:0] xout_used_q;  // [side] processed with the output enabled
+  logic        [DEPTH-1:0][      1:0] xin_closed_q;
+  logic        [DEPTH-1:0][      1:0] xout_done_q;
   logic        [  PTR_W:0]            count;
 
   logic                               open;
@@ -225,12 +249,36 @@ module tt_event_seq_formal
 
   assign cmd_single = u_seq.cmd_pick != '0 && (u_seq.cmd_pick & (u_seq.cmd_pick - 1'b1)) == '0;
 
+  // Oldest entry that a collector has not reported yet, per side
+  logic [1:0]            xout_any;
+  logic [1:0][PTR_W-1:0] xout_oldest;
+
+  always_comb begin
+    xout_any    = '0;
+    xout_oldest = '0;
+    for (int side = 0; side < 2; side++) begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (valid_q[entry] && !xout_done_q[entry][side]
+            && (!xout_any[side] || age_q[entry] > age_q[xout_oldest[side]])) begin
+          xout_any[side]    = 1'b1;
+          xout_oldest[side] = PTR_W'(entry);
+        end
+      end
+    end
+  end
+
   assign unused_outputs = ^{commit_due, last_evnum, late_entries, busy, now, bank_acquire, bank_acquire_bank, bank_release,
       bank_release_bank, alloc_valid, alloc, queue_free, ev_tag, fe_start, fe_be_bank, fe_cfg_bank,
       be_cfg_bank, dec_req, meb_cmd_valid, meb_cmd, event_count, cmd};
 
   function automatic logic [LINKS-1:0] enabled_links(logic bank);
     return evcfg_i[bank].link_enable[LINKS-1:0];
+  endfunction
+
+  // Close rule: every enabled link and every awaited exchange input has closed the event
+  function automatic logic closed_input(int unsigned entry);
+    return valid_q[entry] && (closed_q[entry] | ~enabled_links(bank_q[entry])) == '1
+        && (xin_closed_q[entry] | ~xin_wait_q[entry]) == 2'b11;
   endfunction
 
   // Strobe rules of the specification, both levels against the states at the start of the cycle
@@ -293,6 +341,10 @@ module tt_event_seq_formal
         evnum_q[entry]      <= '0;
         bank_q[entry]       <= 1'b0;
         slot_valid_q[entry] <= 1'b0;
+        xin_wait_q[entry]   <= '0;
+        xout_used_q[entry]  <= '0;
+        xin_closed_q[entry] <= '0;
+        xout_done_q[entry]  <= '0;
       end else if (opening) begin
         valid_q[entry]      <= 1'b1;
         age_q[entry]        <= '0;
@@ -304,6 +356,10 @@ module tt_event_seq_formal
         evnum_q[entry]      <= pre_evnum_q;
         bank_q[entry]       <= active_bank_i;
         slot_valid_q[entry] <= slot_avail_i;
+        xin_wait_q[entry]   <= ev_tag.processed ? xchg_enable_i[active_bank_i][1:0] : 2'b00;
+        xout_used_q[entry]  <= ev_tag.processed ? xchg_enable_i[active_bank_i][3:2] : 2'b00;
+        xin_closed_q[entry] <= '0;
+        xout_done_q[entry]  <= '0;
       end else if (retiring) begin
         valid_q[entry] <= 1'b0;
       end else if (valid_q[entry]) begin
@@ -333,6 +389,41 @@ module tt_event_seq_formal
         if (cmd_push && cmd_index == PTR_W'(entry)) begin
           commanded_q[entry] <= 1'b1;
         end
+        for (int side = 0; side < 2; side++) begin
+          if (xin_close_valid_i[side] && xin_close_i[side].qidx == QIDX_W'(entry)) begin
+            xin_closed_q[entry][side] <= 1'b1;
+          end
+          if (xout_done_i[side] && xout_oldest[side] == PTR_W'(entry)) begin
+            xout_done_q[entry][side] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Front end: the input of its event has closed, in this cycle or since its open
+  logic             fe_valid_q;
+  logic [PTR_W-1:0] fe_entry_q;
+  logic             fe_closed_q;
+  logic             fe_ready_q;
+  logic             fe_closed;
+
+  assign fe_closed = fe_closed_q || closed_input(int'(fe_entry_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fe_valid_q  <= 1'b0;
+      fe_entry_q  <= '0;
+      fe_closed_q <= 1'b0;
+      fe_ready_q  <= 1'b0;
+    end else begin
+      fe_ready_q <= fe_valid_q && fe_closed && import_idle_i == '1;
+      if (open && ev_tag.processed) begin
+        fe_valid_q  <= 1'b1;
+        fe_entry_q  <= tail;
+        fe_closed_q <= 1'b0;
+      end else begin
+        fe_closed_q <= fe_closed;
       end
     end
   end
@@ -380,6 +471,20 @@ module tt_event_seq_formal
         end
       end
 
+      // A receiver closes each awaited event once, and a collector reports every opened event
+      // once, in event order
+      for (int side = 0; side < 2; side++) begin
+        if (xin_close_valid_i[side]) begin
+          assume (int'(xin_close_i[side].qidx) < DEPTH);
+          assume (valid_q[xin_close_i[side].qidx[PTR_W-1:0]]);
+          assume (xin_wait_q[xin_close_i[side].qidx[PTR_W-1:0]][side]);
+          assume (!xin_closed_q[xin_close_i[side].qidx[PTR_W-1:0]][side]);
+        end
+        if (xout_done_i[side]) begin
+          assume (xout_any[side]);
+        end
+      end
+
       // The decision unit answers each request once, and the front end and back end keep their
       // handshakes
       if (dec_done_i) begin
@@ -409,13 +514,13 @@ module tt_event_seq_formal
   end
 
   // PROPERTIES
-  logic input_closed;
+  logic request_due;
   logic older_requested;
   logic older_commanded;
   logic oldest;
 
   always_comb begin
-    input_closed    = (closed_q[dec_index] | ~enabled_links(bank_q[dec_index])) == '1;
+    request_due     = closed_input(int'(dec_index)) && xout_done_q[dec_index] == 2'b11;
     older_requested = 1'b1;
     older_commanded = 1'b1;
     oldest          = 1'b1;
@@ -462,11 +567,29 @@ module tt_event_seq_formal
         end
       end
 
-      // Decision requests in event order, once per event, after the input has closed
+      // Decision requests in event order, once per event, after the input has closed and both
+      // collectors have reported, with the status of disabled sides cleared
       if (dec_take) begin
         assert (valid_q[dec_index] && !requested_q[dec_index]);
-        assert (input_closed && older_requested);
+        assert (request_due && older_requested);
         assert (dec_req.evnum == EVNUM_W'(evnum_q[dec_index]));
+        for (int side = 0; side < 2; side++) begin
+          assert (xin_wait_q[dec_index][side] || dec_req.xstatus[side].in == '0);
+          assert (xout_used_q[dec_index][side] || dec_req.xstatus[side].out == '0);
+        end
+      end
+
+      // Exchange state of the entries
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (valid_q[entry]) begin
+          assert (u_seq.xin_closed_q[entry] == xin_closed_q[entry]);
+          assert (u_seq.xout_done_q[entry] == xout_done_q[entry]);
+        end
+      end
+
+      // The front end starts after the input close, with the import queues idle
+      if (fe_start) begin
+        assert (fe_ready_q);
       end
 
       // Buffer commands: a readout for an L2 accept in event order, a free for a rejected event
@@ -487,6 +610,7 @@ module tt_event_seq_formal
       if (retire) begin
         assert (valid_q[head] && oldest);
         assert (requested_q[head] && decided_q[head] && closed_q[head] == '1);
+        assert (xout_done_q[head] == 2'b11);
         assert (trigger_q[head] == ACCEPTED || trigger_q[head] == REJECTED);
         assert (commanded_q[head] == (trigger_q[head] == ACCEPTED
             || trigger_q[head] == REJECTED && slot_valid_q[head]));
@@ -504,7 +628,7 @@ module tt_event_seq_formal
     head_ready = 1'b0;
     for (int entry = 0; entry < DEPTH; entry++) begin
       if (valid_q[entry] && int'(age_q[entry]) == int'(count) - 1) begin
-        head_ready   = closed_q[entry] == '1
+        head_ready   = closed_q[entry] == '1 && closed_input(entry) && xout_done_q[entry] == 2'b11
             && (trigger_q[entry] == ACCEPTED || trigger_q[entry] == REJECTED);
       end
     end
@@ -565,6 +689,21 @@ module tt_event_seq_formal
   assert property (dec_take |-> dec_req.evnum == EVNUM_W'(evnum_q[dec_index]))
   else $error("decision request carries another event number");
 
+  for (genvar side = 0; side < 2; side++) begin : g_side_check
+    assert property (dec_take |-> (xin_wait_q[dec_index][side] || dec_req.xstatus[side].in == '0)
+        && (xout_used_q[dec_index][side] || dec_req.xstatus[side].out == '0))
+    else $error("decision request with a status on disabled side %0d", side);
+  end
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_xchg_check
+    assert property (valid_q[entry] |-> u_seq.xin_closed_q[entry] == xin_closed_q[entry]
+        && u_seq.xout_done_q[entry] == xout_done_q[entry])
+    else $error("entry %0d: receiver closes or collector reports differ from the model", entry);
+  end
+
+  assert property (fe_start |-> fe_ready_q)
+  else $error("front end started before the input close or with imports queued");
+
   assert property (cmd_push |-> cmd_single)
   else $error("buffer command picked from no entry or from several");
 
@@ -576,9 +715,9 @@ module tt_event_seq_formal
       || trigger_q[head] == REJECTED && slot_valid_q[head]))
   else $error("entry retired without the command its outcome calls for");
 
-  assert property (dec_take |-> valid_q[dec_index] && !requested_q[dec_index] && input_closed
+  assert property (dec_take |-> valid_q[dec_index] && !requested_q[dec_index] && request_due
       && older_requested)
-  else $error("decision request out of event order, repeated or before the input closed");
+  else $error("decision request out of event order, repeated, or before the input closed and both collectors reported");
 
   assert property (cmd_push && cmd.op == MEB_READOUT |-> trigger_q[cmd_index] == ACCEPTED
       && !commanded_q[cmd_index] && older_commanded)
@@ -589,7 +728,8 @@ module tt_event_seq_formal
   else $error("free command for an event that is not rejected or has no slot");
 
   assert property (retire |-> valid_q[head] && oldest && requested_q[head] && decided_q[head]
-      && closed_q[head] == '1 && (trigger_q[head] == ACCEPTED || trigger_q[head] == REJECTED))
+      && closed_q[head] == '1 && xout_done_q[head] == 2'b11
+      && (trigger_q[head] == ACCEPTED || trigger_q[head] == REJECTED))
   else $error("entry retired out of order or before its duties were done");
 
   assert property (PROGRESS |-> int'(wait_q) <= RETIRE_BOUND)

@@ -133,7 +133,8 @@ module tb_formal;
 
   // EVENT SEQUENCER
   // One instance sees a stalling decision unit and buffer, the other a prompt one for the retire
-  // bound. Bank 0 enables both links and bank 1 masks link 1.
+  // bound. Bank 0 enables both links and every exchange side, bank 1 masks link 1 and enables the
+  // lower input and the upper output.
   localparam int unsigned SEQ_EVENTS = 4;
   localparam int unsigned SEQ_LINKS = 2;
   localparam int unsigned SEQ_DEPTH = 2 * SEQ_EVENTS;
@@ -159,12 +160,19 @@ module tb_formal;
   logic      [        1:0]                               seq_dec_done = '0;
   logic      [        1:0][   QIDX_W-1:0]                seq_dec_done_qidx = '0;
   logic                                                  seq_cmd_ready = 1'b0;
+  logic      [        1:0][          1:0]                seq_xin_close_valid = '0;
+  tt_xin_close_t [    1:0][          1:0]                seq_xin_close = '0;
+  logic      [        1:0][          1:0]                seq_xout_done = '0;
+  tt_xout_status_t [  1:0][          1:0]                seq_xout_status = '0;
+  logic                                                  seq_import_idle = 1'b1;
   logic      [        1:0][SEQ_DEPTH-1:0]                seq_valid;
   logic      [        1:0][SEQ_DEPTH-1:0][SEQ_LINKS-1:0] seq_closed;
   logic      [        1:0][SEQ_DEPTH-1:0]                seq_requested;
   logic      [        1:0][SEQ_DEPTH-1:0]                seq_decided;
   logic      [        1:0]                               seq_fe_waiting;
   logic      [        1:0][          1:0]                seq_bank_busy;
+  logic      [        1:0][SEQ_DEPTH-1:0][          1:0] seq_xin_awaits;
+  logic      [        1:0][          1:0]                seq_xout_due;
   logic                                                  seq_dec_take;
   logic      [ QIDX_W-1:0]                               seq_dec_qidx;
 
@@ -200,6 +208,12 @@ module tb_formal;
         .slots_free_i      ('0),
         .close_valid_i     (seq_close_valid[mode]),
         .close_i           (seq_close[mode]),
+        .xchg_enable_i     ({4'b1001, 4'b1111}),
+        .xin_close_valid_i (seq_xin_close_valid[mode]),
+        .xin_close_i       (seq_xin_close[mode]),
+        .xout_done_i       (seq_xout_done[mode]),
+        .xout_status_i     (seq_xout_status[mode]),
+        .import_idle_i     (seq_import_idle),
         .fe_done_i         (seq_fe_done[mode]),
         .be_release_i      (seq_be_release[mode]),
         .be_release_bank_i (seq_be_release_bank[mode]),
@@ -214,6 +228,12 @@ module tb_formal;
     assign seq_closed[mode]     = u_seq.closed_q;
     assign seq_requested[mode]  = u_seq.requested_q;
     assign seq_decided[mode]    = u_seq.decided_q;
+    assign seq_xout_due[mode]   = u_seq.xout_any;
+
+    for (genvar entry = 0; entry < SEQ_DEPTH; entry++) begin : g_awaits
+      assign seq_xin_awaits[mode][entry] = {2{u_seq.valid_q[entry]}} & u_seq.xin_wait_q[entry]
+          & ~u_seq.xin_closed_q[entry];
+    end
     assign seq_fe_waiting[mode] = u_seq.u_seq.fe_active_q && u_seq.u_seq.fe_started_q;
     assign seq_bank_busy[mode]  = u_seq.u_seq.bank_busy_q;
 
@@ -596,6 +616,7 @@ module tb_formal;
     seq_slot_next  = SLOT_W'($urandom_range(SEQ_EVENTS - 1));
     seq_dec_ready  = chance(60);
     seq_cmd_ready  = chance(60);
+    seq_import_idle = chance(70);
 
     for (int mode = 0; mode < 2; mode++) begin
       for (int link = 0; link < SEQ_LINKS; link++) begin
@@ -604,6 +625,14 @@ module tb_formal;
             && chance(20);
         seq_close[mode][link] = '0;
         seq_close[mode][link].qidx = QIDX_W'(entry);
+      end
+      for (int side = 0; side < 2; side++) begin
+        entry = $urandom_range(SEQ_DEPTH - 1);
+        seq_xin_close_valid[mode][side] = seq_xin_awaits[mode][entry][side] && chance(20);
+        seq_xin_close[mode][side].qidx = QIDX_W'(entry);
+        seq_xin_close[mode][side].status = tt_xin_status_t'($urandom);
+        seq_xout_done[mode][side] = seq_xout_due[mode][side] && chance(25);
+        seq_xout_status[mode][side] = tt_xout_status_t'($urandom);
       end
       seq_fe_done[mode] = seq_fe_waiting[mode] && chance(30);
       entry = $urandom_range(1);
