@@ -726,6 +726,32 @@ because the status of the outputs is part of the decision, and it releases the c
 only after both ``xout_done``, because the collectors read the event's settings until the links
 have closed.
 
+Each queue entry keeps the exchange state of its event in flops, so the exchange terms of the
+close rule, the request and the release start from registers.
+
+================  ====  ==============================================================================
+register          bits  content
+================  ====  ==============================================================================
+``xin_wait``      2     input enables of the event's bank, copied at the open, zero when not processed
+``xout_used``     2     output enables, copied and cleared in the same way
+``xin_closed``    2     ``xin_close`` seen for the entry, per side
+``xout_done``     2     ``xout_done`` seen for the entry, per side
+``xstatus``       14    status of both sides, written already masked by ``xin_wait`` and ``xout_used``
+================  ====  ==============================================================================
+
+The collectors report in event order, so each side keeps a pointer to the oldest entry it has not
+reported yet, and ``xout_done`` marks that entry. The entry retires after its bank release, which
+waits for both reports.
+
+For the late flag, a receiver close counts at the cycle eight before its arrival. A stamp register
+runs eight cycles behind the cycle counter, and ``last_time`` takes the stamp only when the stamp is
+later. A link close replaces ``last_time`` without a compare, because link closes arrive five
+cycles after their input and therefore never carry an older time than a receiver close of the same
+or an earlier cycle.
+
+The front end keeps the input close of its event in a flag. The entry does not wait for
+``fe_start``, so it can retire while the import queues drain, and the start must still follow.
+
 Scheduled commit
 ~~~~~~~~~~~~~~~~
 

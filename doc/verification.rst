@@ -674,6 +674,36 @@ decision_*                ``xchg_error`` from ``xchg_fault`` and from the late b
 The 32-bit wrap of the exchange counters is not reached in simulation, which would take 2^32
 increments.
 
+Sequencer close rule
+~~~~~~~~~~~~~~~~~~~~
+
+The ``tt_event_seq`` testbench drives the exchange side of the sequencer as the microarchitecture's
+internal interfaces describe it (section "Segment exchange", subsections "Internal interfaces" and
+"Close rule"). Its receivers close each awaited event once per side, in event order and no earlier
+than eight cycles after the pretrigger, and its collectors report every opened event once per side
+in event order. ``import_idle`` drops at random or is held low on one layer.
+
+The model awaits an input side when the event is processed and the side's input is enabled in its
+bank. It takes a receiver close as an input of the event eight cycles before its arrival, when
+that is later than the last input so far. Every decision request must come after the input close
+and both collector reports and carry the status of each side, masked by the bank's enables and
+zero for a not-processed event. Every bank release must come after both reports, and the queue must
+hold an entry for every event from the oldest one without both reports. The front end must start
+in the second cycle after the input close when every import queue was idle in the cycle before,
+and never while one held imports.
+
+======================  ================================================================================
+test                    what it does
+======================  ================================================================================
+event_seq_xchg,         an input held by each enabled side in turn, a disabled side and the outputs
+event_seq_xchg_basalt   not awaited, a not-processed event with both inputs enabled, decision requests
+                        held by each collector, a late upper report holding the bank and two entries,
+                        status with every bit set under complementary enables, the front end held by one
+                        import queue, a receiver close after and just behind the last link close, then
+                        random traffic with both banks' exchange enabled
+event_seq, event_seq_*  the same steps after the sequencer tests above
+======================  ================================================================================
+
 Choices where the specification is open
 ---------------------------------------
 
