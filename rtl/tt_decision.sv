@@ -16,8 +16,7 @@ module tt_decision
     input  logic                                                dec_req_valid_i,
     input  tt_dec_req_t                                         dec_req_i,
     output logic                                                dec_req_ready_o,
-    // Exchange faults of the request, and the entries left on the old bank by a late commit
-    input  logic                                                xchg_fault_i,
+    // Entries left on the old bank by a late commit
     input  logic        [QUEUE_DEPTH-1:0]                       late_entries_i,
     input  logic        [      PORTS-1:0]                       res_valid_i,
     input  tt_fit_res_t [      PORTS-1:0]                       res_i,
@@ -288,8 +287,6 @@ module tt_decision
   tt_count_t   [NUM_CONDITIONS-1:0] second_q;
   tt_count_t                        survivors1_q;
   tt_count_t                        survivors2_q;
-  logic                             fault1_q;
-  logic                             fault2_q;
 
   assign dec_req_ready_o = !busy_q && (!dec_req_i.processed || counts_ready);
   assign accept = dec_req_valid_i && dec_req_ready_o;
@@ -319,7 +316,6 @@ module tt_decision
         second_q[k] <= dec_req_i.processed ? count[NUM_CONDITIONS+k] : '0;
       end
       survivors1_q <= dec_req_i.processed ? count[SurvivorCount] : '0;
-      fault1_q     <= xchg_fault_i;
     end
   end
 
@@ -346,7 +342,6 @@ module tt_decision
       req2_q       <= req1_q;
       raw_q        <= raw_d;
       survivors2_q <= survivors1_q;
-      fault2_q     <= fault1_q;
       elapsed_q    <= now_i - req1_q.last_time;
     end
   end
@@ -389,9 +384,8 @@ module tt_decision
 
   // The late commit flag is read from the queue entry one cycle before the word leaves, because a
   // late COMMIT_AT write can set it after the request was taken.
-  assign xchg_error = req2_q.processed && (fault2_q || late_entries_i[req2_q.qidx[$clog2(
-      QUEUE_DEPTH
-  )-1:0]]);
+  assign xchg_error = req2_q.processed && (|req2_q.xstatus
+      || late_entries_i[req2_q.qidx[$clog2(QUEUE_DEPTH)-1:0]]);
 
   always_comb begin
     word               = '0;

@@ -40,6 +40,9 @@ module tb_decision;
   int unsigned seen_saturated = 0;
   int unsigned seen_raw_unscaled = 0;
   int unsigned seen_xchg_error = 0;
+  int unsigned seen_status_error = 0;
+  int unsigned seen_status_cleared = 0;
+  int unsigned seen_status_bit[2][7];
   int unsigned checked_records;
   int unsigned concurrent_writes = 0;
   int unsigned widest_cycle = 0;
@@ -112,7 +115,6 @@ module tb_decision;
   tt_record_t                                      rec_rd;
   logic                                            late;
   logic                                            trigger;
-  logic                                            xchg_fault;
   logic        [QUEUE_DEPTH-1:0]                   late_entries;
   logic        [QUEUE_DEPTH-1:0]                   late_entries_q;
   logic                                            xchg_error;
@@ -127,7 +129,6 @@ module tb_decision;
       .dec_req_valid_i(dec_req_valid),
       .dec_req_i      (dec_req),
       .dec_req_ready_o(dec_req_ready),
-      .xchg_fault_i   (xchg_fault),
       .late_entries_i (late_entries),
       .res_valid_i    (res_valid),
       .res_i          (res),
@@ -273,7 +274,7 @@ module tb_decision;
   tt_time_t                 expected_last_time[$];
   logic                     expected_cfg_bank [$];
   logic        [QIDX_W-1:0] expected_qidx     [$];
-  bit                       expected_fault    [$];
+  tt_xside_status_t [1:0]   expected_xstatus  [$];
   bit                       word_xchg_error;
   logic                     request_taken;
   int unsigned              accept_cycle;
@@ -297,7 +298,6 @@ module tb_decision;
     end
     if (!dec_req_valid) begin
       dec_req = tt_dec_req_t'({$urandom, $urandom, $urandom, $urandom});
-      xchg_fault = 1'($urandom);
     end
 
     // The late bits may change at any time, so every cycle before the word matters
@@ -348,7 +348,9 @@ module tb_decision;
       tt_contrib_t expected;
       tt_time_t latency;
       logic [QIDX_W-1:0] qidx;
-      bit fault;
+      tt_xside_status_t [1:0] xstatus;
+      bit status_set;
+      bit entry_late;
       if (expected_words.size() == 0) begin
         $error("unexpected contribution word %h", contrib);
         check_errors++;
@@ -357,10 +359,23 @@ module tb_decision;
         latency = now - expected_last_time.pop_front();
         expected.late = 32'(latency) > 32'(evcfg[expected_cfg_bank.pop_front()].budget);
         qidx = expected_qidx.pop_front();
-        fault = expected_fault.pop_front();
-        expected.xchg_error = !expected.not_processed
-            && (fault || late_entries_q[qidx[$clog2(QUEUE_DEPTH)-1:0]]);
+        xstatus = expected_xstatus.pop_front();
+        status_set = 0;
+        for (int side = 0; side < 2; side++) begin
+          if (status_has_bit(xstatus[side])) status_set = 1;
+        end
+        entry_late = late_entries_q[qidx[$clog2(QUEUE_DEPTH)-1:0]];
+        expected.xchg_error = !expected.not_processed && (status_set || entry_late);
         word_xchg_error = expected.xchg_error;
+        if (expected.not_processed && status_set) seen_status_cleared++;
+        if (!expected.not_processed && status_set && !entry_late) begin
+          seen_status_error++;
+          for (int side = 0; side < 2; side++) begin
+            for (int k = 0; k < 7; k++) begin
+              if (xstatus == single_status(side, k)) seen_status_bit[side][k]++;
+            end
+          end
+        end
         if (contrib !== expected) begin
           $error("event %0d word %h, expected %h", words_seen, contrib, expected);
           check_errors++;
@@ -501,9 +516,51 @@ module tb_decision;
   task automatic present_request(tt_dec_req_t request);
     dec_req = request;
     dec_req_valid = 1'b1;
-    xchg_fault = $urandom_range(0, 3) == 0;
-    expected_fault.push_back(xchg_fault);
+    expected_xstatus.push_back(request.xstatus);
   endtask
+
+  // EXCHANGE STATUS
+  // Bit +k of a side in the layout of the DAQ trailer
+  function automatic bit status_bit(tt_xside_status_t status, int k);
+    case (k)
+      0: return status.in.error;
+      1: return status.in.missing;
+      2: return status.in.timeout;
+      3: return status.in.flagged;
+      4: return status.in.cut;
+      5: return status.out[0];
+      default: return status.out[1];
+    endcase
+  endfunction
+
+  function automatic bit status_has_bit(tt_xside_status_t status);
+    for (int k = 0; k < 7; k++) if (status_bit(status, k)) return 1;
+    return 0;
+  endfunction
+
+  function automatic tt_xside_status_t [1:0] single_status(int side, int k);
+    tt_xside_status_t [1:0] status;
+    status = '0;
+    case (k)
+      0: status[side].in.error = 1'b1;
+      1: status[side].in.missing = 1'b1;
+      2: status[side].in.timeout = 1'b1;
+      3: status[side].in.flagged = 1'b1;
+      4: status[side].in.cut = 1'b1;
+      5: status[side].out[0] = 1'b1;
+      default: status[side].out[1] = 1'b1;
+    endcase
+    return status;
+  endfunction
+
+  // Half the requests carry no status, a quarter one bit and a quarter any bits of both sides
+  function automatic tt_xside_status_t [1:0] random_xstatus();
+    case ($urandom_range(0, 3))
+      0: return single_status($urandom_range(0, 1), $urandom_range(0, 6));
+      1: return {7'($urandom), 7'($urandom)};
+      default: return '0;
+    endcase
+  endfunction
 
   function automatic tt_dec_req_t random_request(int unsigned index, tt_tag_t tag, tt_evcfg_t cfg);
     tt_dec_req_t request;
@@ -516,6 +573,7 @@ module tb_decision;
     request.be_bank = tag.be_bank;
     request.slot_valid = tag.slot_valid;
     request.slot = tag.slot;
+    request.xstatus = random_xstatus();
     return request;
   endfunction
 
@@ -528,6 +586,7 @@ module tb_decision;
     expected.tracks = TRACKS_W'(tracks);
     expected.contrib = word;
     expected.summary = request.summary;
+    expected.xstatus = request.xstatus;
     return expected;
   endfunction
 
@@ -729,7 +788,6 @@ module tb_decision;
     rec_rd_slot = '0;
     checked_records = 0;
     request_taken = 1'b0;
-    xchg_fault = 1'b0;
     late_entries = '0;
     next_bank = 1'b0;
     model_live = '0;
@@ -766,9 +824,21 @@ module tb_decision;
     $display("up to %0d results in one cycle over %0d ports, %0d on the last port", widest_cycle,
              PORTS, seen_last_port);
     $display("%0d results written to idle slots while records were read", concurrent_writes);
-    $display("%0d words with xchg_error", seen_xchg_error);
+    $display("%0d words with xchg_error, %0d of them from the exchange status alone",
+             seen_xchg_error, seen_status_error);
+    $display("%0d not-processed words with a status and no xchg_error", seen_status_cleared);
+    for (int side = 0; side < 2; side++) begin
+      string line;
+      line = "";
+      for (int k = 0; k < 7; k++) line = {line, $sformatf(" +%0d:%0d", k, seen_status_bit[side][k])};
+      $display("side %0d single status bits that gave xchg_error:%s", side, line);
+    end
     if (seen_xchg_error == 0 || seen_xchg_error == checked_words) begin
       $error("xchg_error took only one value over the run");
+      errors++;
+    end
+    if (seen_status_error == 0) begin
+      $error("no word had xchg_error from the exchange status alone");
       errors++;
     end
     errors += check_errors;
