@@ -71,12 +71,13 @@ module tt_meb
   } out_state_e;
 
   typedef struct packed {
-    logic [EVNUM_W-1:0]  evnum;
-    logic [CFGID_W-1:0]  cfg_id;
-    logic                processed;
-    logic [LINKS-1:0]    closed;
-    logic                trk_done;
-    logic [TRACKS_W-1:0] tracks;
+    logic [EVNUM_W-1:0]     evnum;
+    logic [CFGID_W-1:0]     cfg_id;
+    logic                   processed;
+    logic [LINKS-1:0]       closed;
+    logic                   trk_done;
+    logic [TRACKS_W-1:0]    tracks;
+    tt_xside_status_t [1:0] xstatus;  // [side], trailer bits [61:48]
   } descriptor_t;
 
   // SLOT ALLOCATION
@@ -262,6 +263,7 @@ module tt_meb
         desc_q[slot].closed    <= '0;
         desc_q[slot].trk_done  <= 1'b0;
         desc_q[slot].tracks    <= '0;
+        desc_q[slot].xstatus   <= '0;
         link_count_q[slot]     <= '0;
         link_err_q[slot]       <= '0;
       end else begin
@@ -276,6 +278,7 @@ module tt_meb
         if (trk_done_valid_i && trk_done_i.slot == SLOT_W'(slot)) begin
           desc_q[slot].trk_done <= 1'b1;
           desc_q[slot].tracks   <= trk_done_i.count;
+          desc_q[slot].xstatus  <= trk_done_i.xstatus;
         end
       end
     end
@@ -622,6 +625,7 @@ module tt_meb
         beat_valid               = 1'b1;
         beat_last                = 1'b1;
         beat_data[63:62]         = KIND_TRAILER;
+        beat_data[61:48]         = read_desc_q.xstatus;
         beat_data[SUMMARY_W-1:0] = summary;
       end
       default: beat_valid = 1'b0;
@@ -727,7 +731,7 @@ module tt_meb
 
   logic unused_signals;
   assign unused_signals = ^{read_desc_q.closed, read_desc_q.trk_done, readout_head.op, cmd_count,
-                            readout_count, fetch_push_ready, trk_done_i.xstatus};
+                            readout_count, fetch_push_ready};
 
   // ASSERTIONS
   if (SEGS % 4 != 0) begin : g_segs_check

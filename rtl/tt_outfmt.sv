@@ -243,8 +243,8 @@ module tt_outfmt
       trk_wr_o.record <= rec_rd_i;
     end
     if (packet_end) begin
-      trk_done_o.slot  <= current_q.slot;
-      trk_done_o.count <= TRACKS_W'(track_index_q);
+      trk_done_o.slot    <= current_q.slot;
+      trk_done_o.count   <= TRACKS_W'(track_index_q);
       trk_done_o.xstatus <= current_q.xstatus;
     end
   end

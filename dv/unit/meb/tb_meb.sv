@@ -24,6 +24,7 @@ module tb_meb;
     tt_link_err_t err[LINKS];
     bit closed[LINKS];
     logic [63:0] records[$];
+    tt_xside_status_t xstatus[2];  // exchange status of the lower and upper side
     bit readout;  // L2 accept, otherwise rejected
     bit command_sent;
     int unsigned link_ticket[LINKS];
@@ -127,6 +128,7 @@ module tb_meb;
   event_c events[$];
   event_c expected_packets[$];
   int unsigned packets_seen;
+  int unsigned status_packets;
   int unsigned readout_pulses;
   int unsigned ready_percent;
   int unsigned link_word_percent;
@@ -185,6 +187,17 @@ module tb_meb;
     beat = '0;
     beat[63:62] = 2'b11;
     beat[SUMMARY_W-1:0] = summary;
+    for (int side = 0; side < 2; side++) begin
+      int base;
+      base = side == 0 ? 48 : 55;
+      beat[base+0] = ev.xstatus[side].in.error;
+      beat[base+1] = ev.xstatus[side].in.missing;
+      beat[base+2] = ev.xstatus[side].in.timeout;
+      beat[base+3] = ev.xstatus[side].in.flagged;
+      beat[base+4] = ev.xstatus[side].in.cut;
+      beat[base+5] = ev.xstatus[side].out[0];
+      beat[base+6] = ev.xstatus[side].out[1];
+    end
     beats.push_back(beat);
   endfunction
 
@@ -225,6 +238,7 @@ module tb_meb;
               end
             end
           end
+          if (packet_beats[$][63:62] == 2'b11 && packet_beats[$][61:48] != '0) status_packets++;
           last_packet_cycles = cycle - packet_first_cycle + 1;
           last_packet_beats  = packet_beats.size();
           packets_seen++;
@@ -256,6 +270,9 @@ module tb_meb;
       ev.link_ticket[link] = link_ticket[link]++;
     end
     ev.track_ticket = track_ticket++;
+    for (int side = 0; side < 2; side++) begin
+      ev.xstatus[side] = processed && $urandom_range(2) != 0 ? tt_xside_status_t'($urandom) : '0;
+    end
     events.push_back(ev);
     return ev;
   endfunction
@@ -367,6 +384,8 @@ module tb_meb;
     trk_done_valid <= 1'b1;
     trk_done.slot  <= ev.slot;
     trk_done.count <= TRACKS_W'(count);
+    trk_done.xstatus[0] <= ev.xstatus[0];
+    trk_done.xstatus[1] <= ev.xstatus[1];
     @(posedge clk);
     trk_done_valid <= 1'b0;
     track_serving++;
@@ -710,6 +729,7 @@ module tb_meb;
     cycle = 0;
     errors = 0;
     packets_seen = 0;
+    status_packets = 0;
     readout_pulses = 0;
     ready_percent = 100;
     link_word_percent = 100;
@@ -762,7 +782,9 @@ module tb_meb;
     wait_cycles(4);
     check(readout_pulses == packets_seen, $sformatf(
           "%0d readout pulses for %0d packets", readout_pulses, packets_seen));
-    $display("%0d events, %0d packets, %0d cycles", events.size(), packets_seen, cycle);
+    check(status_packets != 0, "no trailer carried an exchange status");
+    $display("%0d events, %0d packets, %0d with an exchange status, %0d cycles", events.size(),
+             packets_seen, status_packets, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;

@@ -229,6 +229,7 @@ module tb_outfmt;
   int unsigned ring_event = 0;
   int unsigned last_write_cycle = 0;
   int unsigned releases_seen = 0;
+  int unsigned status_reports = 0;
   tt_beat_t    ring_records[$];
 
   function automatic int unsigned next_slotted(int unsigned from);
@@ -274,6 +275,13 @@ module tb_outfmt;
                  trk_done.slot, trk_done.count, ring_records.size(), events[index].records.size());
           ring_errors++;
         end
+        // The DAQ trailer takes the exchange status from the event whose packet ended
+        if (trk_done.xstatus !== events[index].request.xstatus) begin
+          $error("event %0d trk_done exchange status %h, expected %h", index, trk_done.xstatus,
+                 events[index].request.xstatus);
+          ring_errors++;
+        end
+        if (trk_done.xstatus != '0) status_reports++;
         ring_event = index + 1;
       end
       ring_records.delete();
@@ -345,6 +353,8 @@ module tb_outfmt;
     request.slot_valid = force_slot || $urandom_range(0, 9) < 8;
     request.contrib.evnum = EVNUM_W'(issued);
     request.contrib.not_processed = !request.processed;
+    request.xstatus = {7'($urandom), 7'($urandom)};
+    if (!request.processed || $urandom_range(0, 2) == 0) request.xstatus = '0;
     tracks = 0;
     if (request.processed) begin
       // Wait for a free bank
@@ -494,6 +504,10 @@ module tb_outfmt;
     end
     if ((scenario == ScenarioFlow || scenario == ScenarioLargest) && drop_pulses != 0) begin
       $error("%0d packets dropped with the merger always ready", drop_pulses);
+      errors++;
+    end
+    if (status_reports == 0) begin
+      $error("no trk_done carried an exchange status");
       errors++;
     end
     if (ring_event != issued && next_slotted(ring_event) != issued) begin
