@@ -79,6 +79,7 @@ module tt_top
   localparam int unsigned SLOTS = tt_cand_slots(BUILD);
   localparam int unsigned DEPTH = tt_stream_depth(BUILD);
   localparam int unsigned QUEUE_DEPTH = tt_queue_depth(BUILD);
+  localparam int unsigned XOUT_INC_W = $clog2(LINKS + 1);
 
   // RESET
   logic rst_sync_n;
@@ -109,6 +110,11 @@ module tt_top
   logic commit_due;
   tt_evnum_valid_t last_evnum;
   tt_evnum_valid_t commit_late;
+  tt_xchg_cfg_t [1:0] xcfg;
+  tt_xin_count_t [1:0] xin_count;
+  logic [1:0][XOUT_INC_W-1:0] xout_sent;
+  logic [1:0][XOUT_INC_W-1:0] xout_truncated;
+  logic [1:0][XOUT_INC_W-1:0] xout_late;
 
   tt_cfg #(
       .BUILD    (BUILD),
@@ -135,9 +141,7 @@ module tt_top
       .bank_release_i     (bank_release),
       .bank_release_bank_i(bank_release_bank),
       .ctrl_o             (ctrl),
-      /* verilator lint_off PINCONNECTEMPTY */  // the exchange units are not instantiated yet
-      .xcfg_o             (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .xcfg_o             (xcfg),
       .commit_at_o        (commit_at),
       .commit_due_i       (commit_due),
       .last_evnum_i       (last_evnum),
@@ -149,14 +153,13 @@ module tt_top
       .queue_free_i       (queue_free),
       .event_count_i      (event_count),
       .link_count_i       (link_count),
-      .xin_count_i        ('0),
-      .xout_sent_i        ('0),
-      .xout_truncated_i   ('0),
-      .xout_late_i        ('0)
+      .xin_count_i        (xin_count),
+      .xout_sent_i        (xout_sent),
+      .xout_truncated_i   (xout_truncated),
+      .xout_late_i        (xout_late)
   );
 
   // EVENT SEQUENCER
-  tt_xchg_cfg_t [1:0] xcfg;
   tt_time_t now;
   logic slot_avail;
   logic [SLOT_W-1:0] slot_next;
@@ -166,6 +169,10 @@ module tt_top
   tt_tag_t ev_tag;
   logic [LINKS-1:0] close_valid;
   tt_close_t [LINKS-1:0] close;
+  logic [1:0] xin_close_valid;
+  tt_xin_close_t [1:0] xin_close;
+  logic [1:0] xout_done;
+  tt_xout_status_t [1:0] xout_status;
   logic fe_start;
   logic fe_be_bank;
   logic fe_cfg_bank;
@@ -220,11 +227,11 @@ module tt_top
       .close_valid_i      (close_valid),
       .close_i            (close),
       .xcfg_i             (xcfg),
-      .xin_close_valid_i  ('0),
-      .xin_close_i        ('0),
-      .xout_done_i        ('0),
-      .xout_status_i      ('0),
-      .import_idle_i      ('1),
+      .xin_close_valid_i  (xin_close_valid),
+      .xin_close_i        (xin_close),
+      .xout_done_i        (xout_done),
+      .xout_status_i      (xout_status),
+      .import_idle_i      ('1),  // imports are not inserted yet
       .fe_start_o         (fe_start),
       .fe_be_bank_o       (fe_be_bank),
       .fe_cfg_bank_o      (fe_cfg_bank),
@@ -254,11 +261,9 @@ module tt_top
   tt_store_rd_t [PORTS-1:0][LAYERS-1:0] fit_seg_rd;
   tt_stored_seg_t [PORTS-1:0][LINKS-1:0] fit_seg_rd_data;
 
-  // Exchange settings and collector replies are held at zero until the collectors are placed here.
   logic [LINKS-1:0][1:0] withhold;
   logic [LINKS-1:0][1:0] fwd_valid;
   logic [LINKS-1:0][1:0][XIDX_W-1:0] fwd_number;
-  /* verilator lint_off UNUSEDSIGNAL */  // edge path without its collectors
   logic [LINKS-1:0] edge_valid;
   logic [LINKS-1:0][31:0] edge_word;
   logic [LINKS-1:0][1:0] edge_band;
@@ -266,26 +271,6 @@ module tt_top
   logic [LINKS-1:0] edge_deadline;
   logic [LINKS-1:0] edge_close_valid;
   logic [LINKS-1:0] edge_close_ontime;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign xcfg       = '0;
-
-  // Exchange lanes idle until the collectors and receivers are placed here
-  assign xout_lo_valid_o  = '0;
-  assign xout_lo_data_o   = '0;
-  assign xout_lo_half_o   = '0;
-  assign xout_lo_parity_o = '0;
-  assign xout_hi_valid_o  = '0;
-  assign xout_hi_data_o   = '0;
-  assign xout_hi_half_o   = '0;
-  assign xout_hi_parity_o = '0;
-
-  logic unused_xin;
-  assign unused_xin = ^{xin_lo_valid_i, xin_lo_data_i, xin_lo_half_i, xin_lo_parity_i,
-                        xin_hi_valid_i, xin_hi_data_i, xin_hi_half_i, xin_hi_parity_i};
-  assign withhold   = '0;
-  assign fwd_valid  = '0;
-  assign fwd_number = '0;
 
   for (genvar link = 0; link < LINKS; link++) begin : g_link
     tt_link_input #(
@@ -333,6 +318,110 @@ module tt_top
 
   for (genvar link = LINKS; link < MAX_LINKS; link++) begin : g_no_link
     assign link_count[link] = '0;
+  end
+
+  // SEGMENT EXCHANGE
+  // Side 0 is the lower and side 1 the upper neighbour.
+  logic [1:0][LINKS-1:0] side_band;
+  logic [1:0][LINKS-1:0] side_withhold;
+  logic [1:0][LINKS-1:0] side_fwd_valid;
+  logic [1:0][LINKS-1:0][XIDX_W-1:0] side_fwd_number;
+  logic [1:0][LAYERS-1:0] xout_valid;
+  logic [1:0][LAYERS-1:0][31:0] xout_data;
+  logic [1:0][LAYERS-1:0] xout_half;
+  logic [1:0][LAYERS-1:0] xout_parity;
+  logic [1:0][LAYERS-1:0] xin_valid;
+  logic [1:0][LAYERS-1:0][31:0] xin_data;
+  logic [1:0][LAYERS-1:0] xin_half;
+  logic [1:0][LAYERS-1:0] xin_parity;
+
+  for (genvar link = 0; link < LINKS; link++) begin : g_link_side
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      assign side_band[side][link]  = edge_band[link][side];
+      assign withhold[link][side]   = side_withhold[side][link];
+      assign fwd_valid[link][side]  = side_fwd_valid[side][link];
+      assign fwd_number[link][side] = side_fwd_number[side][link];
+    end
+  end
+
+  assign xout_lo_valid_o  = xout_valid[0];
+  assign xout_lo_data_o   = xout_data[0];
+  assign xout_lo_half_o   = xout_half[0];
+  assign xout_lo_parity_o = xout_parity[0];
+  assign xout_hi_valid_o  = xout_valid[1];
+  assign xout_hi_data_o   = xout_data[1];
+  assign xout_hi_half_o   = xout_half[1];
+  assign xout_hi_parity_o = xout_parity[1];
+
+  assign xin_valid  = {xin_hi_valid_i, xin_lo_valid_i};
+  assign xin_data   = {xin_hi_data_i, xin_lo_data_i};
+  assign xin_half   = {xin_hi_half_i, xin_lo_half_i};
+  assign xin_parity = {xin_hi_parity_i, xin_lo_parity_i};
+
+  for (genvar side = 0; side < 2; side++) begin : g_xchg
+    tt_xchg_out #(
+        .BUILD(BUILD),
+        .SIDE (1'(side))
+    ) u_xchg_out (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_sync_n),
+        .ev_open_i        (ev_open),
+        .ev_evnum_i       (alloc.evnum),
+        .ev_processed_i   (ev_tag.processed),
+        .ev_enable_i      (xcfg[ev_tag.cfg_bank].enable[2+side]),
+        .ev_cfg_id_i      (evcfg[ev_tag.cfg_bank].cfg_id),
+        .ev_link_enable_i (evcfg[ev_tag.cfg_bank].link_enable[LINKS-1:0]),
+        .edge_valid_i     (edge_valid),
+        .edge_word_i      (edge_word),
+        .edge_band_i      (side_band[side]),
+        .edge_late_i      (edge_late),
+        .edge_deadline_i  (edge_deadline),
+        .close_valid_i    (edge_close_valid),
+        .close_ontime_i   (edge_close_ontime),
+        .withhold_o       (side_withhold[side]),
+        .fwd_valid_o      (side_fwd_valid[side]),
+        .fwd_number_o     (side_fwd_number[side]),
+        .xout_valid_o     (xout_valid[side]),
+        .xout_data_o      (xout_data[side]),
+        .xout_half_o      (xout_half[side]),
+        .xout_parity_o    (xout_parity[side]),
+        .xout_done_o      (xout_done[side]),
+        .xout_status_o    (xout_status[side]),
+        .count_sent_o     (xout_sent[side]),
+        .count_truncated_o(xout_truncated[side]),
+        .count_late_o     (xout_late[side])
+    );
+
+    // Imports are received, checked and counted, but the z-channel selectors and the fit do not
+    // take them yet, so the import outputs stay open and the store is never read.
+    tt_xchg_in #(
+        .BUILD     (BUILD),
+        .SIDE      (side),
+        .READ_PORTS(PORTS)
+    ) u_xchg_in (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_sync_n),
+        .xin_valid_i      (xin_valid[side]),
+        .xin_data_i       (xin_data[side]),
+        .xin_half_i       (xin_half[side]),
+        .xin_parity_i     (xin_parity[side]),
+        .ev_open_i        (ev_open),
+        .ev_tag_i         (ev_tag),
+        .ev_evnum_i       (alloc.evnum),
+        .evcfg_i          (evcfg),
+        .xcfg_i           (xcfg),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .imp_valid_o      (),
+        .imp_o            (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .xin_close_valid_o(xin_close_valid[side]),
+        .xin_close_o      (xin_close[side]),
+        .imp_rd_i         ('0),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .imp_rd_data_o    (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .count_o          (xin_count[side])
+    );
   end
 
   // Z-CHANNEL SELECTORS
@@ -509,7 +598,6 @@ module tt_top
       .dec_req_valid_i(dec_req_valid),
       .dec_req_i      (dec_req),
       .dec_req_ready_o(dec_req_ready),
-      .xchg_fault_i   (1'b0),
       .late_entries_i (late_entries),
       .res_valid_i    (res_valid),
       .res_i          (res),

@@ -52,6 +52,10 @@ module tb_gls #(
   logic [31:0] prdata;
   logic pready;
   logic pslverr;
+  logic [1:0][LAYERS-1:0] xout_valid;
+  logic [1:0][LAYERS-1:0][31:0] xout_data;
+  logic [1:0][LAYERS-1:0] xout_half;
+  logic [1:0][LAYERS-1:0] xout_parity;
 
   tt_top u_dut (
       .clk_i             (clk),
@@ -59,6 +63,22 @@ module tb_gls #(
       .link_valid_i      (link_valid),
       .link_data_i       (link_data),
       .link_parity_i     (link_parity),
+      .xout_lo_valid_o   (xout_valid[0]),
+      .xout_lo_data_o    (xout_data[0]),
+      .xout_lo_half_o    (xout_half[0]),
+      .xout_lo_parity_o  (xout_parity[0]),
+      .xout_hi_valid_o   (xout_valid[1]),
+      .xout_hi_data_o    (xout_data[1]),
+      .xout_hi_half_o    (xout_half[1]),
+      .xout_hi_parity_o  (xout_parity[1]),
+      .xin_lo_valid_i    ('0),
+      .xin_lo_data_i     ('0),
+      .xin_lo_half_i     ('0),
+      .xin_lo_parity_i   ('0),
+      .xin_hi_valid_i    ('0),
+      .xin_hi_data_i     ('0),
+      .xin_hi_half_i     ('0),
+      .xin_hi_parity_i   ('0),
       .pretrigger_i      (pretrigger),
       .pretrigger_evnum_i(pretrigger_evnum),
       .l1a_i             (l1a),
@@ -101,18 +121,19 @@ module tb_gls #(
     end
     if (in_reset && rst_n == 1'b0 && cycle > 1) begin
       if (busy !== 1'b1 || contrib_valid !== 1'b0 || merger_tvalid !== 1'b0 ||
-          daq_tvalid !== 1'b0 || pready !== 1'b0) begin
+          daq_tvalid !== 1'b0 || pready !== 1'b0 || xout_valid !== '0) begin
         errors++;
-        $error("cycle %0d: reset values busy=%b contrib=%b merger=%b daq=%b pready=%b", cycle,
-               busy, contrib_valid, merger_tvalid, daq_tvalid, pready);
+        $error("cycle %0d: reset values busy=%b contrib=%b merger=%b daq=%b pready=%b xout=%b",
+               cycle, busy, contrib_valid, merger_tvalid, daq_tvalid, pready, xout_valid);
       end
     end
     if (!in_reset) begin
-      if ($isunknown({busy, contrib_valid, merger_tvalid, daq_tvalid, pready, pslverr})) begin
+      if ($isunknown({busy, contrib_valid, merger_tvalid, daq_tvalid, pready, pslverr, xout_valid}))
+      begin
         errors++;
         $error(
-            "cycle %0d: unknown control output busy=%b contrib=%b merger=%b daq=%b pready=%b pslverr=%b",
-            cycle, busy, contrib_valid, merger_tvalid, daq_tvalid, pready, pslverr);
+            "cycle %0d: unknown control output busy=%b contrib=%b merger=%b daq=%b pready=%b pslverr=%b xout=%b",
+            cycle, busy, contrib_valid, merger_tvalid, daq_tvalid, pready, pslverr, xout_valid);
       end
       if (merger_tvalid === 1'b1 && merger_tlast === 1'bx
           || daq_tvalid === 1'b1 && daq_tlast === 1'bx) begin
