@@ -524,7 +524,9 @@ Segment exchange
 This section describes the exchange of the interface specification (section "Segment exchange").
 The collector, the receiver and ``tt_projection`` are built as units, and the link inputs use
 ``tt_projection``. The register file and the sequencer carry the exchange registers, the counters
-and the scheduled commit. The top does not instantiate the collector and the receiver yet.
+and the scheduled commit. The top places one collector and one receiver per side. Imports are not
+inserted yet, so the receivers' import outputs are left open, the import stores are never read and
+the top holds ``import_idle`` high.
 
 .. code-block:: text
 
@@ -571,6 +573,9 @@ signal                     from, to                   contract
 ``late_entries``           seq to decision            the late bit of every queue entry, from a register
 ``xstatus``                seq to decision to meb     with ``dec_req``, the final status of each side (receive bits from ``xin_close``, send bits from ``xout_done``), cleared for a disabled input or output and for a not-processed event; the decision sets ``xchg_error`` when any bit is set and passes the status with the formatter request and the track-done report to the DAQ trailer
 =========================  =========================  ==============================================================
+
+The top connects every interface of the table apart from ``import``, ``import_idle`` and
+``imp_rd``, which wait for the insertion of imports.
 
 Collector
 ~~~~~~~~~
@@ -647,8 +652,8 @@ The link input keeps the valid of the second projection stage itself and clears 
 collector withholds the word, so the word never reaches the ``proj`` register. The forwarding side
 and number are registered into ``proj.fwd`` in the same cycle. The raw word and the segment store
 are written from the check stage as before, so a withheld word is still buffered and read out.
-Until the collectors are placed in the top, the top holds the exchange settings and the replies
-at zero, and every word is tracked as in the released block.
+With both outputs disabled, which is the reset setting, no word is withheld and every word is
+tracked as in the released block.
 
 Receiver
 ~~~~~~~~

@@ -527,14 +527,16 @@ buffer write and readout on one SRAM bank                 the write goes first, 
 Segment exchange
 ----------------
 
-This part is specified and partly built. The block has the registers and counters of section
-"Registers", and the scheduled commit of section "Scheduled commit" works as specified, with the
-``xchg_error`` bit that a late scheduled commit sets. The block has no exchange ports yet, so it
-neither sends nor receives, the exchange settings are stored in both banks without any effect, the
-exchange counters and the ceded-track counter read zero, and ``xchg_error`` has no other cause. The
-DAQ trailer status, the source field of the track record and the ownership rule are not built, and
-``VERSION`` reads 1.0.0 until they are. The sections above describe the block apart from these
-additions.
+This part is specified and partly built. The block has the exchange ports and the registers and
+counters of section "Registers". It sends its edge words as section "Sending" describes, and it
+receives and checks the lanes of both neighbours as section "Receiving" describes. The status of
+each side sets ``xchg_error`` and is carried in the DAQ trailer (section "Event outputs"), and the
+scheduled commit works as specified.
+
+Imports are received, checked and counted, but they are not yet inserted into the streams or
+tracked. The source field of the track record and the ownership rule are not built either, so the
+ceded-track counter reads zero. ``VERSION`` reads 1.0.0 until these parts are built. The sections
+above describe the block apart from these additions.
 
 The sectors of the tracker form a ring in azimuth. Each block sends the segments of its two edge
 bands to its neighbours and takes theirs in return, so that a track that crosses a sector boundary
