@@ -705,19 +705,29 @@ package tt_model_pkg;
     function void fit(tt_config cfg, input tt_candidate_t c,
                       const ref logic [31:0] seg[MAX_LINKS][$], output longint qpt,
                       output longint pid);
-      longint sum_a = 0;
-      longint sum_b = 0;
-      longint a, b, b2, t1, aa, ab, t2, s, p;
+      longint yp[MAX_LAYERS];
       pid = 0;
       for (int i = 0; i < layers; i++) begin
         logic [31:0] w;
-        longint yp;
+        yp[i] = 0;
         if (!c.mask[i]) continue;
-        w  = seg[2*i+c.half[i]][c.index[i]];
-        yp = sext(sext(w[12:0], 13) + cfg.tilt(i, int'(w[23:20])), 14);
-        sum_a += cfg.fit(c.mask, i) * yp;
-        sum_b += cfg.fit(c.mask, 8 + i) * yp;
+        w = seg[2*i+c.half[i]][c.index[i]];
+        yp[i] = sext(sext(w[12:0], 13) + cfg.tilt(i, int'(w[23:20])), 14);
         pid += longint'(w[31:24]);
+      end
+      fit_line(cfg, c.mask, yp, qpt);
+    endfunction
+
+    // Fit arithmetic from the tilt-corrected y of every hit layer of the mask
+    function void fit_line(tt_config cfg, int mask, input longint yp[MAX_LAYERS],
+                           output longint qpt);
+      longint sum_a = 0;
+      longint sum_b = 0;
+      longint a, b, b2, t1, aa, ab, t2, s, p;
+      for (int i = 0; i < layers; i++) begin
+        if (!mask[i]) continue;
+        sum_a += cfg.fit(mask, i) * yp[i];
+        sum_b += cfg.fit(mask, 8 + i) * yp[i];
       end
       a  = sat16(sum_a >>> 11);
       b  = sat16(sum_b >>> 10);
@@ -726,10 +736,10 @@ package tt_model_pkg;
       t1  = sat16((a * (b2 - 32768)) >>> 15);
       aa  = (a * a) >>> 16;
       ab  = sat16((aa * b) >>> 15);
-      t2  = sat16((ab * cfg.fit(c.mask, FIT_C2)) >>> 12);
+      t2  = sat16((ab * cfg.fit(mask, FIT_C2)) >>> 12);
       s   = sat16(t1 + t2);
       p   = sat16(s - ((s * (b2 >>> 1)) >>> 15));
-      qpt = sat16((p * cfg.fit(c.mask, FIT_K)) >>> 14);
+      qpt = sat16((p * cfg.fit(mask, FIT_K)) >>> 14);
     endfunction
 
     // Summary field of one link, {timeout, framing or capacity, parity}
