@@ -2,9 +2,14 @@
 module tb_xchg_model;
   import tt_model_pkg::*;
   import tt_xchg_model_pkg::*;
+  import tt_track_xchg_model_pkg::*;
 
   localparam int Sectors = 3;
   localparam int ReportLimit = 20;
+  localparam real EfficiencyPtMin = 3.0;
+  localparam int EfficiencyLayersMin = 5;
+  localparam int SharedMin = 4;
+  localparam int ForeignMax = 1;
 
   // CASE CONTENTS
   typedef struct {
@@ -49,6 +54,9 @@ module tb_xchg_model;
     ring_close_t closes[$];
     int status[4];  // lower, upper, xchg_error, ceded
     tt_xchg_output out[SIDES];
+    tt_xchg_import_t received[SIDES][MAX_LAYERS][$];  // imports of the model's lanes
+    tt_xchg_closed_t lane_closes[SIDES][$];
+    tt_xchg_result tracked[2];  // exchange off, exchange on
   endclass
 
   class ring_event;
@@ -57,6 +65,9 @@ module tb_xchg_model;
     ring_sector sectors[$];
     int tids[$];
     string owners[$];
+    real pts[$];
+    int crossed[$];  // layers with a hit over the three sectors
+    bit guaranteed[$];
     ring_hit_t hits[$];
   endclass
 
@@ -222,9 +233,15 @@ module tb_xchg_model;
             sector_item.status[3]
         ));
         "truth": begin
-          void'($sscanf(line, "truth %d %s %s %s %d %s", a, text, text, text, b, text));
+          string charge;
+          string phi;
+          real pt;
+          void'($sscanf(line, "truth %d %s %f %s %d %s %d", a, charge, pt, phi, b, text, c));
           event_item.tids.push_back(a);
           event_item.owners.push_back(text);
+          event_item.pts.push_back(pt);
+          event_item.crossed.push_back(b);
+          event_item.guaranteed.push_back(c[0]);
         end
         "hit": begin
           ring_hit_t hit;
@@ -438,6 +455,7 @@ module tb_xchg_model;
           foreach (item.imports[n])
           if (item.imports[n].side == side && item.imports[n].layer == layer)
             want.push_back(item.imports[n]);
+          item.received[side][layer] = got;
           if (got.size() != want.size())
             mismatch($sformatf("%s: %0d imports, the case has %0d", where, got.size(), want.size()
                      ));
@@ -467,6 +485,7 @@ module tb_xchg_model;
           foreach (item.closes[n])
           if (item.closes[n].side == side && item.closes[n].layer == layer)
             wanted.push_back(item.closes[n]);
+          foreach (closed[n]) item.lane_closes[side].push_back(closed[n]);
           if (closed.size() != wanted.size())
             mismatch($sformatf(
                      "%s: %0d closes, the case has %0d", where, closed.size(), wanted.size()));
@@ -627,6 +646,445 @@ module tb_xchg_model;
     end
   endfunction
 
+  // TRACKING WITH IMPORTS
+  localparam int ModeOff = 0;
+  localparam int ModeOn = 1;
+
+  tt_xchg_config cfg_off[Sectors];
+  tt_track_xchg_model block_models[2][Sectors];
+  int compared_records = 0;
+
+  function automatic int global_key(int sector, int link, int index);
+    return (sector * MAX_LINKS + link) * 1024 + index;
+  endfunction
+
+  function automatic string key_name(int key);
+    return $sformatf("%0d/%0d:%0d", key / (MAX_LINKS * 1024), (key / 1024) % MAX_LINKS, key % 1024);
+  endfunction
+
+  // Word that a stream segment of sector s stands for, -1 when no such word was sent
+  function automatic int segment_origin(ring_event item, int s, int layer, int source, int index);
+    int neighbour;
+    int way;
+    int number = 0;
+    if (source < SOURCE_LOWER) return global_key(s, 2 * layer + source, index);
+    neighbour = source == SOURCE_LOWER ? s - 1 : s + 1;
+    way = source == SOURCE_LOWER ? SIDE_UPPER : SIDE_LOWER;
+    if (neighbour < 0 || neighbour >= Sectors) return -1;
+    foreach (item.sectors[neighbour].out[way].lanes[layer][b]) begin
+      tt_xchg_beat_t beat = item.sectors[neighbour].out[way].lanes[layer][b];
+      if (beat.link < 0) continue;
+      if (number == index) return global_key(neighbour, beat.link, beat.index);
+      number++;
+    end
+    return -1;
+  endfunction
+
+  function automatic void track_keys(ring_event item, int s, tt_candidate_t c, output int keys[$]);
+    keys.delete();
+    for (int i = 0; i < layers; i++)
+    if (c.mask[i]) keys.push_back(segment_origin(item, s, i, c.half[i], c.index[i]));
+  endfunction
+
+  function automatic void truth_keys(ring_event item, int tid, output int keys[$]);
+    keys.delete();
+    foreach (item.hits[h])
+    if (item.hits[h].tid == tid)
+      keys.push_back(global_key(item.hits[h].sector, item.hits[h].link, item.hits[h].index));
+  endfunction
+
+  function automatic bit holds(int keys[$], int key);
+    foreach (keys[n]) if (keys[n] == key) return 1;
+    return 0;
+  endfunction
+
+  // A track matches a truth track when it holds SharedMin of its segments and at most ForeignMax
+  // others, as in the physics check of the top-level cases.
+  function automatic bit same_track(int truth[$], int keys[$]);
+    int shared = 0;
+    foreach (keys[n]) if (holds(truth, keys[n])) shared++;
+    return shared >= SharedMin && keys.size() - shared <= ForeignMax;
+  endfunction
+
+  // Whether sector s keeps a track of the truth track, or with kept_only clear, has a survivor
+  function automatic bit reports(ring_event item, int mode, int s, int truth[$], bit kept_only);
+    tt_xchg_result x = item.sectors[s].tracked[mode];
+    foreach (x.found[n]) begin
+      int keys[$];
+      if (kept_only ? !x.kept[n] : !x.survives[n]) continue;
+      track_keys(item, s, x.found[n], keys);
+      if (same_track(truth, keys)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Candidate of sector s that holds most of the truth track's segments, with its fate
+  function automatic string best_candidate(ring_event item, int mode, int s, int truth[$]);
+    tt_xchg_result x = item.sectors[s].tracked[mode];
+    int best = -1;
+    int best_shared = 0;
+    int best_foreign = 0;
+    foreach (x.found[n]) begin
+      int keys[$];
+      int shared = 0;
+      track_keys(item, s, x.found[n], keys);
+      foreach (keys[k]) if (holds(truth, keys[k])) shared++;
+      if (shared > best_shared || (shared == best_shared && shared > 0 &&
+                                   keys.size() - shared < best_foreign)) begin
+        best = n;
+        best_shared = shared;
+        best_foreign = keys.size() - shared;
+      end
+    end
+    if (best < 0) return "";
+    if (!x.survives[best])
+      foreach (x.found[n])
+      if (n != best &&
+          tt_track_xchg_model::rank_before(x.found[n], x.positions[n], x.found[best],
+                                           x.positions[best]) &&
+          tt_model::shares(x.found[n], x.found[best], layers))
+        return $sformatf(" sector %0d removed %0d+%0d by a %0d-layer candidate of lane %0d channel %0d that is %s",
+                         s, best_shared, best_foreign, popcount(x.found[n].mask), x.found[n].lane,
+                         x.found[n].channel, fate_name(x, n));
+    return $sformatf(" sector %0d %s %0d+%0d", s, fate_name(x, best), best_shared, best_foreign);
+  endfunction
+
+  function automatic string fate_name(tt_xchg_result x, int n);
+    string name = "removed";
+    if (x.kept[n]) name = "kept";
+    else if (x.survives[n]) name = "ceded";
+    return name;
+  endfunction
+
+  function automatic void run_blocks();
+    for (int s = 0; s < Sectors; s++) begin
+      cfg_off[s] = new(layers);
+      cfg_off[s].regs = cfg[s].regs;
+      cfg_off[s].write(ADDR_XCHG_ENABLE, 0);
+      for (int mode = 0; mode < 2; mode++) block_models[mode][s] = new(layers, segs_per_link);
+    end
+
+    foreach (events[e])
+    foreach (events[e].sectors[s]) begin
+      ring_sector item = events[e].sectors[s];
+      tt_event_input ev = new();
+      ev.evnum = events[e].evnum;
+      ev.processed = item.processed;
+      ev.slotted = 1;
+      ev.late_commit = 0;
+      for (int j = 0; j < MAX_LINKS; j++) ev.timer_close[j] = 0;
+      foreach (item.port[n]) begin
+        ev.words[item.port[n].link].push_back(item.port[n].data);
+        ev.parity[item.port[n].link].push_back(item.port[n].parity);
+      end
+      for (int mode = 0; mode < 2; mode++) begin
+        tt_xchg_event xev = new();
+        ev.cfg = mode == ModeOn ? cfg[s] : cfg_off[s];
+        if (mode == ModeOn) begin
+          xev.out = item.out;
+          xev.imports = item.received;
+          xev.closes = item.lane_closes;
+        end
+        item.tracked[mode] = block_models[mode][s].run_exchange(ev, xev);
+      end
+
+      // Flag and trailer status against the case, record kind and source against the reference
+      if (int'(item.tracked[ModeOn].contrib[CONTRIB_XCHG_ERROR]) != item.status[2] ||
+          int'(item.tracked[ModeOn].daq_trailer[54:48]) != item.status[0] ||
+          int'(item.tracked[ModeOn].daq_trailer[61:55]) != item.status[1])
+        mismatch($sformatf(
+                 "event %0d sector %0d: contribution %016h trailer %016h, the case has status %0d %0d %0d",
+                 ev.evnum,
+                 s,
+                 item.tracked[ModeOn].contrib,
+                 item.tracked[ModeOn].daq_trailer,
+                 item.status[0],
+                 item.status[1],
+                 item.status[2]
+                 ));
+      for (int mode = 0; mode < 2; mode++) begin
+        tt_xchg_result x = item.tracked[mode];
+        int record = 0;
+        foreach (x.found[n]) begin
+          int source = x.found[n].reference.half;
+          logic [63:0] rec;
+          if (!x.kept[n]) continue;
+          rec = x.records[record];
+          record++;
+          compared_records++;
+          if (rec[63:62] != (source < SOURCE_LOWER ? 2'b01 : 2'b00) || rec[21] != source[0] ||
+              int'(rec[20:14]) != x.found[n].reference.index)
+            mismatch($sformatf("event %0d sector %0d: record %016h for a reference of source %0d",
+                               ev.evnum, s, rec, source));
+          if (mode == ModeOff && source >= SOURCE_LOWER)
+            mismatch($sformatf("event %0d sector %0d: import reference with the exchange off",
+                               ev.evnum, s));
+        end
+        if (record != x.records.size() || x.contrib[63:56] != 8'(record > 255 ? 255 : record))
+          mismatch($sformatf("event %0d sector %0d: %0d records for %0d kept tracks", ev.evnum, s,
+                             x.records.size(), record));
+      end
+    end
+  endfunction
+
+  // EFFICIENCY
+  function automatic void efficiency(int mode);
+    int eligible = 0;
+    int found = 0;
+    int ceded = 0;
+    string name = mode == ModeOn ? "exchange on" : "exchange off";
+    foreach (events[e]) begin
+      foreach (events[e].sectors[s]) ceded += events[e].sectors[s].tracked[mode].ceded;
+      foreach (events[e].tids[t]) begin
+        int truth[$];
+        bit seen = 0;
+        string where = "";
+        if (events[e].pts[t] < EfficiencyPtMin || events[e].crossed[t] < EfficiencyLayersMin)
+          continue;
+        eligible++;
+        truth_keys(events[e], events[e].tids[t], truth);
+        for (int s = 0; s < Sectors; s++) if (reports(events[e], mode, s, truth, 1)) seen = 1;
+        if (seen) begin
+          found++;
+          continue;
+        end
+        foreach (truth[n]) where = {where, " ", key_name(truth[n])};
+        where = {where, ", best"};
+        for (int s = 0; s < Sectors; s++) where = {where, best_candidate(events[e], mode, s, truth)};
+        $display("  MISS %s: event %0d track %0d pt %.3f layers %0d, hits%s", name, events[e].evnum,
+                 events[e].tids[t], events[e].pts[t], events[e].crossed[t], where);
+      end
+    end
+    $display("efficiency %s: %0d of %0d truth tracks with pt >= %.1f GeV/c on >= %0d layers = %.2f%%, %0d ceded tracks",
+             name, found, eligible, EfficiencyPtMin, EfficiencyLayersMin,
+             eligible == 0 ? 0.0 : 100.0 * found / eligible, ceded);
+  endfunction
+
+  // EXACTLY ONCE
+  // Words of the two bands at the boundary between sectors low and low + 1
+  function automatic void band_keys(ring_event item, int low, output int keys[$]);
+    keys.delete();
+    for (int layer = 0; layer < layers; layer++) begin
+      foreach (item.sectors[low].out[SIDE_UPPER].lanes[layer][b])
+      if (item.sectors[low].out[SIDE_UPPER].lanes[layer][b].link >= 0)
+        keys.push_back(global_key(low, item.sectors[low].out[SIDE_UPPER].lanes[layer][b].link,
+                                  item.sectors[low].out[SIDE_UPPER].lanes[layer][b].index));
+      foreach (item.sectors[low+1].out[SIDE_LOWER].lanes[layer][b])
+      if (item.sectors[low+1].out[SIDE_LOWER].lanes[layer][b].link >= 0)
+        keys.push_back(global_key(low + 1, item.sectors[low+1].out[SIDE_LOWER].lanes[layer][b].link,
+                                  item.sectors[low+1].out[SIDE_LOWER].lanes[layer][b].index));
+    end
+  endfunction
+
+  function automatic bit saturated_hit(ring_sector item, tt_candidate_t c);
+    for (int i = 0; i < layers; i++) begin
+      int side;
+      if (!c.mask[i] || c.half[i] < SOURCE_LOWER) continue;
+      side = c.half[i] == SOURCE_LOWER ? SIDE_LOWER : SIDE_UPPER;
+      foreach (item.received[side][i][n])
+      if (item.received[side][i][n].index == c.index[i] && item.received[side][i][n].saturated)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Candidates of either block that share a segment with the truth track, and whether all of their
+  // hits lie in the two bands with no saturated transform
+  function automatic bit sharing_candidates(ring_event item, int low, int truth[$], int band[$],
+                                            output int references[$]);
+    bit in_bands = 1;
+    references.delete();
+    for (int s = low; s <= low + 1; s++) begin
+      tt_xchg_result x = item.sectors[s].tracked[ModeOn];
+      foreach (x.found[n]) begin
+        int keys[$];
+        int key;
+        bit sharing = 0;
+        track_keys(item, s, x.found[n], keys);
+        foreach (keys[k]) if (holds(truth, keys[k])) sharing = 1;
+        if (!sharing) continue;
+        foreach (keys[k]) if (!holds(band, keys[k])) in_bands = 0;
+        if (saturated_hit(item.sectors[s], x.found[n])) in_bands = 0;
+        key = segment_origin(item, s, x.found[n].reference.layer, x.found[n].reference.half,
+                             x.found[n].reference.index);
+        if (!holds(references, key)) references.push_back(key);
+      end
+    end
+    foreach (truth[n]) if (!holds(references, truth[n])) references.push_back(truth[n]);
+    return in_bands;
+  endfunction
+
+  // Stream place of a word in one block, -1 when the block does not track it
+  function automatic int stream_place(ring_event item, int s, int channel, int key);
+    int layer = ((key / 1024) % MAX_LINKS) / 2;
+    tt_xchg_result x = item.sectors[s].tracked[ModeOn];
+    foreach (x.stream[channel][layer][m]) begin
+      tt_entry_t e = x.stream[channel][layer][m].segment;
+      if (segment_origin(item, s, layer, e.half, e.index) == key) return m;
+    end
+    return -1;
+  endfunction
+
+  // Hit that a reference selects on one layer in one block, with the first two window entries
+  function automatic int window_hit(ring_event item, int s, int channel, int ref_layer, int place,
+                                    int layer, output int entries[$]);
+    tt_xchg_result x = item.sectors[s].tracked[ModeOn];
+    tt_entry_t rf = x.stream[channel][ref_layer][place].segment;
+    int members[$];
+    bit alpha_ok[$];
+    int hit = -1;
+    entries.delete();
+    block_models[ModeOn][s].window(cfg[s], x.stream[channel][layer], rf, layer, members, alpha_ok);
+    for (int k = 0; k < members.size() && k < 2; k++) begin
+      tt_entry_t e = x.stream[channel][layer][members[k]].segment;
+      int key = segment_origin(item, s, layer, e.half, e.index);
+      entries.push_back(key);
+      if (alpha_ok[k] && hit < 0) hit = key;
+    end
+    return hit;
+  endfunction
+
+  typedef enum int {
+    FRAMES_AGREE,
+    FRAMES_DIFFER,
+    FRAMES_DIFFER_ONE_SECTOR,  // only between segments of one sector
+    FRAMES_OUTSIDE  // a window entry that one block does not track
+  } frames_e;
+
+  // Whether a reference of the truth track's candidates selects a different hit in the two frames
+  function automatic frames_e compare_frames(ring_event item, int low, int references[$],
+                                             int band[$], output string detail);
+    frames_e verdict = FRAMES_AGREE;
+    detail = "";
+    foreach (references[r])
+    for (int c = 0; c < CHANNELS; c++) begin
+      int rf = references[r];
+      int places[2];
+      int ref_layer = ((rf / 1024) % MAX_LINKS) / 2;
+      for (int b = 0; b < 2; b++) places[b] = stream_place(item, low + b, c, rf);
+      if (places[0] < 0 && places[1] < 0) continue;
+      if (places[0] < 0 || places[1] < 0) begin
+        if (verdict == FRAMES_AGREE) verdict = FRAMES_OUTSIDE;
+        continue;
+      end
+      foreach (block_models[ModeOn][low].lanes[l]) begin
+        if (block_models[ModeOn][low].lanes[l] != ref_layer) continue;
+        for (int i = 0; i < layers; i++) begin
+          int entries[2][$];
+          int hits[2];
+          bit known = 1;
+          bit crossing = 0;
+          if (i == ref_layer) continue;
+          for (int b = 0; b < 2; b++) hits[b] = window_hit(item, low + b, c, ref_layer, places[b], i, entries[b]);
+          if (hits[0] == hits[1]) continue;
+          for (int b = 0; b < 2; b++)
+          foreach (entries[b][k]) begin
+            if (!holds(band, entries[b][k])) known = 0;
+            if (entries[b][k] / (MAX_LINKS * 1024) != rf / (MAX_LINKS * 1024)) crossing = 1;
+          end
+          if (!known) begin
+            if (verdict == FRAMES_AGREE) verdict = FRAMES_OUTSIDE;
+            continue;
+          end
+          if (crossing) verdict = FRAMES_DIFFER;
+          else if (verdict != FRAMES_DIFFER) verdict = FRAMES_DIFFER_ONE_SECTOR;
+          detail = $sformatf("%s reference %s channel %0d layer %0d: hit %s in sector %0d, %s in sector %0d;",
+                             detail, key_name(rf), c, i, hits[0] < 0 ? "none" : key_name(hits[0]), low,
+                             hits[1] < 0 ? "none" : key_name(hits[1]), low + 1);
+        end
+      end
+    end
+    return verdict;
+  endfunction
+
+  function automatic void exactly_once();
+    int counted = 0;
+    int once = 0;
+    int lost = 0;
+    int doubled = 0;
+    int unfound = 0;
+    int flagged = 0;
+    int off_band = 0;
+    int explained = 0;
+    int one_sector = 0;
+    int outside = 0;
+    int unexplained = 0;
+    foreach (events[e]) begin
+      ring_event item = events[e];
+      foreach (item.tids[t]) begin
+        int truth[$];
+        int band[$];
+        int references[$];
+        int low = Sectors;
+        int high = -1;
+        bit found;
+        bit kept[2];
+        bit in_bands;
+        frames_e verdict;
+        string detail;
+        string what;
+        foreach (item.hits[h])
+        if (item.hits[h].tid == item.tids[t]) begin
+          if (item.hits[h].sector < low) low = item.hits[h].sector;
+          if (item.hits[h].sector > high) high = item.hits[h].sector;
+        end
+        if (high != low + 1) continue;
+        if (!item.sectors[low].processed || !item.sectors[high].processed ||
+            item.sectors[low].tracked[ModeOn].contrib[CONTRIB_XCHG_ERROR] ||
+            item.sectors[high].tracked[ModeOn].contrib[CONTRIB_XCHG_ERROR]) begin
+          flagged++;
+          continue;
+        end
+        if (!item.guaranteed[t]) begin
+          off_band++;
+          continue;
+        end
+        counted++;
+        truth_keys(item, item.tids[t], truth);
+        found = reports(item, ModeOn, low, truth, 0) || reports(item, ModeOn, high, truth, 0);
+        for (int b = 0; b < 2; b++) kept[b] = reports(item, ModeOn, low + b, truth, 1);
+        if (!found) begin
+          unfound++;
+          continue;
+        end
+        if (kept[0] != kept[1]) begin
+          once++;
+          continue;
+        end
+        if (kept[0]) doubled++;
+        else lost++;
+        what = kept[0] ? "doubled" : "lost";
+
+        band_keys(item, low, band);
+        in_bands = sharing_candidates(item, low, truth, band, references);
+        verdict = compare_frames(item, low, references, band, detail);
+        if (verdict == FRAMES_DIFFER || verdict == FRAMES_DIFFER_ONE_SECTOR) begin
+          explained++;
+          if (verdict == FRAMES_DIFFER_ONE_SECTOR) one_sector++;
+          $display("  %s: event %0d track %0d pt %.3f between sectors %0d and %0d,%s", what,
+                   item.evnum, item.tids[t], item.pts[t], low, high, detail);
+        end else if (!in_bands || verdict == FRAMES_OUTSIDE) begin
+          outside++;
+          $display("  %s outside the conditions: event %0d track %0d pt %.3f between sectors %0d and %0d",
+                   what, item.evnum, item.tids[t], item.pts[t], low, high);
+        end else begin
+          unexplained++;
+          mismatch($sformatf(
+                   "event %0d track %0d between sectors %0d and %0d is %s with the same windows in both frames",
+                   item.evnum, item.tids[t], low, high, what));
+        end
+      end
+    end
+    $display("exactly once: %0d boundary tracks with every hit in the bands in events without xchg_error, %0d reported once, %0d lost, %0d doubled, %0d found by neither block",
+             counted, once, lost, doubled, unfound);
+    $display("  not counted: %0d boundary tracks in events with xchg_error or not processed, %0d with a hit outside the bands",
+             flagged, off_band);
+    $display("  of the %0d lost and doubled, %0d have a window test or order that the frames decide differently (%0d only between segments of one sector), %0d are outside the conditions and %0d are unexplained",
+             lost + doubled, explained, one_sector, outside, unexplained);
+    $display("  lost and doubled boundary tracks: %.2f%% of %0d", counted == 0 ? 0.0 :
+             100.0 * (lost + doubled) / counted, counted);
+  endfunction
+
   // RECEIVER LANE CASES
   function automatic void check_lanes();
     foreach (lanes[l]) begin
@@ -727,6 +1185,13 @@ module tb_xchg_model;
     check_receiving();
     check_ownership();
     check_lanes();
+    if ($test$plusargs("tracking")) begin
+      run_blocks();
+      efficiency(ModeOff);
+      efficiency(ModeOn);
+      exactly_once();
+      $display("%0d records of kept tracks checked", compared_records);
+    end
 
     $display(
         "%0d events, %0d beats, %0d imports, %0d lane closes, %0d truth tracks, %0d lane cases",
