@@ -263,12 +263,12 @@ test that passes. Every other test there is owed and not yet built.
      - high
      - Six layers, upper transform of s with A = 8000, B = 1, K = 0 and C = 1, its exact inverse on the lower side of s+1, and YPROJ_C[2] = 32. Candidates X and Y share layers 0, 1, 3 and 4 and differ in the layer-2 reference, R_X of s and R_Y of s+1, whose yproj tie at 4000 in s and at -4000 in s+1. The stream key puts the local reference first in each block, so s keeps X (three local hits) and s+1 keeps Y, and the track is reported twice with no flag. A one-unit rounding difference in yproj reverses the order the same way, and the compact rank inherits it through ``seq``.
      - Within a channel and lane the rank compares the position of the reference instead of its stream key. The position takes the references in ring order, lower sector first, and orders forwarded and imported ones by forwarding number, which both blocks hold (section "Tracking with imports" of the interface specification). The compact rank carries the position in place of ``seq``, at the same width, and the position is formed in S0, so no stage is added (section "Rank position" of the microarchitecture).
-     - Owed, not yet built: ring_xr6_rank_order (this case at an exact tie and one unit apart, the track reported once), dedup_xr6_position (positions against the model, with imports, forwarded and local references in one lane).
+     - xchg_model_xr6_rank_order on the models of two blocks (this case at the exact tie, reported once; passes). Owed, not yet built: ring_xr6_rank_order (this case at an exact tie and one unit apart, the track reported once), dedup_xr6_position (positions against the model, with imports, forwarded and local references in one lane).
    * - XR-7
      - medium
      - With the transforms of XR-6 and DY[2] = DY[3] = 10, R on layer 2 of s+1 (y = -3990) and E on layer 3 of s (y = 4000) are 10 apart in s+1 and 11 apart in s, because the transform rounds. Sector s+1 finds the four-layer candidate with two local and two lower imports and cedes it, and s finds none, so the track is lost and nothing is flagged.
      - Not fixed, stated as a limit. The window tests of a candidate with hits of both sectors run in each block's own frame. The exactly-once conditions now require every such test to have the same outcome in both frames, competing window entries to come in the same order and no transform to saturate, which holds only away from the window and alpha limits (section "Exactly once" of the interface specification).
-     - Owed, not yet built: ring_xr7_window_limit, which counts the lost and doubled boundary tracks of events without ``xchg_error``, fails on any that no window test or window order decided differently in the two frames explains, and records the rest as the measured rate.
+     - xchg_model_xr7_window_limit on the models of three blocks (4 of 266 counted boundary tracks lost or doubled, each with a window decided differently in the two frames; passes). Owed, not yet built: ring_xr7_window_limit, which counts the lost and doubled boundary tracks of events without ``xchg_error``, fails on any that no window test or window order decided differently in the two frames explains, and records the rest as the measured rate.
    * - XR-8
      - medium
      - The host writes ``COMMIT_AT`` = 1000 to block A at cycle 10,000 and to block B at 10,040, and pretrigger 1000 arrives at 10,020. A swaps for event 1000, B has nothing pending then and swaps at 1001 as for a past number. Event 1000 runs on different settings in the two blocks with ``STATUS[5]`` clear, no late commit counted and no ``xchg_error``, and the host cannot read which event B last sampled.

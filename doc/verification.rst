@@ -133,8 +133,34 @@ these parts:
 * ``rank_position``, the position of a candidate's reference in ring order, from its source and its
   forwarding number, index or arrival count.
 
-The model does not track with imports. The streams, candidates and fit of the released model take
-local segments only.
+Tracking with imports (section "Tracking with imports" of the interface specification) is in
+``dv/model/tt_track_xchg_model_pkg.sv``, so that the block model of ``tt_model_pkg`` stays as the
+top-level testbench uses it. ``tt_track_xchg_model`` extends ``tt_model`` and takes one event with
+its exchange side, which is the output of ``send`` on each side, the imports of every receiver lane
+and the lane closes. It reuses the close errors, the projection, the key and sharing rules, the fit
+arithmetic and the DAQ packet of the released model, and ``local_fate``, ``project``,
+``rank_position``, ``keeps``, ``side_status`` and the output helpers of the exchange model. It
+computes:
+
+* The streams per layer and channel with the local words used for tracking, less the edge words
+  that an output left out, and the imports, which enter with ``y'`` and ``defl'`` through the
+  shared projection. A stream entry carries the source (0 to 3) in the half-chamber field, with the
+  forwarding side and number of a local word, and its rank position. A stream above
+  ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS`` entries is an error.
+* The candidates of every lane with the windows of the released model, and segment ids
+  ``(source, index)``.
+* Duplicate removal with the rank of the specification, where the reference key is replaced by the
+  position in ring order. The local words that were not forwarded are numbered in stream key order
+  within their stream.
+* Ownership over the survivors, the ceded count, and the fit of the kept tracks with ``y'`` for an
+  imported hit and its PID in the sum.
+* The conditions and the ``tracks`` fields over the kept tracks, records with kind ``2'b00`` and
+  the low source bit in bit 21 for an imported reference, ``xchg_error`` from the side status and
+  the late-commit flag, and the side status in the DAQ trailer.
+
+The fit arithmetic of ``tt_model`` was split into ``fit_line`` for this, which takes the
+tilt-corrected y of every hit layer. The released model gives the same records as before the split
+on the physics, saturation and 4- and 8-layer cases.
 
 Checks
 ------
@@ -525,6 +551,65 @@ cycles and checks imports, closes, side status and all fifteen counters. It then
 of every truth track and the ceded count of every sector from the model's forwarding and imports,
 and runs the lane cases with their own closes, imports, counters and status bits.
 
+With ``+tracking`` the same testbench then runs three block models of ``tt_track_xchg_model``, one
+per sector, on every event of the case, once with the exchange on and once with ``XCHG_ENABLE``
+cleared in every sector. The exchange side of each block is what the model's own sending and
+receiving gave above, so each block imports exactly the words that its neighbours' sending rule
+forwards. The testbench checks ``xchg_error`` and the trailer status of every block against the
+case, and the kind, source bit and index of every record against the reference. A segment of a
+block is traced to its word in the sending sector through the forwarding number of the lane, so
+that a track of any block can be compared with the truth.
+
+A reported track holds a truth track when it has at least four of its segments and at most one
+other segment, the rule of the top-level physics check. The testbench prints the efficiency for
+truth tracks with pt of at least 3 GeV/c that cross five or more layers of the three sectors, with
+the exchange off and on, and every track missed. A miss names the candidate of each sector that
+holds most of its segments, with its fate (kept, ceded, or removed and by which candidate).
+
+The exactly-once check counts boundary tracks, which have hits in two adjacent sectors. A track is
+counted when both blocks processed the event, neither model sets ``xchg_error`` and the generator
+marks the track as meeting the conditions that the truth can show (every hit in the two bands). Of
+these, a track is reported once, lost (some block has a survivor that holds it, and neither keeps
+one), doubled (both keep one) or found by neither block. For every lost or doubled track, the
+testbench collects the references of every candidate of either block that shares a segment with
+the track, and the track's own segments. For each of them, in each channel and lane where it is a
+reference in both blocks, it compares the hit that the windows select on every other layer. A
+track is explained when some hit differs between the frames and every window entry that decides it
+is a band word of the two sectors. It is outside the conditions when a candidate that shares a
+segment with it holds a word outside the bands or a saturated import, or when the decision
+involves a word that one block does not track. Any other lost or doubled track fails the test.
+The counts are printed with the rate of lost and doubled tracks, and each explained track with the
+differing window.
+
+``tb_track_released`` (test ``xchg_model_released_rank``) runs the released model and the
+tracking model with nothing exchanged on the twelve top-level case files of ``dv/tests/cases``,
+once with the exchange registers at reset and once with every input and output enabled and the
+bands empty, so that ``send`` runs and forwards nothing. Every event is processed. The contribution
+word, the merger header and summary, the DAQ packet, the candidate count and every record with its
+hits must be equal, and no track may be ceded.
+
+Two more ring cases are generated for the tracking check, each named after its seed. They have
+none of the planned cases, and their options are in ``dv/gen/physics.mk``.
+
+==========================  ===========================================================================
+case                        contents
+==========================  ===========================================================================
+``exchange_ring_window``    40 events with 3 tracks and 40 noise segments per sector, and six tracks
+                            across each boundary of sector 1, with event numbers that wrap at 2^24
+``exchange_ring_noise200``  24 events with 10 tracks and 200 noise segments per sector, pt from
+                            2 GeV/c with a spectrum falling as pt^-1.5, and two tracks across each
+                            boundary of sector 1
+==========================  ===========================================================================
+
+===========================  ========================================================================  ==========
+test                         what it does                                                              review
+===========================  ========================================================================  ==========
+xchg_model_released_rank     tracking model against the released model with nothing exchanged          XR-6
+xchg_model_ring_tracking     tracking with imports on ``exchange_ring``, with its planned cases
+xchg_model_xr7_window_limit  exactly-once counts on ``exchange_ring_window``                           XR-7
+xchg_model_ring_noise200     efficiency with the exchange off and on at 200 noise segments per sector
+===========================  ========================================================================  ==========
+
 The collector ``tt_xchg_out`` is built as a unit and not yet instantiated by the top. Its directed
 test ``xchg_out_smoke`` (``dv/unit/xchg_out_smoke``) drives the sequencer and link side of one
 collector and compares every lane beat with a list written by hand from section "Sending" of the
@@ -727,6 +812,20 @@ The exchange part leaves these open. The model and the generator read them the s
   when its output is disabled.
 * The header of a not-processed or disabled exchange event leaves within three cycles of the
   pretrigger and its marker in the next cycle.
+
+Tracking with imports leaves these open. The tracking model and the ring check read them as
+follows:
+
+* A local word that was not forwarded takes its position from its place among the words of its
+  stream that were not forwarded, counted per channel, which orders them by stream key.
+* ``yp_i`` of an imported hit wraps to 14 bits, as for a local hit.
+* A lost track is one that neither block reports although some block has a survivor that holds it.
+  A boundary track that no block finds at all is counted as found by neither, and shows in the
+  efficiency instead.
+* The exactly-once conditions name the window tests between a hit of s and a hit of s+1. Two
+  imports of one sector are also tested in the other block's frame, through two transforms, so the
+  check accepts a differing test between two segments of one sector as an explanation and counts
+  such tracks apart.
 
 Running
 -------
@@ -962,3 +1061,47 @@ simulator, which is how the race came to light.
 The tests listed in the cover point table were found to hit their bins in runs of the same tests
 in the second simulator, with a copy of the testbench that reported each bin at the end of the run.
 The Verilator coverage database with these covergroups had not been produced at that time.
+
+Tracking with imports
+~~~~~~~~~~~~~~~~~~~~~
+
+The model tests were run with ``python3 dv/run_tests.py --filter '^xchg_model' -j 2``. All six
+pass, the build takes about 2.5 minutes and the longest test 13 seconds. There is no RTL of the
+tracking with imports yet, so these figures are those of the model.
+
+===========================  ===============  ==============  ===============================================
+test                         efficiency off   efficiency on   exactly once
+===========================  ===============  ==============  ===============================================
+xchg_model_ring_tracking     45 of 51         47 of 51        12 counted, 10 once, 2 found by neither, 29 in
+                             (88.2%)          (92.2%)         flagged events
+xchg_model_xr7_window_limit  255 of 341       298 of 341      266 counted, 208 once, 3 lost, 1 doubled, 54
+                             (74.8%)          (87.4%)         found by neither, 20 in flagged events
+xchg_model_ring_noise200     521 of 568       529 of 568      none counted, 102 in flagged events
+                             (91.7%)          (93.1%)
+===========================  ===============  ==============  ===============================================
+
+The efficiency counts truth tracks with pt of at least 3 GeV/c on five or more layers. We note the
+following:
+
+* The four lost and doubled tracks of ``exchange_ring_window`` (1.5% of the counted tracks) each
+  have a window decision between segments of the two sectors that the frames take differently, so
+  the test passes. None was explained by a test between two segments of one sector only.
+* At 200 noise segments per sector the 800-step bands hold more than ``EDGE_SEGS`` (7) words on
+  some layer in 68 of the 72 sector events, so nearly every event carries ``xchg_error`` and no
+  boundary track falls under the exactly-once conditions. The words left out are missing from the
+  tracking of both sectors, which the efficiency with the exchange on includes.
+* With the exchange on, ``exchange_ring_noise200`` misses 14 tracks that it finds with the
+  exchange off, and finds 22 that it misses without it. Nine of the 14 have no candidate in any
+  sector. Their words lie in a band that holds more than ``EDGE_SEGS`` words, so the sender left
+  them out of its own tracking, as section "Sending" of the interface specification requires.
+* Most other misses are tracks whose best candidate is removed by a higher-ranked candidate that
+  shares a segment with it and does not count as the track. This holds for all 43 misses of
+  ``exchange_ring_window`` with the exchange on, whose six tracks across each boundary crowd the
+  bands, and for 27 of the 39 misses of ``exchange_ring_noise200``.
+* The generated cases do not exercise the rank position. With the position replaced by the stream
+  order, ``xchg_model_xr7_window_limit`` and ``xchg_model_ring_tracking`` still passed with the
+  same lost and doubled counts, because the transforms keep the order of yproj apart from ties.
+  ``xchg_model_xr6_rank_order`` failed with the track kept by both blocks, as it should. Keeping
+  every survivor without the ownership rule failed ``xchg_model_xr7_window_limit``, and reversing
+  the position order failed ``xchg_model_released_rank``.
+
