@@ -11,7 +11,7 @@ package tt_track_xchg_model_pkg;
   typedef struct {
     tt_entry_t segment;
     int forward_side;  // NOT_FORWARDED, always for an import
-    int number;  // forwarding number, import index, or arrival count when not forwarded
+    int number;  // forwarding number, import index, or place in key order when not forwarded
     int position;  // rank position within its lane
   } tt_xchg_entry_t;
 
