@@ -554,8 +554,9 @@ module tt_event_seq
     end
 
     // A receiver close counts for the late flag only when it is later than the inputs so far. Link
-    // closes need no compare: they reach the sequencer five cycles after their input, in input
-    // order, so a link close in or after the cycle of a receiver close is never the older one.
+    // closes replace the time without a compare, because they reach the sequencer in input order
+    // five cycles after their input and are never older than a receiver close of the same or an
+    // earlier cycle.
     assign xin_difference = xin_stamp_q - last_time_q[entry];
     assign xin_time_set = (xin_closing & xin_wait_q[entry]) != '0 && !xin_difference[TIME_W-1];
 
