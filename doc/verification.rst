@@ -704,6 +704,11 @@ event_seq_xchg_basalt   not awaited, a not-processed event with both inputs enab
 event_seq, event_seq_*  the same steps after the sequencer tests above
 ======================  ================================================================================
 
+The top still ties ``xout_done`` of the sequencer to zero, so on this RTL no decision request leaves
+in the top and the top-level tests fail until the collectors are connected. ``top_smoke`` was run
+to confirm this. The top held the pretrigger of event 104 for 20,000 cycles and ended without the
+contribution words of events 100 and 103.
+
 Choices where the specification is open
 ---------------------------------------
 
