@@ -717,7 +717,7 @@ module tt_event_seq_formal
 
   assert property (dec_take |-> valid_q[dec_index] && !requested_q[dec_index] && request_due
       && older_requested)
-  else $error("decision request out of event order, repeated, or before the input closed and both collectors reported");
+  else $error("decision request out of order, repeated, or before the close and both reports");
 
   assert property (cmd_push && cmd.op == MEB_READOUT |-> trigger_q[cmd_index] == ACCEPTED
       && !commanded_q[cmd_index] && older_commanded)

@@ -998,217 +998,218 @@ module tb_event_seq;
     idle(2);
 
     if (test_name != "xchg") begin
-    // Ordinary event through L1 and L2 accept
-    send_pretrigger(24'd100);
-    step();
-    idle(30);
-    send_l1(24'd100, 1'b1, 1'b0);
-    step();
-    send_l2(24'd100, 1'b1, 1'b0);
-    step();
-    drain();
-
-    // Front end busy: the second event is not processed, the third takes the other bank
-    auto_close = 1'b0;
-    send_pretrigger(24'd110);
-    step();
-    send_pretrigger(24'd111);
-    step();
-    auto_close = 1'b1;
-    idle(60);
-    send_pretrigger(24'd112);
-    step();
-    drain();
-
-    // Unslotted event followed by its strobes, and an L1 before the input closes
-    auto_close = 1'b0;
-    slot_avail = 1'b0;
-    send_pretrigger(24'd200);
-    step();
-    step();
-    slot_avail = 1'b1;
-    slot_next  = 5'd7;
-    send_pretrigger(24'd201);
-    step();
-    send_l1(24'd200, 1'b1, 1'b0);
-    step();
-    send_l1(24'd201, 1'b0, 1'b1);
-    send_l2(24'd200, 1'b1, 1'b0);
-    step();
-    idle(5);
-    auto_close = 1'b1;
-    drain();
-
-    // Lost L1 and lost L2
-    send_pretrigger(24'd300);
-    step();
-    send_pretrigger(24'd301);
-    step();
-    send_pretrigger(24'd302);
-    step();
-    send_pretrigger(24'd303);
-    step();
-    send_l1(24'd302, 1'b1, 1'b0);
-    step();
-    send_l1(24'd303, 1'b1, 1'b0);
-    step();
-    send_l2(24'd303, 1'b0, 1'b1);
-    step();
-    idle(4);
-    drain();
-
-    // Stray strobes: unknown number, both accept and reject, L2 for an event still waiting at L1
-    send_pretrigger(24'd400);
-    step();
-    send_l1(24'd999, 1'b1, 1'b0);
-    step();
-    send_l1(24'd400, 1'b1, 1'b1);
-    send_l2(24'd400, 1'b1, 1'b0);
-    step();
-    idle(4);
-    drain();
-
-    // Pretrigger and strobe in one cycle
-    send_pretrigger(24'd500);
-    send_l1(24'd500, 1'b1, 1'b0);
-    step();
-    idle(3);
-    drain();
-
-    // Close with a disabled link that closes only after the decision
-    active_bank   = 1'b1;
-    hold_disabled = 1'b1;
-    send_pretrigger(24'd600);
-    step();
-    step();
-    active_bank = 1'b0;
-    idle(80);
-    check(next_release == events.size() - 1 && events[events.size()-1].dec_done,
-          "bank released before the disabled link closed");
-    hold_disabled = 1'b0;
-    drain();
-
-    // Full queue: the pretrigger past the depth is dropped
-    auto_close = 1'b0;
-    for (int event_number = 0; event_number < int'(DEPTH); event_number++) begin
-      send_pretrigger(EVNUM_W'(700 + event_number));
+      // Ordinary event through L1 and L2 accept
+      send_pretrigger(24'd100);
       step();
-    end
-    idle(2);
-    check(queue_free == '0 && busy, "queue not full and busy after filling");
-    send_pretrigger(24'd799, 1'b1);
-    step();
-    send_l1(24'd799, 1'b1, 1'b0);
-    step();
-    idle(2);
-    auto_close = 1'b1;
-    drain();
+      idle(30);
+      send_l1(24'd100, 1'b1, 1'b0);
+      step();
+      send_l2(24'd100, 1'b1, 1'b0);
+      step();
+      drain();
 
-    // Slot and queue thresholds
-    ctrl.slot_thresh = 6'd5;
-    slots_free = 6'd4;
-    idle(3);
-    check(busy, "busy low with fewer free slots than the threshold");
-    slots_free = 6'd5;
-    idle(3);
-    check(!busy, "busy high with enough free slots");
-    ctrl.queue_thresh = 7'(DEPTH);
-    auto_close = 1'b0;
-    send_pretrigger(24'd800);
-    step();
-    idle(60);
-    check(busy, "busy low with fewer free queue entries than the threshold");
-    auto_close = 1'b1;
-    drain();
-    ctrl.queue_thresh = 7'd1;
-    ctrl.slot_thresh = 6'd1;
-    slots_free = 6'd16;
+      // Front end busy: the second event is not processed, the third takes the other bank
+      auto_close = 1'b0;
+      send_pretrigger(24'd110);
+      step();
+      send_pretrigger(24'd111);
+      step();
+      auto_close = 1'b1;
+      idle(60);
+      send_pretrigger(24'd112);
+      step();
+      drain();
 
-    // Scheduled commit compare, modulo 2^24, with the number N = 0xFFFFF0
-    begin
-      logic [EVNUM_W-1:0] numbers[6];
-      numbers = '{24'hFFFFEF, 24'hFFFFF0, 24'h000005, 24'h7FFFEF, 24'h7FFFF0, 24'h800000};
-      commit_at.pending = 1'b1;
-      commit_at.evnum = 24'hFFFFF0;
-      foreach (numbers[n]) begin
-        send_pretrigger(numbers[n]);
+      // Unslotted event followed by its strobes, and an L1 before the input closes
+      auto_close = 1'b0;
+      slot_avail = 1'b0;
+      send_pretrigger(24'd200);
+      step();
+      step();
+      slot_avail = 1'b1;
+      slot_next  = 5'd7;
+      send_pretrigger(24'd201);
+      step();
+      send_l1(24'd200, 1'b1, 1'b0);
+      step();
+      send_l1(24'd201, 1'b0, 1'b1);
+      send_l2(24'd200, 1'b1, 1'b0);
+      step();
+      idle(5);
+      auto_close = 1'b1;
+      drain();
+
+      // Lost L1 and lost L2
+      send_pretrigger(24'd300);
+      step();
+      send_pretrigger(24'd301);
+      step();
+      send_pretrigger(24'd302);
+      step();
+      send_pretrigger(24'd303);
+      step();
+      send_l1(24'd302, 1'b1, 1'b0);
+      step();
+      send_l1(24'd303, 1'b1, 1'b0);
+      step();
+      send_l2(24'd303, 1'b0, 1'b1);
+      step();
+      idle(4);
+      drain();
+
+      // Stray strobes: unknown number, both accept and reject, L2 for an event still waiting at L1
+      send_pretrigger(24'd400);
+      step();
+      send_l1(24'd999, 1'b1, 1'b0);
+      step();
+      send_l1(24'd400, 1'b1, 1'b1);
+      send_l2(24'd400, 1'b1, 1'b0);
+      step();
+      idle(4);
+      drain();
+
+      // Pretrigger and strobe in one cycle
+      send_pretrigger(24'd500);
+      send_l1(24'd500, 1'b1, 1'b0);
+      step();
+      idle(3);
+      drain();
+
+      // Close with a disabled link that closes only after the decision
+      active_bank   = 1'b1;
+      hold_disabled = 1'b1;
+      send_pretrigger(24'd600);
+      step();
+      step();
+      active_bank = 1'b0;
+      idle(80);
+      check(next_release == events.size() - 1 && events[events.size()-1].dec_done,
+            "bank released before the disabled link closed");
+      hold_disabled = 1'b0;
+      drain();
+
+      // Full queue: the pretrigger past the depth is dropped
+      auto_close = 1'b0;
+      for (int event_number = 0; event_number < int'(DEPTH); event_number++) begin
+        send_pretrigger(EVNUM_W'(700 + event_number));
+        step();
+      end
+      idle(2);
+      check(queue_free == '0 && busy, "queue not full and busy after filling");
+      send_pretrigger(24'd799, 1'b1);
+      step();
+      send_l1(24'd799, 1'b1, 1'b0);
+      step();
+      idle(2);
+      auto_close = 1'b1;
+      drain();
+
+      // Slot and queue thresholds
+      ctrl.slot_thresh = 6'd5;
+      slots_free = 6'd4;
+      idle(3);
+      check(busy, "busy low with fewer free slots than the threshold");
+      slots_free = 6'd5;
+      idle(3);
+      check(!busy, "busy high with enough free slots");
+      ctrl.queue_thresh = 7'(DEPTH);
+      auto_close = 1'b0;
+      send_pretrigger(24'd800);
+      step();
+      idle(60);
+      check(busy, "busy low with fewer free queue entries than the threshold");
+      auto_close = 1'b1;
+      drain();
+      ctrl.queue_thresh = 7'd1;
+      ctrl.slot_thresh = 6'd1;
+      slots_free = 6'd16;
+
+      // Scheduled commit compare, modulo 2^24, with the number N = 0xFFFFF0
+      begin
+        logic [EVNUM_W-1:0] numbers[6];
+        numbers = '{24'hFFFFEF, 24'hFFFFF0, 24'h000005, 24'h7FFFEF, 24'h7FFFF0, 24'h800000};
+        commit_at.pending = 1'b1;
+        commit_at.evnum = 24'hFFFFF0;
+        foreach (numbers[n]) begin
+          send_pretrigger(numbers[n]);
+          step();
+          idle(2);
+        end
+        drain();
+
+        // The compare is off while no scheduled commit is pending, and on for every number after a
+        // late write
+        commit_at.pending = 1'b0;
+        send_pretrigger(24'hFFFFF8);
         step();
         idle(2);
+        commit_at.pending = 1'b1;
+        commit_at.any = 1'b1;
+        send_pretrigger(24'h123456);
+        step();
+        idle(2);
+        commit_at.any = 1'b0;
+        drain();
       end
-      drain();
 
-      // The compare is off while no scheduled commit is pending, and on for every number after a
-      // late write
+      // Dropped pretriggers are compared as well
+      auto_close = 1'b0;
       commit_at.pending = 1'b0;
-      send_pretrigger(24'hFFFFF8);
-      step();
+      for (int event_number = 0; event_number < int'(DEPTH); event_number++) begin
+        send_pretrigger(EVNUM_W'(900 + event_number));
+        step();
+      end
       idle(2);
       commit_at.pending = 1'b1;
-      commit_at.any = 1'b1;
-      send_pretrigger(24'h123456);
+      commit_at.evnum = 24'd950;
+      send_pretrigger(24'd949, 1'b1);
       step();
+      send_pretrigger(24'd950, 1'b1);
+      step();
+      commit_at.pending = 1'b0;
       idle(2);
-      commit_at.any = 1'b0;
+      auto_close = 1'b1;
       drain();
-    end
 
-    // Dropped pretriggers are compared as well
-    auto_close = 1'b0;
-    commit_at.pending = 1'b0;
-    for (int event_number = 0; event_number < int'(DEPTH); event_number++) begin
-      send_pretrigger(EVNUM_W'(900 + event_number));
+      // Events opened while the swap waits for the unlock take the late bit when processed
+      commit_at.pending = 1'b1;
+      commit_at.overdue = 1'b1;
+      commit_at.evnum = 24'd1000;
+      for (int event_number = 0; event_number < 3; event_number++) begin
+        send_pretrigger(EVNUM_W'(1000 + event_number));
+        step();
+        idle(40);
+      end
+      commit_at = '0;
+      send_pretrigger(24'd1003);
       step();
-    end
-    idle(2);
-    commit_at.pending = 1'b1;
-    commit_at.evnum = 24'd950;
-    send_pretrigger(24'd949, 1'b1);
-    step();
-    send_pretrigger(24'd950, 1'b1);
-    step();
-    commit_at.pending = 1'b0;
-    idle(2);
-    auto_close = 1'b1;
-    drain();
+      idle(4);
+      drain();
 
-    // Events opened while the swap waits for the unlock take the late bit when processed
-    commit_at.pending = 1'b1;
-    commit_at.overdue = 1'b1;
-    commit_at.evnum = 24'd1000;
-    for (int event_number = 0; event_number < 3; event_number++) begin
-      send_pretrigger(EVNUM_W'(1000 + event_number));
+      // A late write flags the processed entries at or after its number, the entry opened in the
+      // cycle of the pulse included. Decisions are held so that the entries wait.
+      ready_chance = 0;
+      late_seen = 0;
+      send_pretrigger(24'h000FFE);
       step();
       idle(40);
-    end
-    commit_at = '0;
-    send_pretrigger(24'd1003);
-    step();
-    idle(4);
-    drain();
-
-    // A late write flags the processed entries at or after its number, the entry opened in the
-    // cycle of the pulse included. Decisions are held so that the entries wait.
-    ready_chance = 0;
-    late_seen = 0;
-    send_pretrigger(24'h000FFE);
-    step();
-    idle(40);
-    send_pretrigger(24'h001001);
-    step();
-    commit_late.valid = 1'b1;
-    commit_late.evnum = 24'h000FFF;
-    idle(1);
-    send_pretrigger(24'h001002);
-    step();
-    idle(4);
-    check(late_seen == 1, $sformatf("late write flagged %0d events", late_seen));
-    ready_chance = 100;
-    drain();
+      send_pretrigger(24'h001001);
+      step();
+      commit_late.valid = 1'b1;
+      commit_late.evnum = 24'h000FFF;
+      idle(1);
+      send_pretrigger(24'h001002);
+      step();
+      idle(4);
+      check(late_seen == 1, $sformatf("late write flagged %0d events", late_seen));
+      ready_chance = 100;
+      drain();
     end
 
     // EXCHANGE
     // Every exchange test starts with the front end and both back-end banks free
     idle(30);
+
     // The input waits for the receiver close of every enabled input side
     xcfg[0].enable = 4'b0011;
     xcfg[1].enable = 4'b0001;
