@@ -528,6 +528,7 @@ module tb_decision;
     expected.tracks = TRACKS_W'(tracks);
     expected.contrib = word;
     expected.summary = request.summary;
+    expected.xstatus = request.xstatus;
     return expected;
   endfunction
 
