@@ -36,6 +36,9 @@ module tt_decision
     input  logic                                                rec_rd_bank_i,
     input  logic        [    CSLOT_W-1:0]                       rec_rd_slot_i,
     output tt_record_t                                          rec_rd_o,
+    // Ceded slots for the formatter, and the ceded tracks of each word for event counter 12
+    output logic        [            1:0][SLOTS-1:0]            slot_ceded_o,
+    output logic        [   TRACKS_W-1:0]                       ceded_o,
     output logic                                                late_o,
     output logic                                                trigger_o,
     output logic                                                xchg_error_o
@@ -43,9 +46,10 @@ module tt_decision
 
   localparam int unsigned CountWidth = $clog2(SLOTS + 1);
   localparam int unsigned CountLatency = 3;  // tt_decision_popcount stages
-  localparam int unsigned Counts = 2 * NUM_CONDITIONS + 2;
+  localparam int unsigned Counts = 2 * NUM_CONDITIONS + 3;
   localparam int unsigned SurvivorCount = 2 * NUM_CONDITIONS;
   localparam int unsigned MissingCount = 2 * NUM_CONDITIONS + 1;
+  localparam int unsigned CededCount = 2 * NUM_CONDITIONS + 2;
 
   typedef logic [CountWidth-1:0] tt_count_t;
 
@@ -108,6 +112,7 @@ module tt_decision
     logic [NUM_CONDITIONS-1:0] pass;
     logic                      positive;
     logic                      negative;
+    logic                      ceded;
   } table_entry_t;
 
   table_entry_t                                            arrive_entry  [PORTS];
@@ -115,6 +120,7 @@ module tt_decision
   logic         [NUM_CONDITIONS-1:0]                       pass_q        [    2] [SLOTS];
   logic                                                    positive_q    [    2] [SLOTS];
   logic                                                    negative_q    [    2] [SLOTS];
+  logic         [               1:0][SLOTS-1:0]            ceded_q;
   logic         [               1:0][SLOTS-1:0]            res_present_q;
   logic         [               1:0][SLOTS-1:0][PORTS-1:0] write_match;
   logic         [               1:0][SLOTS-1:0]            write_en;
@@ -126,6 +132,7 @@ module tt_decision
       arrive_entry[p].pass     = arrive_pass[p];
       arrive_entry[p].positive = arrive_positive[p];
       arrive_entry[p].negative = arrive_negative[p];
+      arrive_entry[p].ceded    = arrive_q[p].ceded;
     end
   end
 
@@ -169,6 +176,7 @@ module tt_decision
           pass_q[b][s]     <= write_entry[b][s].pass;
           positive_q[b][s] <= write_entry[b][s].positive;
           negative_q[b][s] <= write_entry[b][s].negative;
+          ceded_q[b][s]    <= write_entry[b][s].ceded;
         end
       end
     end
@@ -202,10 +210,15 @@ module tt_decision
       .read_record_o (rec_rd_o)
   );
 
+  // The formatter copies only the records of live slots that are not ceded. It reads the bits
+  // after the decision, when every live slot holds its current result.
+  assign slot_ceded_o = ceded_q;
+
   // SURVIVOR COUNTS
   // The counts run every cycle on the bank of the waiting request. A snapshot whose
   // tag shows final and no missing result gives the counts of that event. The bank
-  // select is registered because it fans out to every slot.
+  // select is registered because it fans out to every slot. A ceded survivor is left out of
+  // the conditions and the track count and counted on its own.
   logic                                          sel_bank_q;
   tt_condition_t [NUM_CONDITIONS-1:0]            sel_cond;
   logic          [        Counts-1:0][SLOTS-1:0] count_bits;
@@ -227,8 +240,10 @@ module tt_decision
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
       logic live;
+      logic kept;
       logic current;
       live    = live_i[sel_bank_q][s];
+      kept    = live && !ceded_q[sel_bank_q][s];
       current = res_present_q[sel_bank_q][s] && res_gen_q[sel_bank_q][s] == gen_i[sel_bank_q][s];
       for (int unsigned k = 0; k < NUM_CONDITIONS; k++) begin
         logic charge_ok;
@@ -238,12 +253,13 @@ module tt_decision
           default: charge_ok = 1'b1;
         endcase
         if (sel_cond[k].pair) charge_ok = positive_q[sel_bank_q][s];
-        count_bits[k][s] = live && pass_q[sel_bank_q][s][k] && charge_ok;
+        count_bits[k][s] = kept && pass_q[sel_bank_q][s][k] && charge_ok;
         count_bits[NUM_CONDITIONS+k][s] =
-            live && pass_q[sel_bank_q][s][k] && negative_q[sel_bank_q][s];
+            kept && pass_q[sel_bank_q][s][k] && negative_q[sel_bank_q][s];
       end
-      count_bits[SurvivorCount][s] = live;
+      count_bits[SurvivorCount][s] = kept;
       count_bits[MissingCount][s]  = live && !current;
+      count_bits[CededCount][s]    = live && ceded_q[sel_bank_q][s];
     end
   end
 
@@ -407,6 +423,27 @@ module tt_decision
     word.not_processed = !req2_q.processed;
     word.xchg_error    = xchg_error;
     word.tracks        = 32'(survivors2_q) > 255 ? 8'd255 : 8'(survivors2_q);
+  end
+
+  // CEDED TRACKS
+  tt_count_t ceded1_q;
+  tt_count_t ceded2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      ceded1_q <= dec_req_i.processed ? count[CededCount] : '0;
+    end
+    if (stage1_valid_q) begin
+      ceded2_q <= ceded1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ceded_o <= '0;
+    end else begin
+      ceded_o <= stage2_valid_q ? TRACKS_W'(ceded2_q) : '0;
+    end
   end
 
   // OUTPUTS

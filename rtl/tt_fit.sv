@@ -14,6 +14,9 @@ module tt_fit
     // Segment store reads, data one cycle after the address
     output tt_store_rd_t   [    LAYERS-1:0]               seg_rd_o,
     input  tt_stored_seg_t [     LINKS-1:0]               seg_rd_data_i,
+    // Import store reads of the lower and upper side, data one cycle after the address
+    output tt_import_rd_t     [1:0][LAYERS-1:0]           imp_rd_o,
+    input  tt_stored_import_t [1:0][LAYERS-1:0]           imp_rd_data_i,
     // Table reads, data one cycle after the address
     output logic                                          coef_rd_bank_o,
     output logic           [MAX_LAYERS-1:0]               coef_rd_mask_o,
@@ -33,6 +36,7 @@ module tt_fit
   localparam int unsigned PROD_W = 30;
   localparam int unsigned SUM_W = 34;
   localparam int unsigned PART_W = 25;  // 16-bit by 9-bit signed product
+  localparam logic [1:0] KIND_IMPORT_TRACK = 2'b00;  // record with an imported reference
 
   typedef logic signed [15:0] word_t;
   typedef logic signed [31:0] prod_t;
@@ -61,6 +65,10 @@ module tt_fit
   tt_fit_res_t info_in;
   tt_segid_t ref_segid;
   logic [3:0] hits;
+  logic [3:0] local_hits;
+  logic [3:0] imported_hits;
+  logic lower_import;
+  logic kept;
 
   always_comb begin
     ref_segid = '0;
@@ -69,11 +77,22 @@ module tt_fit
         ref_segid = fit_req_i.cand.segid[tt_ref_layer(BUILD, lane)];
       end
     end
-    hits = '0;
+    hits          = '0;
+    local_hits    = '0;
+    imported_hits = '0;
+    lower_import  = 1'b0;
     for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-      hits += 4'(fit_req_i.cand.mask[layer]);
+      if (fit_req_i.cand.mask[layer]) begin
+        hits += 4'd1;
+        if (fit_req_i.cand.segid[layer].source[1]) imported_hits += 4'd1;
+        else local_hits += 4'd1;
+        if (fit_req_i.cand.segid[layer].source == SOURCE_LOWER) lower_import = 1'b1;
+      end
     end
   end
+
+  // Ownership: on a tie the track goes to the lower sector, whose imports all come from above
+  assign kept = local_hits > imported_hits || (local_hits == imported_hits && !lower_import);
 
   always_comb begin
     info_in                  = '0;
@@ -81,7 +100,8 @@ module tt_fit
     info_in.gen              = fit_req_i.gen;
     info_in.be_bank          = fit_req_i.cand.be_bank;
     info_in.hits             = hits;
-    info_in.record.kind      = KIND_TRACK;
+    info_in.ceded            = !kept;
+    info_in.record.kind      = ref_segid.source[1] ? KIND_IMPORT_TRACK : KIND_TRACK;
     info_in.record.mask      = fit_req_i.cand.mask;
     info_in.record.channel   = fit_req_i.cand.channel;
     info_in.record.lane      = fit_req_i.cand.lane;
@@ -106,27 +126,55 @@ module tt_fit
       tilt_bank_q <= fit_valid_i && be_cfg_bank_i[fit_req_i.cand.be_bank];
     end
   end
-  logic [LAYERS-1:0] half_q;
+
+  // The source of each layer is registered as a one-hot pick of the four words, so the hit
+  // select of stage 1 is an AND-OR from flops.
+  logic [LAYERS-1:0][3:0] pick_q;
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_seg_rd
     assign seg_rd_o[layer].be_bank = fit_req_i.cand.be_bank;
     assign seg_rd_o[layer].index   = fit_req_i.cand.segid[layer].index;
+
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      assign imp_rd_o[side][layer].valid = fit_valid_i && fit_req_i.cand.mask[layer]
+          && fit_req_i.cand.segid[layer].source == (side == 0 ? SOURCE_LOWER : SOURCE_UPPER);
+      assign imp_rd_o[side][layer].be_bank = fit_req_i.cand.be_bank;
+      assign imp_rd_o[side][layer].index = fit_req_i.cand.segid[layer].index[XIDX_W-1:0];
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    info_q[1]  <= info_in;
+    info_q[1] <= info_in;
     for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-      half_q[layer] <= fit_req_i.cand.segid[layer].source[0];
+      pick_q[layer] <= 4'b0001 << fit_req_i.cand.segid[layer].source;
     end
   end
 
   // STAGE 1: HIT SELECT, TILT READ AND COEFFICIENT READ
-  tt_stored_seg_t [LAYERS-1:0] hit;
-  logic signed [Y_W-1:0] y_q[LAYERS];
+  // A local y is sign-extended to the 14 bits of an imported y'.
+  tt_stored_import_t [LAYERS-1:0][3:0] word;
+  tt_stored_import_t [LAYERS-1:0] hit;
+  logic signed [PROJ_Y_W-1:0] y_q[LAYERS];
   logic [PID_W-1:0] pid_q[LAYERS];
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_hit
-    assign hit[layer] = seg_rd_data_i[2*layer+int'(half_q[layer])];
+    for (genvar half = 0; half < 2; half++) begin : g_local
+      assign word[layer][half] = '{
+          y: PROJ_Y_W'($signed(seg_rd_data_i[2*layer+half].y)),
+          padrow: seg_rd_data_i[2*layer+half].padrow,
+          pid: seg_rd_data_i[2*layer+half].pid
+      };
+    end
+    assign word[layer][2] = imp_rd_data_i[0][layer];
+    assign word[layer][3] = imp_rd_data_i[1][layer];
+
+    always_comb begin
+      hit[layer] = '0;
+      for (int unsigned source = 0; source < 4; source++) begin
+        hit[layer] |= word[layer][source] & {$bits(tt_stored_import_t){pick_q[layer][source]}};
+      end
+    end
+
     assign tilt_rd_padrow_o[layer] = hit[layer].padrow;
   end
 

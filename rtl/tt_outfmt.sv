@@ -11,6 +11,7 @@ module tt_outfmt
     input  tt_fmt_req_t                           fmt_i,
     output logic                                  fmt_ready_o,
     input  logic         [        1:0][SLOTS-1:0] live_i,
+    input  logic         [        1:0][SLOTS-1:0] ceded_i,
     output logic                                  rec_rd_bank_o,
     output logic         [CSLOT_W-1:0]            rec_rd_slot_o,
     input  tt_record_t                            rec_rd_i,
@@ -131,6 +132,7 @@ module tt_outfmt
   // SLOT WALK
   // The walk takes one group of slots into a local register while the previous group
   // still drains, so a find-first over a group and one over the group flags fit a cycle.
+  // Ceded survivors are left out of the walk, so they reach neither the merger nor the ring.
   logic [          Groups-1:0][GroupWidth-1:0] pending_q;
   logic [          Groups-1:0]                 group_nonempty;
   logic [GroupSelectWidth-1:0]                 next_group;
@@ -141,10 +143,12 @@ module tt_outfmt
   logic [ GroupIndexWidth-1:0]                 local_first;
   logic [      GroupWidth-1:0]                 local_rest;
   logic                                        walk_start;
+  logic [           SLOTS-1:0]                 kept_slots;
   logic                                        emit;
   logic [         CSLOT_W-1:0]                 emit_slot;
 
   assign walk_start = state_q == StateHeader && current_q.processed;
+  assign kept_slots = live_i[current_q.be_bank] & ~ceded_i[current_q.be_bank];
 
   always_comb begin
     next_group = '0;
@@ -177,7 +181,7 @@ module tt_outfmt
       local_q       <= '0;
       local_group_q <= '0;
     end else if (walk_start) begin
-      pending_q <= (Groups * GroupWidth)'(live_i[current_q.be_bank]);
+      pending_q <= (Groups * GroupWidth)'(kept_slots);
       local_q   <= '0;
     end else if (local_rest == '0 && |group_nonempty) begin
       local_q       <= next_bits;

@@ -285,6 +285,7 @@ package tt_pkg;
     logic [GEN_W-1:0]   gen;
     logic               be_bank;
     logic [3:0]         hits;
+    logic               ceded;  // left to the neighbour by the ownership rule
     tt_record_t         record;
   } tt_fit_res_t;
 

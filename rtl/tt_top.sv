@@ -444,6 +444,9 @@ module tt_top
   logic [PORTS-1:0][LAYERS-1:0][COEF_W-1:0] tilt;
   logic [PORTS-1:0] res_valid;
   tt_fit_res_t [PORTS-1:0] res;
+  /* verilator lint_off UNUSEDSIGNAL */  // import store reads wait for the receivers
+  tt_import_rd_t [PORTS-1:0][1:0][LAYERS-1:0] fit_imp_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   tt_fit_tables #(
       .BUILD    (BUILD),
@@ -476,6 +479,8 @@ module tt_top
         .be_cfg_bank_i   (be_cfg_bank),
         .seg_rd_o        (fit_seg_rd[pipe]),
         .seg_rd_data_i   (fit_seg_rd_data[pipe]),
+        .imp_rd_o        (fit_imp_rd[pipe]),
+        .imp_rd_data_i   ('0),                      // no receivers yet, so no imported hits
         .coef_rd_bank_o  (coef_rd_bank[pipe]),
         .coef_rd_mask_o  (coef_rd_mask[pipe]),
         .coef_i          (coef[pipe]),
@@ -495,6 +500,10 @@ module tt_top
   logic rec_rd_bank;
   logic [CSLOT_W-1:0] rec_rd_slot;
   tt_record_t rec_rd;
+  logic [1:0][SLOTS-1:0] slot_ceded;
+  /* verilator lint_off UNUSEDSIGNAL */  // event counter 12 waits for the receivers
+  logic [TRACKS_W-1:0] ceded;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic late;
   logic trigger;
   logic xchg_error;
@@ -528,6 +537,8 @@ module tt_top
       .rec_rd_bank_i  (rec_rd_bank),
       .rec_rd_slot_i  (rec_rd_slot),
       .rec_rd_o       (rec_rd),
+      .slot_ceded_o   (slot_ceded),
+      .ceded_o        (ceded),
       .late_o         (late),
       .trigger_o      (trigger),
       .xchg_error_o   (xchg_error)
@@ -551,6 +562,7 @@ module tt_top
       .fmt_i            (fmt),
       .fmt_ready_o      (fmt_ready),
       .live_i           (live),
+      .ceded_i          (slot_ceded),
       .rec_rd_bank_o    (rec_rd_bank),
       .rec_rd_slot_o    (rec_rd_slot),
       .rec_rd_i         (rec_rd),

@@ -24,7 +24,8 @@ module tb_decision;
     ScenarioPair,
     ScenarioPrescale,
     ScenarioLate,
-    ScenarioDense
+    ScenarioDense,
+    ScenarioCeded
   } scenario_e;
 
   string       scenario_name;
@@ -44,6 +45,9 @@ module tb_decision;
   int unsigned concurrent_writes = 0;
   int unsigned widest_cycle = 0;
   int unsigned seen_last_port = 0;
+  int unsigned seen_ceded = 0;
+  int unsigned seen_all_ceded = 0;
+  int unsigned seen_imported_reference = 0;
 
   initial begin
     if (!$value$plusargs("scenario=%s", scenario_name)) scenario_name = "mixed";
@@ -57,6 +61,7 @@ module tb_decision;
       "prescale": scenario = ScenarioPrescale;
       "late":     scenario = ScenarioLate;
       "dense":    scenario = ScenarioDense;
+      "ceded":    scenario = ScenarioCeded;
       default:    $fatal(1, "unknown scenario %s", scenario_name);
     endcase
     void'($urandom(seed));
@@ -116,6 +121,8 @@ module tb_decision;
   logic        [QUEUE_DEPTH-1:0]                   late_entries;
   logic        [QUEUE_DEPTH-1:0]                   late_entries_q;
   logic                                            xchg_error;
+  logic        [        1:0][SLOTS-1:0]            slot_ceded;
+  logic        [ TRACKS_W-1:0]                     ceded;
 
   tt_decision #(
       .BUILD(BUILD)
@@ -146,6 +153,8 @@ module tb_decision;
       .rec_rd_bank_i  (rec_rd_bank),
       .rec_rd_slot_i  (rec_rd_slot),
       .rec_rd_o       (rec_rd),
+      .slot_ceded_o   (slot_ceded),
+      .ceded_o        (ceded),
       .late_o         (late),
       .trigger_o      (trigger),
       .xchg_error_o   (xchg_error)
@@ -262,6 +271,7 @@ module tb_decision;
     tt_record_t record;
     record = tt_record_t'({$urandom, $urandom});
     record.kind = KIND_TRACK;
+    if (scenario == ScenarioCeded && $urandom_range(0, 2) == 0) record.kind = 2'b00;
     record.qpt = random_qpt(limit);
     record.pid_sum = $urandom_range(0, 3) == 0 ? 11'($urandom) : 11'($urandom_range(0, 400));
     return record;
@@ -274,6 +284,7 @@ module tb_decision;
   logic                     expected_cfg_bank [$];
   logic        [QIDX_W-1:0] expected_qidx     [$];
   bit                       expected_fault    [$];
+  int unsigned              expected_ceded    [$];
   bit                       word_xchg_error;
   logic                     request_taken;
   int unsigned              accept_cycle;
@@ -358,6 +369,12 @@ module tb_decision;
         expected.late = 32'(latency) > 32'(evcfg[expected_cfg_bank.pop_front()].budget);
         qidx = expected_qidx.pop_front();
         fault = expected_fault.pop_front();
+        if (32'(ceded) != expected_ceded[0]) begin
+          $error("event %0d ceded count %0d, expected %0d", words_seen, ceded, expected_ceded[0]);
+          check_errors++;
+        end
+        if (ceded != 0) seen_ceded++;
+        void'(expected_ceded.pop_front());
         expected.xchg_error = !expected.not_processed
             && (fault || late_entries_q[qidx[$clog2(QUEUE_DEPTH)-1:0]]);
         word_xchg_error = expected.xchg_error;
@@ -386,7 +403,7 @@ module tb_decision;
         if (contrib.raw != contrib.prescaled) seen_raw_unscaled++;
       end
       words_seen++;
-    end else if (rst_n && (dec_done || late || trigger || xchg_error)) begin
+    end else if (rst_n && (dec_done || late || trigger || xchg_error || ceded != 0)) begin
       $error("decision pulse without a contribution word");
       check_errors++;
     end
@@ -411,6 +428,7 @@ module tb_decision;
   // EVENT SEQUENCE
   logic       [1:0][SLOTS-1:0] model_live;
   tt_record_t                  model_record[2][SLOTS];
+  logic       [1:0][SLOTS-1:0] model_ceded;
   logic                        next_bank;
 
   task automatic idle_cycles(int unsigned count);
@@ -439,6 +457,7 @@ module tb_decision;
         res[port].gen = gen[bank][slot];
         res[port].be_bank = bank;
         res[port].hits = 4'($urandom_range(1, 8));
+        res[port].ceded = scenario == ScenarioCeded && $urandom_range(0, 1) == 1;
         res[port].record = random_record(16'd1000);
         concurrent_writes++;
       end
@@ -459,6 +478,12 @@ module tb_decision;
                  model_record[bank][s]);
           errors++;
         end
+        if (slot_ceded[bank][s] !== model_ceded[bank][s]) begin
+          $error("bank %0d slot %0d ceded bit %0b, expected %0b", bank, s, slot_ceded[bank][s],
+                 model_ceded[bank][s]);
+          errors++;
+        end
+        if (rec_rd.kind == 2'b00) seen_imported_reference++;
         checked_records++;
       end
     end
@@ -562,6 +587,7 @@ module tb_decision;
     expected_last_time.push_back(request.last_time);
     expected_cfg_bank.push_back(cfg_bank);
     expected_qidx.push_back(request.qidx);
+    expected_ceded.push_back(0);
     words_before = words_seen;
     present_request(request);
     wait_decision(words_before);
@@ -579,6 +605,10 @@ module tb_decision;
     int unsigned final_delay;
     int unsigned request_delay;
     bit survivor[];
+    bit kept[];
+    bit ceded_slot[];
+    int unsigned ceded_share;
+    int unsigned ceded_total;
     tt_record_t records[];
     int hits[];
     logic [SLOTS-1:0][GEN_W-1:0] old_gen;
@@ -596,6 +626,8 @@ module tb_decision;
     tag.cfg_bank = cfg_bank;
 
     survivor = new[SLOTS];
+    kept = new[SLOTS];
+    ceded_slot = new[SLOTS];
     records = new[SLOTS];
     hits = new[SLOTS];
     case (scenario)
@@ -603,8 +635,20 @@ module tb_decision;
       survivor_target = $urandom_range(0, 2) == 0 ? SLOTS : $urandom_range(200, SLOTS);
       default: survivor_target = $urandom_range(0, 9) == 0 ? 0 : $urandom_range(1, 24);
     endcase
+    // Some events cede none of their survivors and some all of them, and a few have over 300
+    ceded_share = 0;
+    if (scenario == ScenarioCeded) begin
+      case ($urandom_range(0, 7))
+        0: ceded_share = 0;
+        1: ceded_share = 100;
+        default: ceded_share = $urandom_range(10, 90);
+      endcase
+      if ($urandom_range(0, 7) == 0) survivor_target = $urandom_range(300, SLOTS);
+    end
     for (int s = 0; s < SLOTS; s++) begin
       survivor[s] = $urandom_range(0, SLOTS - 1) < survivor_target;
+      ceded_slot[s] = ceded_share != 0 && $urandom_range(0, 99) < ceded_share;
+      kept[s] = survivor[s] && !ceded_slot[s];
       records[s] = random_record(cfg.cond[$urandom_range(0, NUM_CONDITIONS-1)].qpt_limit);
       hits[s] = $urandom_range(1, 8);
       old_gen[s] = GEN_W'($urandom);
@@ -636,6 +680,7 @@ module tb_decision;
         item.res.gen = old_gen[s];
         item.res.be_bank = bank;
         item.res.hits = 4'($urandom_range(1, 8));
+        item.res.ceded = scenario == ScenarioCeded && $urandom_range(0, 1) == 1;
         item.res.record = random_record(16'd2000);
         pending.push_back(item);
       end
@@ -659,6 +704,7 @@ module tb_decision;
         item.res.gen = new_gen[s];
         item.res.be_bank = bank;
         item.res.hits = 4'(hits[s]);
+        item.res.ceded = ceded_slot[s];
         item.res.record = records[s];
         pending.push_back(item);
       end
@@ -669,6 +715,7 @@ module tb_decision;
         item.res.gen = old_gen[s];
         item.res.be_bank = bank;
         item.res.hits = 4'($urandom_range(1, 8));
+        item.res.ceded = scenario == ScenarioCeded && !ceded_slot[s];
         item.res.record = random_record(16'd2000);
         pending.push_back(item);
       end
@@ -684,11 +731,14 @@ module tb_decision;
         request.last_time = now -
             (scenario == ScenarioLate ? 16'($urandom_range(0, 8)) : 16'($urandom_range(0, 30)));
         if ($urandom_range(0, 30) == 0) request.last_time = now - 16'd40000;
-        expected_words.push_back(model_word(request, cfg, survivor, records, hits));
-        expected_fmts.push_back(model_fmt(request, expected_words[$], count_survivors(survivor)));
+        expected_words.push_back(model_word(request, cfg, kept, records, hits));
+        expected_fmts.push_back(model_fmt(request, expected_words[$], count_survivors(kept)));
         expected_last_time.push_back(request.last_time);
         expected_cfg_bank.push_back(cfg_bank);
         expected_qidx.push_back(request.qidx);
+        ceded_total = count_survivors(survivor) - count_survivors(kept);
+        expected_ceded.push_back(request.processed ? ceded_total : 0);
+        if (ceded_total != 0 && ceded_total == count_survivors(survivor)) seen_all_ceded++;
         words_before = words_seen;
         present_request(request);
       end
@@ -700,6 +750,7 @@ module tb_decision;
     for (int s = 0; s < SLOTS; s++) begin
       model_live[bank][s]   = survivor[s];
       model_record[bank][s] = records[s];
+      model_ceded[bank][s]  = ceded_slot[s];
     end
     while (pending.size() != 0) idle_cycles(1);
     check_records(bank);
@@ -734,6 +785,7 @@ module tb_decision;
     late_entries = '0;
     next_bank = 1'b0;
     model_live = '0;
+    model_ceded = '0;
     model_prescale_count = '0;
     #0;
     for (int k = 0; k < NUM_CONDITIONS; k++) begin
@@ -768,6 +820,17 @@ module tb_decision;
              PORTS, seen_last_port);
     $display("%0d results written to idle slots while records were read", concurrent_writes);
     $display("%0d words with xchg_error", seen_xchg_error);
+    $display("%0d words with ceded tracks, %0d with every survivor ceded, %0d imported references",
+             seen_ceded, seen_all_ceded, seen_imported_reference);
+    if (scenario == ScenarioCeded && (seen_ceded == 0 || seen_all_ceded == 0
+        || seen_imported_reference == 0)) begin
+      $error("ceded tracks, fully ceded events or imported references missing");
+      errors++;
+    end
+    if (scenario != ScenarioCeded && seen_ceded != 0) begin
+      $error("ceded tracks without ceded results");
+      errors++;
+    end
     if (seen_xchg_error == 0 || seen_xchg_error == checked_words) begin
       $error("xchg_error took only one value over the run");
       errors++;

@@ -6,6 +6,7 @@ module tb_fit;
   localparam int unsigned LAYERS = BUILD.layers;
   localparam int unsigned LINKS = tt_links(BUILD);
   localparam int unsigned SEGS = BUILD.segs_per_link;
+  localparam int unsigned EDGE_SEGS = tt_edge_segs(BUILD);
   localparam int unsigned PIPES = MAX_CHANNELS;
   localparam int unsigned MASKS = 2 ** LAYERS;
   localparam int unsigned LATENCY = 18;
@@ -13,6 +14,7 @@ module tb_fit;
   localparam int unsigned SeedTables = 32'h7ab1_e5e5;
   localparam int unsigned SeedRandom = 32'h0f17_0001;
   localparam int unsigned SeedExtreme = 32'h0f17_e7e7;
+  localparam int unsigned SeedImports = 32'h0f17_1a9e;
 
   // Reference layers of the lanes at six layers
   localparam int unsigned RefLayer[8] = '{2, 3, 1, 0, 0, 0, 0, 0};
@@ -52,6 +54,8 @@ module tb_fit;
   logic [1:0] be_cfg_bank;
   tt_store_rd_t [PIPES-1:0][LAYERS-1:0] seg_rd;
   tt_stored_seg_t [PIPES-1:0][LINKS-1:0] seg_rd_data;
+  tt_import_rd_t [PIPES-1:0][1:0][LAYERS-1:0] imp_rd;
+  tt_stored_import_t [PIPES-1:0][1:0][LAYERS-1:0] imp_rd_data;
   logic [PIPES-1:0] res_valid;
   tt_fit_res_t [PIPES-1:0] res;
 
@@ -85,6 +89,8 @@ module tb_fit;
         .be_cfg_bank_i   (be_cfg_bank),
         .seg_rd_o        (seg_rd[pipe]),
         .seg_rd_data_i   (seg_rd_data[pipe]),
+        .imp_rd_o        (imp_rd[pipe]),
+        .imp_rd_data_i   (imp_rd_data[pipe]),
         .coef_rd_bank_o  (coef_rd_bank[pipe]),
         .coef_rd_mask_o  (coef_rd_mask[pipe]),
         .coef_i          (coef[pipe]),
@@ -111,6 +117,45 @@ module tb_fit;
       end
     end
   end
+
+  // IMPORT STORE MODEL
+  // One store per side with both banks, entries of y', pad row and PID by import index. A read
+  // marked valid must be exactly one of the request's imported hits on that side. Reads past the
+  // store return a scrambled word without drawing from the random generator, so the requests of
+  // the tests without imports stay as they were.
+  tt_stored_import_t imports[2][2][LAYERS][EDGE_SEGS];  // [bank][side][layer][index]
+  int unsigned import_reads;
+
+  initial
+    forever begin
+      @(posedge clk);
+      for (int pipe = 0; pipe < PIPES; pipe++) begin
+        for (int side = 0; side < 2; side++) begin
+          for (int layer = 0; layer < int'(LAYERS); layer++) begin
+            tt_import_rd_t address;
+            bit expected;
+            address = imp_rd[pipe][side][layer];
+            imp_rd_data[pipe][side][layer] <= int'(address.index) < EDGE_SEGS ?
+                imports[address.be_bank][side][layer][address.index[$clog2(EDGE_SEGS)-1:0]] :
+                tt_stored_import_t'(cycle * 64'h9e37_79b9 + 64'(16 * pipe + 8 * side + layer));
+            expected = rst_n && fit_valid[pipe] && fit_req[pipe].cand.mask[layer]
+                && int'(fit_req[pipe].cand.segid[layer].source) == 2 + side;
+            if (rst_n && address.valid !== expected) begin
+              $error("pipe %0d side %0d layer %0d: import read valid %0b, expected %0b", pipe, side,
+                     layer, address.valid, expected);
+              errors++;
+            end
+            if (expected && (address.be_bank !== fit_req[pipe].cand.be_bank
+                || 32'(address.index) != 32'(fit_req[pipe].cand.segid[layer].index))) begin
+              $error("pipe %0d side %0d layer %0d: import read of bank %0d index %0d", pipe, side,
+                     layer, address.be_bank, address.index);
+              errors++;
+            end
+            if (expected) import_reads++;
+          end
+        end
+      end
+    end
 
   // The model loops run to these variables rather than to constants, which keeps the simulator
   // from unrolling them.
@@ -270,6 +315,15 @@ module tb_fit;
   // Steps that must saturate at both signs in the extreme run. The product terms ab and p cannot
   // leave 16 bits, and t1 saturates only for a = -32768 with b2 = 0, which a directed table covers.
   localparam string SaturatingSteps[5] = '{"a", "b", "t2", "s", "qpt"};
+  localparam string ImportOutcomes[7] = '{
+      "kept without imports",
+      "kept with more local hits",
+      "kept on a tie",
+      "ceded on a tie",
+      "ceded with more imported hits",
+      "lower import reference",
+      "upper import reference"
+  };
   int sat_hi[string];
   int sat_lo[string];
 
@@ -295,22 +349,44 @@ module tb_fit;
   function automatic tt_fit_res_t model_fit(tt_fit_req_t req, logic cfg_bank);
     tt_fit_res_t result;
     longint sum_a, sum_b, a, b, b2, t1, aa, ab, t2, s, p, qpt, pid, yp;
-    int mask, hits;
+    int mask, hits, local_hits, imported_hits;
+    bit lower_import;
     tt_segid_t ref_seg;
-    mask  = int'(req.cand.mask);
-    sum_a = 0;
-    sum_b = 0;
-    pid   = 0;
-    hits  = 0;
+    mask          = int'(req.cand.mask);
+    sum_a         = 0;
+    sum_b         = 0;
+    pid           = 0;
+    hits          = 0;
+    local_hits    = 0;
+    imported_hits = 0;
+    lower_import  = 0;
     for (int layer = 0; layer < int'(LAYERS); layer++) begin
       if (req.cand.mask[layer]) begin
-        tt_stored_seg_t seg;
-        seg = store[req.cand.be_bank][2*layer+int'(req.cand.segid[layer].source[0])][req.cand.segid[layer].index[$clog2(
-            SEGS)-1:0]];
-        yp = wrap14(longint'($signed(seg.y)) + longint'(tilt_m[cfg_bank][layer][seg.padrow]));
+        longint y;
+        int padrow;
+        int source;
+        source = int'(req.cand.segid[layer].source);
+        if (source < 2) begin
+          tt_stored_seg_t seg;
+          seg = store[req.cand.be_bank][2*layer+source][req.cand.segid[layer].index[$clog2(
+              SEGS)-1:0]];
+          y = longint'($signed(seg.y));
+          padrow = int'(seg.padrow);
+          pid += longint'(seg.pid);
+          local_hits++;
+        end else begin
+          tt_stored_import_t entry;
+          entry = imports[req.cand.be_bank][source-2][layer][req.cand.segid[layer].index[$clog2(
+              EDGE_SEGS)-1:0]];
+          y = longint'($signed(entry.y));
+          padrow = int'(entry.padrow);
+          pid += longint'(entry.pid);
+          imported_hits++;
+          if (source == 2) lower_import = 1;
+        end
+        yp = wrap14(y + longint'(tilt_m[cfg_bank][layer][padrow]));
         sum_a += longint'(fit_m[cfg_bank][mask][layer]) * yp;
         sum_b += longint'(fit_m[cfg_bank][mask][8+layer]) * yp;
-        pid += longint'(seg.pid);
         hits++;
       end
     end
@@ -331,7 +407,9 @@ module tb_fit;
     result.gen              = req.gen;
     result.be_bank          = req.cand.be_bank;
     result.hits             = 4'(hits);
-    result.record.kind      = 2'b01;
+    result.ceded            = !(local_hits > imported_hits
+                                || (local_hits == imported_hits && !lower_import));
+    result.record.kind      = ref_seg.source[1] ? 2'b00 : 2'b01;
     result.record.qpt       = 16'(qpt);
     result.record.pid_sum   = 11'(pid);
     result.record.mask      = req.cand.mask;
@@ -352,6 +430,40 @@ module tb_fit;
 
   pending_t pending[PIPES][$];
   int unsigned results;
+
+  // Ownership outcomes issued, by the cases of the rule
+  int outcome[string];
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the tally needs only the sources of the request
+  function automatic void tally_outcome(tt_fit_req_t req);
+    int local_hits;
+    int imported_hits;
+    bit lower_import;
+    string name;
+    tt_segid_t ref_seg;
+    local_hits = 0;
+    imported_hits = 0;
+    lower_import = 0;
+    for (int layer = 0; layer < int'(LAYERS); layer++) begin
+      if (req.cand.mask[layer]) begin
+        if (req.cand.segid[layer].source[1]) imported_hits++;
+        else local_hits++;
+        if (req.cand.segid[layer].source == SOURCE_LOWER) lower_import = 1;
+      end
+    end
+    if (imported_hits == 0) name = "kept without imports";
+    else if (local_hits > imported_hits) name = "kept with more local hits";
+    else if (local_hits == imported_hits && !lower_import) name = "kept on a tie";
+    else if (local_hits == imported_hits) name = "ceded on a tie";
+    else name = "ceded with more imported hits";
+    outcome[name] = outcome.exists(name) ? outcome[name] + 1 : 1;
+    ref_seg = req.cand.segid[RefLayer[req.cand.lane]];
+    if (ref_seg.source[1]) begin
+      name = ref_seg.source[0] ? "upper import reference" : "lower import reference";
+      outcome[name] = outcome.exists(name) ? outcome[name] + 1 : 1;
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   initial
     forever begin
@@ -385,6 +497,7 @@ module tb_fit;
 
   // STIMULUS
   int masks_list[$];
+  int import_share = 0;  // percent of hits taken from the import stores
 
   function automatic tt_fit_req_t draw_request(int mask);
     tt_fit_req_t req;
@@ -400,7 +513,10 @@ module tb_fit;
     end
     req.cand.lane = LANE_W'(lanes[$urandom_range(0, lanes.size()-1)]);
     for (int layer = 0; layer < int'(LAYERS); layer++) begin
-      if (mask[layer]) begin
+      if (mask[layer] && import_share != 0 && $urandom_range(0, 99) < import_share) begin
+        req.cand.segid[layer].source = $urandom_range(0, 1) == 1 ? SOURCE_UPPER : SOURCE_LOWER;
+        req.cand.segid[layer].index = INDEX_W'($urandom_range(0, EDGE_SEGS - 1));
+      end else if (mask[layer]) begin
         req.cand.segid[layer].source = $urandom_range(0, 1) == 1 ? SOURCE_HALF1 : SOURCE_HALF0;
         req.cand.segid[layer].index = INDEX_W'($urandom_range(0, SEGS - 1));
       end
@@ -417,6 +533,27 @@ module tb_fit;
           store[bank][link][index] = tt_stored_seg_t'($urandom);
           if (profile == 2 && $urandom_range(0, 1) == 1) begin
             store[bank][link][index].y = $urandom_range(0, 1) == 1 ? 13'h0fff : 13'h1000;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Profile 2 puts y' at its limits and next to them
+  task automatic fill_imports(int profile);
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int side = 0; side < 2; side++) begin
+        for (int layer = 0; layer < int'(LAYERS); layer++) begin
+          for (int index = 0; index < int'(EDGE_SEGS); index++) begin
+            imports[bank][side][layer][index] = tt_stored_import_t'($urandom);
+            if (profile == 2 && $urandom_range(0, 1) == 1) begin
+              case ($urandom_range(0, 3))
+                0: imports[bank][side][layer][index].y = 14'sh1fff;
+                1: imports[bank][side][layer][index].y = 14'sh2000;
+                2: imports[bank][side][layer][index].y = 14'sh1ffe;
+                default: imports[bank][side][layer][index].y = 14'sh2001;
+              endcase
+            end
           end
         end
       end
@@ -444,6 +581,7 @@ module tb_fit;
           fit_req[pipe] = draw_request(mask);
           item.due = cycle + longint'(LATENCY);
           item.expected = model_fit(fit_req[pipe], be_cfg_bank[fit_req[pipe].cand.be_bank]);
+          tally_outcome(fit_req[pipe]);
           pending[pipe].push_back(item);
           issued++;
         end else begin
@@ -504,6 +642,27 @@ module tb_fit;
     run_fits(count);
   endtask
 
+  // Hits from both import stores beside local ones, so that every case of the ownership rule
+  // and both import kinds of reference occur
+  task automatic test_imports(int seed, int profile, int count);
+    void'($urandom(seed));
+    fill_store(profile);
+    fill_imports(profile);
+    load_shadow(profile);
+    bank_swap_and_copy();
+    load_shadow(profile == 0 ? 1 : profile);
+    import_share = 45;
+    be_cfg_bank = 2'b10;
+    run_fits(count);
+    import_share = 100;
+    be_cfg_bank = 2'b01;
+    run_fits(count / 4);
+    import_share = 20;
+    be_cfg_bank = {active_bank, active_bank};
+    run_fits(count);
+    import_share = 0;
+  endtask
+
   // Every A at -32768 and every B at zero on hits at y = 4095 give a = -32768 and b2 = 0.
   task automatic test_t1_saturation();
     for (int layer = 0; layer < int'(LAYERS); layer++) begin
@@ -533,20 +692,21 @@ module tb_fit;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
-    if (!(test_name inside {"all", "tables", "random", "extreme"})) begin
+    if (!(test_name inside {"all", "tables", "random", "extreme", "imports"})) begin
       $fatal(1, "unknown test %s", test_name);
     end
-    cycle       = 0;
-    errors      = 0;
-    checks      = 0;
-    results     = 0;
-    rst_n       = 1'b0;
-    tbl_req     = '0;
-    active_bank = 1'b0;
-    bank_copy   = 1'b0;
-    fit_valid   = '0;
-    fit_req     = '0;
-    be_cfg_bank = '0;
+    cycle        = 0;
+    errors       = 0;
+    import_reads = 0;
+    checks       = 0;
+    results      = 0;
+    rst_n        = 1'b0;
+    tbl_req      = '0;
+    active_bank  = 1'b0;
+    bank_copy    = 1'b0;
+    fit_valid    = '0;
+    fit_req      = '0;
+    be_cfg_bank  = '0;
     for (int bank = 0; bank < 2; bank++) begin
       for (int layer = 0; layer < max_layer_count; layer++) begin
         for (int padrow = 0; padrow < padrow_count; padrow++) tilt_m[bank][layer][padrow] = 0;
@@ -567,6 +727,18 @@ module tb_fit;
     if (test_name inside {"all", "extreme"}) begin
       test_fits(SeedExtreme, 2, 2000);
       test_t1_saturation();
+    end
+    if (test_name inside {"all", "imports"}) begin
+      test_imports(SeedImports, 0, 1500);
+      test_imports(SeedImports + 1, 2, 1500);
+      foreach (outcome[name]) $display("%s: %0d", name, outcome[name]);
+      $display("%0d import store reads", import_reads);
+      foreach (ImportOutcomes[index]) begin
+        if (!outcome.exists(ImportOutcomes[index])) begin
+          $error("no fit %s", ImportOutcomes[index]);
+          errors++;
+        end
+      end
     end
 
     for (int pipe = 0; pipe < PIPES; pipe++) begin

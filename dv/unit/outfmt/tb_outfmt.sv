@@ -14,7 +14,8 @@ module tb_outfmt;
     ScenarioFlow,
     ScenarioStall,
     ScenarioDense,
-    ScenarioLargest
+    ScenarioLargest,
+    ScenarioCeded
   } scenario_e;
 
   string       scenario_name;
@@ -34,6 +35,7 @@ module tb_outfmt;
       "stall": scenario = ScenarioStall;
       "dense": scenario = ScenarioDense;
       "largest": scenario = ScenarioLargest;
+      "ceded": scenario = ScenarioCeded;
       default: $fatal(1, "unknown scenario %s", scenario_name);
     endcase
     void'($urandom(seed));
@@ -61,6 +63,7 @@ module tb_outfmt;
   tt_fmt_req_t                           fmt;
   logic                                  fmt_ready;
   logic         [        1:0][SLOTS-1:0] live;
+  logic         [        1:0][SLOTS-1:0] ceded;
   logic                                  rec_rd_bank;
   logic         [CSLOT_W-1:0]            rec_rd_slot;
   tt_record_t                            rec_rd;
@@ -85,6 +88,7 @@ module tb_outfmt;
       .fmt_i            (fmt),
       .fmt_ready_o      (fmt_ready),
       .live_i           (live),
+      .ceded_i          (ceded),
       .rec_rd_bank_o    (rec_rd_bank),
       .rec_rd_slot_o    (rec_rd_slot),
       .rec_rd_i         (rec_rd),
@@ -117,6 +121,7 @@ module tb_outfmt;
   logic [1:0] bank_held = '0;
 
   initial live = '0;
+  initial ceded = '0;
 
   always @(posedge clk) begin
     rec_rd <= 32'(rec_rd_slot) < SLOTS ? bank_record[rec_rd_bank][8'(rec_rd_slot)] : '0;
@@ -297,6 +302,7 @@ module tb_outfmt;
   logic                   stage_load;
   logic                   stage_bank;
   logic       [SLOTS-1:0] stage_live;
+  logic       [SLOTS-1:0] stage_ceded = '0;
   tt_record_t             stage_record[SLOTS];
 
   always @(posedge clk) begin
@@ -305,11 +311,13 @@ module tb_outfmt;
       for (int s = 0; s < SLOTS; s++) begin
         bank_record[be_release_bank][s] <= tt_record_t'({$urandom, $urandom});
         live[be_release_bank][s] <= 1'($urandom);
+        if (scenario == ScenarioCeded) ceded[be_release_bank][s] <= 1'($urandom);
       end
     end
     if (stage_load) begin
       bank_held[stage_bank] <= 1'b1;
       live[stage_bank] <= stage_live;
+      ceded[stage_bank] <= stage_ceded;
       for (int s = 0; s < SLOTS; s++) bank_record[stage_bank][s] <= stage_record[s];
     end
   end
@@ -330,14 +338,21 @@ module tb_outfmt;
     tt_record_t record;
     record = tt_record_t'({$urandom, $urandom});
     record.kind = KIND_TRACK;
+    if (scenario == ScenarioCeded && $urandom_range(0, 2) == 0) record.kind = 2'b00;
     return record;
   endfunction
+
+  // Ceded survivors of the ceded scenario: some events cede none, some every survivor
+  int unsigned ceded_seen = 0;
+  int unsigned all_ceded_seen = 0;
 
   task automatic issue_event(bit force_slot);
     tt_event_t ev;
     tt_fmt_req_t request;
     int unsigned tracks;
     int unsigned target;
+    int unsigned ceded_share;
+    int unsigned ceded_tracks;
     logic bank;
 
     request = tt_fmt_req_t'({$urandom, $urandom, $urandom, $urandom});
@@ -354,8 +369,19 @@ module tb_outfmt;
       case (scenario)
         ScenarioDense: target = $urandom_range(0, 3) == 0 ? SLOTS : $urandom_range(60, SLOTS);
         ScenarioLargest: target = MaxTracks;
+        ScenarioCeded: target = $urandom_range(0, 5) == 0 ? $urandom_range(60, SLOTS) :
+            $urandom_range(1, 30);
         default: target = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(1, 30);
       endcase
+      ceded_share = 0;
+      ceded_tracks = 0;
+      if (scenario == ScenarioCeded) begin
+        case ($urandom_range(0, 5))
+          0: ceded_share = 0;
+          1: ceded_share = 100;
+          default: ceded_share = $urandom_range(10, 90);
+        endcase
+      end
       for (int s = 0; s < SLOTS; s++) begin
         if (scenario == ScenarioLargest) begin
           stage_live[s] = s < target;
@@ -363,11 +389,15 @@ module tb_outfmt;
           stage_live[s] = $urandom_range(0, SLOTS - 1) < target;
         end
         stage_record[s] = random_record();
-        if (stage_live[s]) begin
+        if (scenario == ScenarioCeded) stage_ceded[s] = $urandom_range(0, 99) < ceded_share;
+        if (stage_live[s] && stage_ceded[s]) ceded_tracks++;
+        if (stage_live[s] && !stage_ceded[s]) begin
           ev.records.push_back(stage_record[s]);
           tracks++;
         end
       end
+      if (ceded_tracks != 0) ceded_seen++;
+      if (ceded_tracks != 0 && tracks == 0) all_ceded_seen++;
       stage_bank = bank;
       stage_load = 1'b1;
       @(posedge clk);
@@ -469,7 +499,7 @@ module tb_outfmt;
         end
       end
       default: begin
-        stall_mode = scenario == ScenarioDense ? 1 : 0;
+        stall_mode = scenario inside {ScenarioDense, ScenarioCeded} ? 1 : 0;
         while (issued < event_total) begin
           issue_event(1'b0);
           // Largest packets follow each other without a gap
@@ -495,6 +525,14 @@ module tb_outfmt;
     if ((scenario == ScenarioFlow || scenario == ScenarioLargest) && drop_pulses != 0) begin
       $error("%0d packets dropped with the merger always ready", drop_pulses);
       errors++;
+    end
+    if (scenario == ScenarioCeded) begin
+      $display("%0d events with ceded tracks, %0d with every survivor ceded", ceded_seen,
+               all_ceded_seen);
+      if (ceded_seen == 0 || all_ceded_seen == 0) begin
+        $error("ceded tracks or fully ceded events missing");
+        errors++;
+      end
     end
     if (ring_event != issued && next_slotted(ring_event) != issued) begin
       $error("track ring stopped at event %0d of %0d", ring_event, issued);
