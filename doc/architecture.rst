@@ -483,8 +483,8 @@ stage. Only the squares and the slope correction product stay whole. This gives 
 =====  =====================================================================================
 stage  work
 =====  =====================================================================================
-0      segment store read
-1      hit select, tilt and coefficient reads
+0      segment and import store reads, hit counts of the ownership rule
+1      hit select from four words, tilt and coefficient reads
 2      tilt correction (one copy for ``A``, one for ``B``), PID sum, coefficient registers
 3      half products of ``A`` and ``B`` with the corrected positions
 4      products
@@ -564,6 +564,8 @@ signal                     from, to                   contract
 ``xin_close``              xchg_in to seq             once per awaited event and side, with the status, when the close of every lane has left the lane's datapath, eight cycles after the closing beat or timeout cycle
 ``import_idle``            zsel to seq                the layer's import queue is empty
 ``imp_rd``                 fit to xchg_in             ``P`` read ports per side, data one cycle after the address
+``slot_ceded``             decision to outfmt         the ceded bit of the current result of every slot and bank, read by the formatter when it starts an event's walk
+``ceded``                  decision to cfg            in the cycle of the contribution word, the live ceded slots of the event, for event counter 12
 ``commit_at``              cfg to seq                 the scheduled event number, its pending bit, the bit that makes the next pretrigger due after a late write, and the overdue bit while the swap waits for the unlock
 ``commit_due``             seq to cfg                 a pretrigger sampled in this cycle is at or after the scheduled number
 ``last_evnum``             seq to cfg                 the number of the last sampled pretrigger and its valid bit, with the pretrigger of the current cycle
@@ -776,10 +778,23 @@ fit's hit read takes the source of each layer, reads the link store for sources 
 import store of the side for 2 and 3, and selects one of four words per layer.
 
 The fit pipeline counts the local and imported hits of the request in stage 0 and carries the
-kept bit of the ownership rule in its result. The decision counts the live and kept slots for the
-conditions and the track count, and the live and ceded slots for the ceded-track counter after
-``final``. The formatter copies the kept records only. The survivor rule of the remover is
-unchanged, so a ceded survivor removes what it shares with as before.
+outcome of the ownership rule in its result. The result holds it as a ceded bit, so a result with
+the bit clear is kept, which is every result of a block without imports. Stage 0 registers the
+source of each layer as a one-hot pick of the four words, and stage 1 selects the hit with an
+AND-OR from these flops, so the tilt read address sees one gate level more than with two words.
+A local y is sign-extended to the 14 bits of ``y'``. An import read is marked valid only for a hit
+layer whose source is that side. The record takes kind ``2'b00`` in stage 0 when its reference is
+an import. The latency stays at 18 cycles.
+
+The decision keeps the ceded bit of each slot beside the condition bits of its result. It counts
+the live slots that are not ceded for the conditions and the track count, and the live ceded slots
+as a third count after ``final``, which leaves as ``ceded`` with the contribution word. The
+formatter walks the live slots whose ``slot_ceded`` bit is clear, so the track count of the
+header, the records sent to the merger and those written to the track ring agree. The survivor
+rule of the remover is unchanged, so a ceded survivor removes what it shares with as before.
+
+Until the receivers are placed in the top, the fit's import read data are tied to zero and
+``ceded`` reaches no counter, so event counter 12 reads zero.
 
 Rank position
 ~~~~~~~~~~~~~

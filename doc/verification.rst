@@ -674,6 +674,47 @@ decision_*                ``xchg_error`` from ``xchg_fault`` and from the late b
 The 32-bit wrap of the exchange counters is not reached in simulation, which would take 2^32
 increments.
 
+Tracking with imports
+~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbenches of ``tt_fit``, ``tt_decision`` and ``tt_outfmt`` test the back end with
+imports before the receivers are in the top. Their expected values come from the subsections
+"Tracking with imports" and "Event outputs" of section "Segment exchange" of the specification,
+through each testbench's own model.
+
+The fit testbench models the import store of each side with both banks, an entry of ``y'``, pad
+row and PID per layer and index, and answers every read one cycle after the address, as its link
+store model does. Its fit model takes ``y'`` as ``y_i`` of an imported hit, wraps ``yp_i`` to 14
+bits and adds the PID. It expects kind ``2'b00`` for an imported reference, with the low bit of the
+source in bit 21 and the import index in ``ref_index``, and the ceded bit of the result from the
+ownership rule. It also checks that an import read is marked valid for exactly the hit layers of
+its side, with the request's bank and index. Without imported hits the requests, and the results
+expected of them, are those of the released testbench.
+
+The decision and formatter testbenches give the ceded bit of each result or slot directly, because
+the rule itself is the fit's. A ceded survivor must be left out of the condition counts, the
+``tracks`` field, the formatter's track count, the merger packet and the track ring, and the
+decision's ``ceded`` pulse in the cycle of the word must give the event's live ceded slots.
+
+====================================  ==========================================================================
+test                                  what it does
+====================================  ==========================================================================
+fit_imports                           6,750 requests with 45, 100 and 20 percent imported hits, on moderate and
+                                      full-range tables, with ``y'`` at and next to -8192 and 8191 in the second
+                                      half. It fails unless it issues a track without imports, one with more
+                                      local hits, a tie with upper imports only (kept), a tie with a lower
+                                      import (ceded), one with more imported hits, and references from both sides
+decision_ceded, decision_ceded_chalk  events that cede none, all or 10 to 90 percent of their survivors, some
+                                      with over 300 survivors, records of both kinds, and ceded results on stale
+                                      generations and idle slots. Every word, formatter request, ceded pulse,
+                                      record and the ceded bit of every live slot is checked
+outfmt_ceded                          ceded bits on live and idle slots, events that cede none or all of their
+                                      survivors, records of both kinds and a merger that stalls at random
+====================================  ==========================================================================
+
+The existing tests of the three testbenches give no result a ceded bit and draw their stimulus as
+before, so they also check that a block without imports keeps every track.
+
 Choices where the specification is open
 ---------------------------------------
 
@@ -962,3 +1003,33 @@ simulator, which is how the race came to light.
 The tests listed in the cover point table were found to hit their bins in runs of the same tests
 in the second simulator, with a copy of the testbench that reported each bin at the end of the run.
 The Verilator coverage database with these covergroups had not been produced at that time.
+
+Tracking with imports in the back end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the change, the six ``decision_*`` tests failed on the first formatter request of their run,
+because the testbench did not expect the exchange status that the decision passes on with each
+formatter request. The testbench now expects it, and they pass.
+
+After the fit took imported hits and the decision and the formatter took the ceded bit, we ran
+these with ``python3 dv/run_tests.py -j 2`` and a filter, and ``make lint`` and ``make elab``:
+
+==========================================  ============  ==================================================
+run                                         result        notes
+==========================================  ============  ==================================================
+``^(fit|decision|outfmt)``                  18 of 18      the existing tests and the four new ones
+``make lint``, ``make elab``                clean         the six lint builds, and the top at the default
+                                                          build
+top_smoke, top_random_bp,                   4 of 4        ``dv/tb`` only, where no event has imports
+top_case_physics_noise200,
+top_case_physics_accuracy
+==========================================  ============  ==================================================
+
+``fit_imports`` issued 1,353 tracks without imports, 2,580 with more local hits, 276 ties kept,
+821 ties ceded and 1,720 tracks with more imported hits, and 1,299 and 1,358 references from the
+lower and upper import stores. A copy of the fit that kept a tie with a lower import instead of one
+with upper imports only failed the test at its first such result. The equivalence job of mutant
+m09 proved again with the formatter's new input in its port wrapper.
+
+The other builds, the rest of the suite, coverage and synthesis were not run for this change. The
+top does not connect the import stores yet, so imported hits are tested in the unit testbenches only.
