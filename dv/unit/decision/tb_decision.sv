@@ -284,7 +284,6 @@ module tb_decision;
   logic                     expected_cfg_bank [$];
   logic        [QIDX_W-1:0] expected_qidx     [$];
   bit                       expected_fault    [$];
-  int unsigned              expected_ceded    [$];
   bit                       word_xchg_error;
   logic                     request_taken;
   int unsigned              accept_cycle;
@@ -369,12 +368,6 @@ module tb_decision;
         expected.late = 32'(latency) > 32'(evcfg[expected_cfg_bank.pop_front()].budget);
         qidx = expected_qidx.pop_front();
         fault = expected_fault.pop_front();
-        if (32'(ceded) != expected_ceded[0]) begin
-          $error("event %0d ceded count %0d, expected %0d", words_seen, ceded, expected_ceded[0]);
-          check_errors++;
-        end
-        if (ceded != 0) seen_ceded++;
-        void'(expected_ceded.pop_front());
         expected.xchg_error = !expected.not_processed
             && (fault || late_entries_q[qidx[$clog2(QUEUE_DEPTH)-1:0]]);
         word_xchg_error = expected.xchg_error;
@@ -403,7 +396,7 @@ module tb_decision;
         if (contrib.raw != contrib.prescaled) seen_raw_unscaled++;
       end
       words_seen++;
-    end else if (rst_n && (dec_done || late || trigger || xchg_error || ceded != 0)) begin
+    end else if (rst_n && (dec_done || late || trigger || xchg_error)) begin
       $error("decision pulse without a contribution word");
       check_errors++;
     end
@@ -422,6 +415,27 @@ module tb_decision;
         end
       end
       fmts_seen++;
+    end
+  end
+
+  // The ceded count leaves with the word and is zero in every other cycle
+  int unsigned expected_ceded[$];
+  int unsigned ceded_words = 0;
+  int unsigned ceded_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && contrib_valid) begin
+      if (expected_ceded.size() == 0 || 32'(ceded) != expected_ceded[0]) begin
+        $error("word %0d ceded count %0d, expected %0d", ceded_words, ceded,
+               expected_ceded.size() == 0 ? 0 : expected_ceded[0]);
+        ceded_errors++;
+      end
+      if (ceded != 0) seen_ceded++;
+      if (expected_ceded.size() != 0) void'(expected_ceded.pop_front());
+      ceded_words++;
+    end else if (rst_n && ceded != 0) begin
+      $error("ceded count %0d without a contribution word", ceded);
+      ceded_errors++;
     end
   end
 
@@ -835,7 +849,7 @@ module tb_decision;
       $error("xchg_error took only one value over the run");
       errors++;
     end
-    errors += check_errors;
+    errors += check_errors + ceded_errors;
     if (errors != 0 || checked_words != event_total) $fatal(1, "decision test failed");
     $display("TEST PASSED");
     $finish;
