@@ -533,8 +533,9 @@ receives and checks the lanes of both neighbours as section "Receiving" describe
 each side sets ``xchg_error`` and is carried in the DAQ trailer (section "Event outputs"), and the
 scheduled commit works as specified.
 
-Imports are received, checked and counted, but they are not yet inserted into the streams or
-tracked. The source field of the track record and the ownership rule are not built either, so the
+Imports are received, checked, counted and stored, but they are not yet inserted into the
+streams, so no candidate holds one. The fit takes imported hits and the ownership rule and the
+source field of the track record are built, but without imports every track is kept and the
 ceded-track counter reads zero. ``VERSION`` reads 1.0.0 until these parts are built. The sections
 above describe the block apart from these additions.
 

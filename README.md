@@ -67,15 +67,17 @@ target that measured it. The known issues list what is not met or not yet run.
   setup phase, so every transfer has one wait state or more (three for table entries), as
   `doc/interface.rst` ("Access timing") gives.
 
-The segment exchange with the neighbour sectors, the first item of the later work, is in progress
-and not part of the block's ports yet. Its specification, design review, Murphi models, reference
-model and three-sector generator are in place, and its collector (`tt_xchg_out`) and receiver
-(`tt_xchg_in`) are built, synthesized, laid out and tested as units, and the receiver's event
-matching and close bound are proved. The register file and the sequencer carry the exchange
-registers and counters and the scheduled commit (`COMMIT_AT`), and a late scheduled commit sets
-`xchg_error` in the contribution word. The link inputs have their edge path to the collectors,
-which the top holds at zero for now. The top does not instantiate the collector and the receiver
-(see Known issues), and `VERSION` reads 1.0.0 until the whole exchange is in.
+The segment exchange with the neighbour sectors, the first item of the later work, is in progress.
+The block has the exchange ports (`xout_lo`, `xout_hi`, `xin_lo`, `xin_hi`, one lane per layer).
+It sends the words of its edge bands to both neighbours and leaves the words it does not forward
+out of its own tracking. It receives and checks both neighbours' lanes, matches their exchange
+events by event number, transforms and stores the imports and counts every error. The input of an
+event closes only after the enabled receivers, each side's status sets `xchg_error` and is carried
+in the DAQ trailer, and `COMMIT_AT` schedules a commit by event number. The fit reads imported hits
+from the receivers' stores, and the decision and the formatter apply the ownership rule. The
+z-channel sorters do not take the imports yet, so no candidate holds one and the block still tracks
+with its own segments only (see Known issues). `VERSION` reads 1.0.0 until the whole exchange is
+in.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the review
 of the plan `doc/design_review.rst`, the lifecycle models `doc/lifecycle_model.rst` and the test
