@@ -86,17 +86,17 @@ point                        arm    reason
 ===========================  =====  ===========================================================
 ``tt_cfg.sv:410``            case   unreachable, the decode answers field 3 of a condition with
                                     an error, so no banked write carries it
-``tt_meb.sv:247``            case   unreachable, three of the eight slot state codes are never
+``tt_meb.sv:248``            case   unreachable, three of the eight slot state codes are never
                                     loaded
-``tt_meb.sv:699``            case   unreachable, the eighth readout state code is never loaded
-``tt_outfmt.sv:120``         case   unreachable, three of the eight formatter state codes are
+``tt_meb.sv:703``            case   unreachable, the eighth readout state code is never loaded
+``tt_outfmt.sv:121``         case   unreachable, three of the eight formatter state codes are
                                     never loaded
 ``tt_zsel.sv:153``           if     unreachable, the two links of a layer store at most
                                     ``2 * SEGS_PER_LINK`` segments, which is ``DEPTH``, and the
                                     assertion on ``total`` checks it
-``tt_fit.sv:42``             if     ``sat16`` saturating high, taken by ``fit_extreme`` but not
+``tt_fit.sv:46``             if     ``sat16`` saturating high, taken by ``fit_extreme`` but not
                                     counted by the simulator
-``tt_fit.sv:43``             if     ``sat16`` saturating low, taken by ``fit_extreme`` but not
+``tt_fit.sv:47``             if     ``sat16`` saturating low, taken by ``fit_extreme`` but not
                                     counted by the simulator
 ``tt_dedup_alloc.sv:211``    else   unreachable, the prefix sums cover every request because the
                                     pool holds ``LINKS * SEGS_PER_LINK / 4 + 7P`` slots, and the
