@@ -593,6 +593,8 @@ package tt_model_pkg;
     bit processed;
     bit slotted;
     bit late_commit;  // took the old bank of a late scheduled commit, or a late write flagged it
+    bit left_out[MAX_LINKS][int];  // edge words that an enabled output left out, by segment index
+    bit [6:0] xchg_status[2];  // exchange status of the lower and upper side
     tt_config cfg;
   endclass
 
@@ -805,7 +807,7 @@ package tt_model_pkg;
       h[63:62] = 2'b01;
       h[9:0] = 10'(r.survivors);
       r.daq_prefix.push_back(h);
-      r.daq_trailer = {2'b11, 14'd0, closes};
+      r.daq_trailer = {2'b11, ev.xchg_status[1], ev.xchg_status[0], closes};
     endfunction
 
     function tt_event_result run(tt_event_input ev);
@@ -850,7 +852,7 @@ package tt_model_pkg;
         for (int j = 0; j < links; j++)
         foreach (seg[j][n]) begin
           tt_entry_t e;
-          if (!usable[j][n]) continue;
+          if (!usable[j][n] || ev.left_out[j].exists(n)) continue;
           project(cfg, j, n, seg[j][n], e);
           for (int c = 0; c < CHANNELS; c++) begin
             bit [3:0] z = cfg.zsel(e.layer, e.padrow, c);
@@ -991,9 +993,8 @@ package tt_model_pkg;
       r.contrib[51] = timeout;
       r.contrib[52] = !ev.slotted;
       r.contrib[53] = !ev.processed;
-      // The late-commit rules are the only source of xchg_error until the exchange lanes are in the
-      // top level. Their receive and send errors are to be ORed in here.
-      r.contrib[CONTRIB_XCHG_ERROR] = ev.processed && ev.late_commit;
+      r.contrib[CONTRIB_XCHG_ERROR] = ev.processed && (ev.late_commit || |ev.xchg_status[0] ||
+                                                       |ev.xchg_status[1]);
       r.contrib[63:56] = r.survivors > 255 ? 8'd255 : 8'(r.survivors);
 
       // Merger header
