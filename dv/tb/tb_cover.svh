@@ -73,7 +73,43 @@ covergroup commit_cg with function sample (bit marker, int pretrigger_offset);
   }
 endgroup
 
+// Close of an awaited event on one receiver lane, as the exchange model gives it
+covergroup xchg_close_cg with function sample (tt_xchg_close_t status);
+  option.per_instance = 1;
+  clean: coverpoint status == '0 {bins seen = {1};}
+  parity: coverpoint status.parity {bins seen = {1};}
+  framing: coverpoint status.framing {bins seen = {1};}
+  count: coverpoint status.count {bins seen = {1};}
+  capacity: coverpoint status.capacity {bins seen = {1};}
+  missing: coverpoint status.missing {bins seen = {1};}
+  timeout: coverpoint status.timeout {bins seen = {1};}
+  not_processed: coverpoint status.not_processed {bins seen = {1};}
+  disabled: coverpoint status.disabled {bins seen = {1};}
+  truncated: coverpoint status.truncated {bins seen = {1};}
+  deadline: coverpoint status.deadline {bins seen = {1};}
+  mismatch: coverpoint status.mismatch {bins seen = {1};}
+endgroup
+
+// Output of one side for an event, from the exchange model
+covergroup xchg_send_cg with function sample (bit truncated, bit deadline);
+  option.per_instance = 1;
+  truncation: coverpoint truncated {bins seen = {1};}
+  deadline_close: coverpoint deadline {bins seen = {1};}
+endgroup
+
+// Landing of a scheduled commit that was not cancelled, from the lock model
+covergroup schedule_cg with function sample (bit late);
+  option.per_instance = 1;
+  landing: coverpoint late {
+    bins on_time = {0};
+    bins late = {1};
+  }
+endgroup
+
 corner_cg corner_cover = new();
+xchg_close_cg xchg_close_cover = new();
+xchg_send_cg xchg_send_cover = new();
+schedule_cg schedule_cover = new();
 saturation_cg saturation_cover = new();
 contrib_cg contrib_cover = new();
 daq_cg daq_cover = new();
@@ -139,4 +175,12 @@ function automatic void sample_commit();
     commit_cover.sample(marker, pretrigger ? 0 : NO_PRETRIGGER);
     last_commit_access = cycle;
   end else if (pretrigger && cycle == last_commit_access + 1) commit_cover.sample(0, 1);
+endfunction
+
+// Every scheduled commit that swapped, once at the end of the run
+function automatic void sample_schedules();
+  lock_late.schedule(cycle);
+  foreach (lock_late.requests[k])
+    if (lock_late.scheduled[k] && !lock_late.cancelled[k] && lock_late.swap_at[k] < LOCK_NEVER)
+      schedule_cover.sample(lock_late.late_write[k] || lock_late.late_lock[k]);
 endfunction

@@ -5,11 +5,13 @@ module tb_top #(
 );
 
   import tt_model_pkg::*;
+  import tt_xchg_model_pkg::*;
   import tt_tb_pkg::*;
 
   localparam int LINKS = 2 * LAYERS;
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int GUARD = 4;  // cycles kept clear of a link timer expiry
+  localparam int XCHG_BAND = 900;  // width of the edge bands of the exchange tests, in y steps
   localparam int MAX_ERRORS = 25;
   // Cycles between an event's end at the ports and the release of its bank that the lock bound
   // allows. It covers the link pipeline before a close, the release in event order and the copy.
@@ -50,15 +52,15 @@ module tb_top #(
   logic [     31:0]       prdata;
   logic                   pready;
   logic                   pslverr;
-  // Exchange lanes, [0] lower and [1] upper neighbour; inputs idle unless a test drives them
+  // Exchange lanes, [0] lower and [1] upper neighbour, inputs driven by the neighbour models
   logic [1:0][LAYERS-1:0]       xout_valid;
   logic [1:0][LAYERS-1:0][31:0] xout_data;
   logic [1:0][LAYERS-1:0]       xout_half;
   logic [1:0][LAYERS-1:0]       xout_parity;
-  logic [1:0][LAYERS-1:0]       xin_valid = '0;
-  logic [1:0][LAYERS-1:0][31:0] xin_data = '0;
-  logic [1:0][LAYERS-1:0]       xin_half = '0;
-  logic [1:0][LAYERS-1:0]       xin_parity = '0;
+  logic [1:0][LAYERS-1:0]       xin_valid;
+  logic [1:0][LAYERS-1:0][31:0] xin_data;
+  logic [1:0][LAYERS-1:0]       xin_half;
+  logic [1:0][LAYERS-1:0]       xin_parity;
 
   // The gate-level netlist is synthesized for one build and takes no parameters.
 `ifdef TT_GATE_LEVEL
@@ -240,6 +242,27 @@ module tb_top #(
   tt_tb_event lock_events[$];
   int lock_open[$];
 
+  // exchange lanes, by side and layer
+  bit xchg_checks;  // lanes and exchange counters checked against the exchange model
+  bit neighbour_on[2];
+  tt_lane_beat_t xin_queue[2][MAX_LAYERS][$];  // beats the neighbour models still have to send
+  longint xin_last_planned[2][MAX_LAYERS];
+  tt_lane_beat_t xin_seen[2][MAX_LAYERS][$];  // beats at the inputs not yet stepped in the model
+  longint xin_stepped;  // last cycle the receiver lanes of the model have taken
+  tt_xchg_lane xlanes[2][MAX_LAYERS];
+  tt_xchg_close_t xlane_status[2][MAX_LAYERS][int];  // by event index
+  tt_lane_beat_t xout_seen[2][MAX_LAYERS][$];
+  tt_xchg_beat_t xout_expected[2][MAX_LAYERS][$];
+  int xout_expected_event[2][MAX_LAYERS][$];
+  longint xout_marker_cycle[2][MAX_LAYERS][int];
+  int xout_extra[2][MAX_LAYERS];  // cycles that earlier exchange events on the lane may add
+  longint xout_header_cycle[2][MAX_LAYERS];
+  longint xout_previous_marker[2][MAX_LAYERS];
+  tt_xchg_output xout_model[2][int];
+  int unsigned xsend_counts[2][3];  // exchange counters 11 to 13
+  int max_ring_latency;
+  int ring_latency_checked;
+
   `include "tb_cover.svh"
 
   // REPORTING
@@ -402,7 +425,9 @@ module tb_top #(
       input_data.words[j] = ev.words[j];
       input_data.parity[j] = ev.parity[j];
       input_data.timer_close[j] = ev.timer_close[j];
+      input_data.left_out[j] = ev.left_out[j];
     end
+    input_data.xchg_status = ev.xstatus;
     return input_data;
   endfunction
 
@@ -479,7 +504,10 @@ module tb_top #(
         if (ev.timer_close[j]) near_timer = 1;
       end
     end
+    ev.ring_last = last_input;
+    if (xchg_checks) exchange_result(ev, cfg, word, input_data, last_input, near_timer);
     ev.result = model.run(input_data);
+    if (xchg_checks) ring_latency(ev, cfg);
     if (ev.result.candidates > max_candidates) max_candidates = ev.result.candidates;
     contrib_cover.sample(word);
     if (!word[53]) sample_corners(ev, cfg);
@@ -704,7 +732,332 @@ module tb_top #(
     lock_late.clear();
     lock_events.delete();
     lock_open.delete();
+    reset_exchange();
   endfunction
+
+  // SEGMENT EXCHANGE
+  function automatic tt_xchg_config xchg_view(tt_config cfg);
+    tt_xchg_config view = new(LAYERS);
+    view.regs = cfg.regs;
+    return view;
+  endfunction
+
+  function automatic string side_name(int side);
+    return side == SIDE_LOWER ? "lower" : "upper";
+  endfunction
+
+  // The lanes restart with the block. The neighbour models keep sending.
+  function automatic void reset_exchange();
+    tt_xchg_config fresh = new(LAYERS);
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 0; i < LAYERS; i++) begin
+        xlanes[s][i] = new(fresh, s, i);
+        xin_seen[s][i].delete();
+        xout_seen[s][i].delete();
+        xout_expected[s][i].delete();
+        xout_expected_event[s][i].delete();
+        xout_marker_cycle[s][i].delete();
+        xout_extra[s][i] = 0;
+        xout_header_cycle[s][i] = -1;
+        xout_previous_marker[s][i] = -1;
+      end
+      foreach (xsend_counts[s][n]) xsend_counts[s][n] = 0;
+    end
+    xin_stepped = -1;
+  endfunction
+
+  // NEIGHBOUR MODELS
+  // An import is placed on pad row 15, which joins no z-channel, so it can never meet a local
+  // segment in a stream, with or without tracking with imports.
+  function automatic logic [31:0] import_word(int side);
+    int y = side == SIDE_LOWER ? int'(urange(0, 4095)) : -int'(urange(1, 4095));
+    logic [31:0] word = make_segment(int'(urange(0, 255)), 15, int'(urange(0, 127)) - 64, y);
+    word[12] = 1'b0;
+    return word;
+  endfunction
+
+  function automatic tt_lane_beat_t lane_beat(logic [31:0] data, logic half, longint offset,
+                                              bit bad_parity = 0);
+    tt_lane_beat_t beat;
+    beat.data = data;
+    beat.half = half;
+    beat.parity = beat_parity(data, half) ^ bad_parity;
+    beat.cycle = offset;
+    return beat;
+  endfunction
+
+  // One exchange event per lane of a side, as a neighbour whose links send their last word
+  // neighbour_last cycles after the pretrigger. Every beat keeps to the forwarding bound of the
+  // word it stands for, and the header leaves within three cycles of the pretrigger.
+  function automatic void clean_exchange(tt_tb_event ev, int side, int cfg_id, int count = -1);
+    int fwd = forward_bound(LAYERS);
+    ev.xplanned[side] = 1;
+    ev.neighbour_last[side] = int'(urange(16, 60));
+    for (int i = 0; i < LAYERS; i++) begin
+      int words = count >= 0 ? count : int'(urange(0, edge_segs(LAYERS)));
+      int delay = int'(urange(1, fwd));
+      bit used[int];
+      int port[$];
+      ev.xplan[side][i].delete();
+      ev.xplan[side][i].push_back(lane_beat(header_word(ev.evnum), 0, urange(0, 3)));
+      while (port.size() < words && port.size() < ev.neighbour_last[side] - 5) begin
+        int at = int'(urange(4, ev.neighbour_last[side] - 1));
+        if (used.exists(at)) continue;
+        used[at] = 1;
+        port.push_back(at);
+      end
+      port.sort();
+      foreach (port[k])
+        ev.xplan[side][i].push_back(lane_beat(import_word(side), 1'(urange(0, 1)), port[k] + delay));
+      ev.xplan[side][i].push_back(lane_beat(marker_word(port.size(), 0, 0, 0, 0, cfg_id), 0,
+                                            ev.neighbour_last[side] + urange(delay, fwd)));
+    end
+  endfunction
+
+  // Lanes carry exchange events in event order, so a beat planned before the end of the previous
+  // exchange event on its lane waits for it.
+  function automatic void plan_neighbours(tt_tb_event ev, longint pre);
+    for (int s = 0; s < 2; s++) begin
+      if (!neighbour_on[s]) continue;
+      if (!ev.xplanned[s]) clean_exchange(ev, s, commits[commits.size()-1].cfg.cfg_id());
+      for (int i = 0; i < LAYERS; i++)
+        foreach (ev.xplan[s][i][n]) begin
+          tt_lane_beat_t beat = ev.xplan[s][i][n];
+          beat.cycle += pre;
+          if (beat.cycle <= xin_last_planned[s][i]) begin
+            beat.cycle = xin_last_planned[s][i] + 1;
+            ev.xdelayed = 1;
+          end
+          xin_last_planned[s][i] = beat.cycle;
+          xin_queue[s][i].push_back(beat);
+        end
+    end
+  endfunction
+
+  // Driven a little after the falling edge, so a beat planned for the cycle of the pretrigger that
+  // the same edge drives is already in the queue.
+  always @(negedge clk_i) begin
+    #0.25;
+    for (int s = 0; s < 2; s++)
+      for (int i = 0; i < LAYERS; i++) begin
+        xin_valid[s][i]  = 1'b0;
+        xin_data[s][i]   = $urandom;
+        xin_half[s][i]   = 1'($urandom);
+        xin_parity[s][i] = 1'($urandom);
+        if (xin_queue[s][i].size() > 0 && xin_queue[s][i][0].cycle <= cycle) begin
+          automatic tt_lane_beat_t beat = xin_queue[s][i].pop_front();
+          xin_valid[s][i]  = 1'b1;
+          xin_data[s][i]   = beat.data;
+          xin_half[s][i]   = beat.half;
+          xin_parity[s][i] = beat.parity;
+        end
+      end
+  end
+
+  // LANE MONITORS
+  function automatic void monitor_exchange();
+    if (xin_stepped < 0) xin_stepped = cycle - 1;
+    for (int s = 0; s < 2; s++)
+      for (int i = 0; i < LAYERS; i++) begin
+        if (xin_valid[s][i])
+          xin_seen[s][i].push_back('{xin_data[s][i], xin_half[s][i], xin_parity[s][i], cycle});
+        if (xout_valid[s][i])
+          xout_seen[s][i].push_back('{xout_data[s][i], xout_half[s][i], xout_parity[s][i], cycle});
+      end
+    compare_xout();
+  endfunction
+
+  // Each earlier exchange event still queued on the lane at the pretrigger may add two cycles, and
+  // one earlier processed event with the output enabled its data beats as well.
+  function automatic int queued_ahead(int side, int layer, tt_tb_event ev);
+    int extra = 0;
+    bit data_ahead = 0;
+    foreach (xout_marker_cycle[side][layer][k])
+      if (k < ev.index && xout_marker_cycle[side][layer][k] >= ev.pre_cycle) begin
+        extra += 2;
+        if (xout_model[side].exists(k) && xout_model[side][k].sent > 0) data_ahead = 1;
+      end
+    return extra + (data_ahead ? edge_segs(LAYERS) : 0);
+  endfunction
+
+  function automatic void compare_xout();
+    for (int s = 0; s < 2; s++)
+      for (int i = 0; i < LAYERS; i++)
+        while (xout_seen[s][i].size() > 0 && xout_expected[s][i].size() > 0) begin
+          tt_lane_beat_t seen = xout_seen[s][i].pop_front();
+          tt_xchg_beat_t want = xout_expected[s][i].pop_front();
+          tt_tb_event ev = events[xout_expected_event[s][i].pop_front()];
+          string kind = want.link >= 0 ? "data beat" : want.data[31] ? "marker" : "header";
+          string where = $sformatf("%s: %s output lane %0d, %s", event_name(ev), side_name(s), i, kind);
+          longint bound;
+          if (want.link < 0 && !want.data[31]) xout_extra[s][i] = queued_ahead(s, i, ev);
+          bound = want.latest + xout_extra[s][i];
+          // An event pretriggered against busy can find a processed event still open on the lane.
+          // Its header then follows that marker, and a marker without data follows its header.
+          if (want.link < 0 && !want.data[31] && xout_previous_marker[s][i] + 3 > bound)
+            bound = xout_previous_marker[s][i] + 3;
+          if (want.link < 0 && want.data[31] && want.data[7:0] == 0 && xout_header_cycle[s][i] + 2 > bound)
+            bound = xout_header_cycle[s][i] + 2;
+          if ({seen.data, seen.half, seen.parity} !== {want.data, want.half, want.parity})
+            fail($sformatf("%s: word %08h half %0d parity %0d in cycle %0d, expected %08h half %0d parity %0d",
+                           where, seen.data, seen.half, seen.parity, seen.cycle, want.data, want.half,
+                           want.parity));
+          if (seen.cycle > bound)
+            fail($sformatf("%s: sent in cycle %0d, bound %0d (%0d cycles for the lane's queue)", where,
+                           seen.cycle, bound, bound - want.latest));
+          if (want.link >= 0 && seen.cycle <= ev.word_cycles[want.link][want.index])
+            fail($sformatf("%s: sent in cycle %0d, before its word of link %0d left the port in cycle %0d",
+                           where, seen.cycle, want.link, ev.word_cycles[want.link][want.index]));
+          if (want.link < 0 && !want.data[31]) xout_header_cycle[s][i] = seen.cycle;
+          if (want.link < 0 && want.data[31]) begin
+            xout_marker_cycle[s][i][ev.index] = seen.cycle;
+            xout_previous_marker[s][i] = seen.cycle;
+          end
+        end
+  endfunction
+
+  // Steps the receiver lanes of the model up to limit, or until every awaited event has closed
+  function automatic void step_lanes(longint limit, bit until_closed);
+    while (xin_stepped < limit) begin
+      if (until_closed) begin
+        bit open = 0;
+        for (int s = 0; s < 2; s++)
+          for (int i = 0; i < LAYERS; i++)
+            if (xlanes[s][i].awaiting || xlanes[s][i].upcoming.size() > 0) open = 1;
+        if (!open) break;
+      end
+      xin_stepped++;
+      for (int s = 0; s < 2; s++)
+        for (int i = 0; i < LAYERS; i++) begin
+          tt_xchg_beat_t beat;
+          bit valid = xin_seen[s][i].size() > 0 && xin_seen[s][i][0].cycle == xin_stepped;
+          beat.link = -1;
+          beat.index = -1;
+          beat.latest = xin_stepped;
+          if (valid) begin
+            tt_lane_beat_t seen = xin_seen[s][i].pop_front();
+            beat.data = seen.data;
+            beat.half = seen.half;
+            beat.parity = seen.parity;
+          end
+          xlanes[s][i].step(xin_stepped, valid, beat);
+        end
+    end
+  endfunction
+
+  // EXCHANGE RESULT OF AN EVENT
+  // The beats both outputs must send, the words they leave out of tracking here, and the closes of
+  // the receiver lanes, which count as inputs of the event for the late flag.
+  function automatic void exchange_result(tt_tb_event ev, tt_config cfg, logic [63:0] word,
+                                          tt_event_input input_data, inout longint last_input,
+                                          inout bit near_timer);
+    tt_xchg_config view = xchg_view(cfg);
+    bit processed = !word[53];
+    tt_xchg_port_t port[$];
+    tt_xchg_output out[2];
+    longint closed = ev.pre_cycle;
+
+    for (int j = 0; j < LINKS; j++) begin
+      foreach (ev.words[j][n]) port.push_back('{j, ev.word_cycles[j][n], ev.words[j][n], ev.parity[j][n]});
+      if (cfg.link_enabled(j) && ev.closed[j] && ev.close_cycle[j] + ev.timer_close[j] > closed)
+        closed = ev.close_cycle[j] + longint'(ev.timer_close[j]);
+    end
+
+    // Outputs
+    for (int s = 0; s < 2; s++) begin
+      out[s] = send(view, SEGS_PER_LINK, s, ev.evnum, processed, ev.pre_cycle, closed, port);
+      xout_model[s][ev.index] = out[s];
+      for (int i = 0; i < LAYERS; i++)
+        foreach (out[s].lanes[i][b]) begin
+          xout_expected[s][i].push_back(out[s].lanes[i][b]);
+          xout_expected_event[s][i].push_back(ev.index);
+        end
+      xsend_counts[s][0] += out[s].sent;
+      xsend_counts[s][1] += out[s].left_truncated;
+      xsend_counts[s][2] += out[s].left_deadline;
+      foreach (out[s].cut[n]) ev.left_out[out[s].cut[n].link][out[s].cut[n].index] = 1;
+      xchg_send_cover.sample(out[s].left_truncated > 0, out[s].closed_at_deadline);
+    end
+
+    // Inputs
+    if (processed) begin
+      for (int s = 0; s < 2; s++)
+        if (view.input_enabled(s))
+          for (int i = 0; i < LAYERS; i++) begin
+            xlanes[s][i].cfg = view;
+            xlanes[s][i].await_event(ev.evnum, ev.pre_cycle, EVENTS, cfg.cfg_id());
+          end
+      step_lanes(cycle, 1);
+    end
+    for (int s = 0; s < 2; s++) begin
+      tt_xchg_closed_t closes[$];
+      if (processed && view.input_enabled(s))
+        for (int i = 0; i < LAYERS; i++) begin
+          tt_xchg_lane lane = xlanes[s][i];
+          tt_xchg_closed_t last;
+          if (lane.awaiting || lane.upcoming.size() > 0 || lane.closed.size() == 0) begin
+            fail($sformatf("%s: contribution before %s input lane %0d closed the event", event_name(ev),
+                           side_name(s), i));
+            lane.upcoming.delete();
+            lane.awaiting = 0;
+            continue;
+          end
+          last = lane.closed[lane.closed.size()-1];
+          closes.push_back(last);
+          xlane_status[s][i][ev.index] = last.status;
+          xchg_close_cover.sample(last.status);
+          if (last.cycle > last_input) last_input = last.cycle;
+          if (last.status.timeout) near_timer = 1;
+        end
+      ev.xstatus[s] = side_status(view, s, processed, closes, out[s]);
+    end
+    input_data.xchg_status = ev.xstatus;
+    for (int j = 0; j < LINKS; j++) input_data.left_out[j] = ev.left_out[j];
+  endfunction
+
+  // Latency from the last link word of the event here or in a neighbour model, with the beats
+  // of the models inside their forwarding bound
+  function automatic void ring_latency(tt_tb_event ev, tt_config cfg);
+    tt_xchg_config view = xchg_view(cfg);
+    if (ev.contrib[53] || ev.result.max_segments > 32) return;
+    for (int s = 0; s < 2; s++) begin
+      if (!view.input_enabled(s) || !neighbour_on[s]) continue;
+      if (ev.neighbour_last[s] < 0 || ev.xdelayed) return;
+      if (ev.pre_cycle + ev.neighbour_last[s] > ev.ring_last) ev.ring_last = ev.pre_cycle + ev.neighbour_last[s];
+    end
+    ring_latency_checked++;
+    if (int'(ev.contrib_cycle - ev.ring_last) > max_ring_latency)
+      max_ring_latency = int'(ev.contrib_cycle - ev.ring_last);
+  endfunction
+
+  // Counters of both sides, and every lane beat accounted for
+  task automatic check_exchange();
+    step_lanes(cycle, 0);
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 0; i < LAYERS; i++) begin
+        if (xout_seen[s][i].size() > 0)
+          fail($sformatf("%s output lane %0d sent %0d beats that no event accounts for, the first %08h in cycle %0d",
+                         side_name(s), i, xout_seen[s][i].size(), xout_seen[s][i][0].data,
+                         xout_seen[s][i][0].cycle));
+        if (xout_expected[s][i].size() > 0)
+          fail($sformatf("%s: %s output lane %0d did not send %0d beats, the first %08h",
+                         event_name(events[xout_expected_event[s][i][0]]), side_name(s), i,
+                         xout_expected[s][i].size(), xout_expected[s][i][0].data));
+      end
+      for (int n = 0; n < XCHG_SIDE_COUNTERS; n++) begin
+        logic [31:0] value;
+        int unsigned expected = 0;
+        if (n >= XCNT_SENT && n <= XCNT_LEFT_DEADLINE) expected = xsend_counts[s][n-XCNT_SENT];
+        else for (int i = 0; i < LAYERS; i++) expected += xlanes[s][i].counters[n];
+        apb_read(ADDR_XCHG_COUNTERS + 64 * s + 4 * n, value);
+        if (value != expected)
+          fail($sformatf("%s exchange counter %0d reads %0d, expected %0d", side_name(s), n, value, expected));
+      end
+    end
+    $display("SUMMARY exchange sent=%0d/%0d truncated=%0d/%0d after_deadline=%0d/%0d ring_latency=%0d over %0d events",
+             xsend_counts[0][0], xsend_counts[1][0], xsend_counts[0][1], xsend_counts[1][1],
+             xsend_counts[0][2], xsend_counts[1][2], max_ring_latency, ring_latency_checked);
+  endtask
 
   // APB MONITOR
   // Events end at the ports when their contribution word has left and every link has closed them
@@ -763,7 +1116,10 @@ module tb_top #(
           expected = '0;
         // Nothing moves the exchange counters or the ceded-track counter until the lanes are in the
         // top level.
-        else if (a >= ADDR_XCHG_COUNTERS || a == ADDR_EVENT_COUNTERS + 4 * 12) expected = '0;
+        else if (a >= ADDR_XCHG_COUNTERS || a == ADDR_EVENT_COUNTERS + 4 * 12) begin
+          if (xchg_checks) return 0;
+          expected = '0;
+        end
         else return 0;
         ok = data == expected;
       end
@@ -956,6 +1312,7 @@ module tb_top #(
           tt_tb_event ev = events[open_events[j][0]];
           ev.words[j].push_back(link_data[j]);
           ev.parity[j].push_back(link_parity[j]);
+          ev.word_cycles[j].push_back(cycle);
           last_word[j] = cycle;
           if (is_marker(link_data[j])) close_link(j, cycle, 0);
         end
@@ -963,6 +1320,8 @@ module tb_top #(
       while (open_events[j].size() > 0 && link_expiry(j) <= cycle) close_link(j, link_expiry(j), 1);
       expiry[j] = link_expiry(j);
     end
+
+    if (xchg_checks) monitor_exchange();
 
     // outputs
     if (contrib_valid) begin
@@ -1034,6 +1393,13 @@ module tb_top #(
       end
       if (expiry[j] != NEVER && cycle >= expiry[j] - GUARD && cycle <= expiry[j] + GUARD) continue;
       item = link_queue[j][0];
+      if (item.pin > 0) begin
+        tt_tb_event owner = events[item.event_index];
+        if (!owner.pretriggered || cycle < owner.pre_cycle + item.pin) continue;
+        if (cycle != owner.pre_cycle + item.pin)
+          fail($sformatf("%s: word pinned to cycle %0d on link %0d sent in cycle %0d", event_name(owner),
+                         owner.pre_cycle + item.pin, j, cycle));
+      end
       if (is_marker(
               item.data
           ) && item.event_index == pinned_marker_event && cycle < pinned_marker_cycle)
@@ -1281,6 +1647,7 @@ module tb_top #(
     pinned_pretrigger_cycle = -1;
     pretrigger = 1;
     pretrigger_evnum = ev.evnum[23:0];
+    plan_neighbours(ev, cycle);
     for (int j = 0; j < LINKS; j++)
       foreach (ev.plan[j][k]) begin
         if (link_queue[j].size() == 0) link_hold[j] = ev.plan[j][k].gap;
@@ -1326,6 +1693,8 @@ module tb_top #(
       if (events[n].pretriggered && !events[n].discarded && !events[n].contrib_seen) pending = 1;
       if (readouts_expected.size() > 0 || l1_queue.size() > 0 || l2_queue.size() > 0) pending = 1;
       for (int j = 0; j < LINKS; j++) if (link_queue[j].size() > 0) pending = 1;
+      for (int s = 0; s < 2; s++)
+        for (int i = 0; i < LAYERS; i++) if (xin_queue[s][i].size() > 0) pending = 1;
       if (!pending && cycle - last_output_cycle > quiet_cycles) break;
     end
     foreach (events[n])
@@ -1376,6 +1745,8 @@ module tb_top #(
       logic [31:0] value;
       apb_read(ADDR_EVENT_COUNTERS + 4 * n, value);
       if (n == 13 && value >= late_least && value <= late_most) continue;
+      // The ceded tracks depend on tracking with imports, which the lane tests leave out
+      if (n == 12 && xchg_checks) continue;
       if (value != 32'(count_expected[n]))
         fail($sformatf("counter %s reads %0d, expected %0d (late commits %0d to %0d)", names[n], value,
                        count_expected[n], late_least, late_most));
@@ -1413,6 +1784,8 @@ module tb_top #(
 
   task automatic finish();
     check_counters();
+    if (xchg_checks) check_exchange();
+    sample_schedules();
     $display(
         "SUMMARY test=%s seed=%s events=%0d contributions=%0d readouts=%0d merger_drops=%0d tracks_matched=%0d",
         test_name, seed_name, events.size(), contributions, readouts, merger_drops, tracks_matched);
@@ -1454,6 +1827,10 @@ module tb_top #(
     pwdata = '0;
     pstrb = '1;
     pprot = '0;
+    xin_valid = '0;
+    xin_data = '0;
+    xin_half = '0;
+    xin_parity = '0;
     in_reset = 1;
     cycle = 0;
     prev_merger_stalled = 0;
@@ -1510,6 +1887,12 @@ module tb_top #(
     knobs = new();
     generator = new(LAYERS, SEGS_PER_LINK);
     model = new(LAYERS, SEGS_PER_LINK);
+    xchg_checks = 0;
+    neighbour_on = '{0, 0};
+    max_ring_latency = 0;
+    ring_latency_checked = 0;
+    foreach (xin_last_planned[s, i]) xin_last_planned[s][i] = -1;
+    reset_exchange();
     reset_configuration();
     next_cfg_id = 0;
     next_evnum = 100;

@@ -22,7 +22,16 @@ package tt_tb_pkg;
     logic parity;
     int gap;
     int event_index;
+    int pin;  // sent exactly this many cycles after the pretrigger, 0 for no pin
   } tt_link_item_t;
+
+  // Beat of an exchange lane, with its cycle or its offset from the pretrigger
+  typedef struct {
+    logic [31:0] data;
+    logic half;
+    logic parity;
+    longint cycle;
+  } tt_lane_beat_t;
 
   typedef struct {
     int unsigned addr;
@@ -73,7 +82,17 @@ package tt_tb_pkg;
     bit closed[MAX_LINKS];
     bit timer_close[MAX_LINKS];
     longint close_cycle[MAX_LINKS];
+    longint word_cycles[MAX_LINKS][$];
     tt_fate_e fate;
+
+    // exchange
+    tt_lane_beat_t xplan[2][MAX_LAYERS][$];  // neighbour beats, offsets from the pretrigger
+    bit xplanned[2];
+    int neighbour_last[2];  // offset of the last link word of a neighbour, -1 when unknown
+    bit xdelayed;  // a neighbour beat waited behind an earlier exchange event
+    bit left_out[MAX_LINKS][int];
+    bit [6:0] xstatus[2];
+    longint ring_last;  // last link word of the event here or in a neighbour
 
     bit contrib_seen;
     logic [63:0] contrib;
@@ -91,6 +110,7 @@ package tt_tb_pkg;
       l1_delay = 20;
       l2_delay = 20;
       fate = FATE_WAIT_L1;
+      neighbour_last = '{-1, -1};
     endfunction
 
     function int planned_segments();
