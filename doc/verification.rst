@@ -105,15 +105,16 @@ between the ready pretrigger and the swap of a scheduled commit, or a late write
 is at or after the event's pretrigger names a number at or before the event's. The flag of a late
 write is left open when the contribution word leaves in the access cycle or the two cycles after it.
 Where the two lock instances place the swap differently, the flag of an event between their swaps
-is left open and counted. These rules are the only source of ``xchg_error`` until the exchange
-lanes are in the top level, so the exchange counters and the ceded-track counter must read zero.
+is left open and counted. In the tests without the lane checks of section "Exchange lanes" these
+rules are the only source of ``xchg_error``, because the exchange settings stay at their reset
+values and the inputs are idle, so the exchange counters and the ceded-track counter must read zero.
 
 Segment exchange
 ~~~~~~~~~~~~~~~~
 
 The exchange of the interface specification (section "Segment exchange") is modelled in
-``dv/model/tt_xchg_model_pkg.sv``, beside the released model and unused by the top-level testbench
-until the block has the exchange lanes. ``tt_xchg_config`` adds the accessors of the exchange
+``dv/model/tt_xchg_model_pkg.sv``, beside the released model. The top-level testbench uses it in
+the tests of section "Exchange lanes". ``tt_xchg_config`` adds the accessors of the exchange
 registers to ``tt_config``, which holds their addresses, masks and reset values. The package has
 these parts:
 
@@ -134,7 +135,50 @@ these parts:
   forwarding number, index or arrival count.
 
 The model does not track with imports. The streams, candidates and fit of the released model take
-local segments only.
+local segments only. ``tt_event_input`` carries the edge words that an enabled output left out,
+which the released model drops from tracking but still stores for the readout, and the status of
+both sides, which sets ``xchg_error`` and fills bits ``[61:48]`` of the DAQ trailer.
+
+Exchange lanes
+~~~~~~~~~~~~~~
+
+The tests named ``top_x*`` set ``xchg_checks`` in the testbench, which then checks both output
+sides and both input sides of the block against the exchange model. Without it the lanes are
+neither driven nor checked, so the other tests run unchanged on a block whose top still ties the
+exchange off.
+
+* A neighbour model on each input sends one exchange event per lane for every pretrigger, as a
+  neighbour that processed the event would. By default its links send their last word 16 to 60
+  cycles after the pretrigger, every data beat leaves within ``D_FWD`` of the word it stands for,
+  the header within three cycles of the pretrigger and the marker within ``D_FWD`` of the last
+  word. A test can plan the beats of an event itself. A beat that would overtake the previous
+  exchange event of its lane waits behind it, and such an event is left out of the latency check
+  below. While the block is in reset the models keep sending.
+* A lane monitor on each output keeps the beats of every lane. When an event's contribution word
+  leaves, ``send`` gives the beats of both sides from the words the link tracker attributed to the
+  event, with their port cycles, and the close of its last enabled link (a timer close counts one
+  cycle after the expiry). The monitor compares every beat with them in order (word, half and
+  parity) and checks that it leaves by its bound. The bound is ``D_FWD`` after the word or the close
+  for data beats and markers and three cycles after the pretrigger for a header, widened by two
+  cycles for every earlier exchange event whose marker had not left at the pretrigger and by
+  ``EDGE_SEGS`` when one of them carried data. A data beat must also leave after its word.
+* The words that ``send`` left out are left out of the model's tracking for the event, so the
+  contribution word, the merger packet and the DAQ packet follow the rule of section "Sending".
+* One ``tt_xchg_lane`` per input lane takes the beats seen at the port. A processed event whose
+  configuration enables the input is awaited from its pretrigger, once its contribution word has
+  shown that it was processed. The lanes are then stepped up to the cycle in which all of them have
+  closed it, which lies before the contribution word and before the pretrigger of the next processed
+  event, so no later event can be missed. The close cycles count as inputs of the event for the late
+  flag, and the closes give the status of each side through ``side_status``.
+* At the end of the test every beat must be accounted for, and the fifteen exchange counters of
+  both sides must equal the model (counters 0 to 10 and 14 from the lanes, 11 to 13 from ``send``).
+  Event counter 14 is checked with the other event counters.
+
+Imports are kept out of this block's tracking by construction. Every data beat of a neighbour model
+carries pad row 15, which joins no z-channel in the configurations of these tests, so an import
+can never be a hit of a local candidate, and a track formed from imports alone would be ceded (L =
+0 < M). The expected results are therefore the same with or without tracking with imports. The
+ceded-track counter (event counter 12) depends on that tracking and is not checked in these tests.
 
 Checks
 ------
@@ -180,6 +224,13 @@ refused write                      a banked or table write while a scheduled com
                                    the shadow as it was
 schedule status                    ``STATUS[0]``, ``[2]``, ``[4]`` and ``[5]`` equal the model where
                                    both lock instances agree on the read and the cycles either side
+exchange beats                     with ``xchg_checks``, every beat of both outputs equal to
+                                   ``send`` and within its bound, and no beat left over
+exchange status                    ``xchg_error`` and the DAQ trailer bits ``[61:48]`` equal the
+                                   model, with the receiver lanes stepped on the beats at the inputs
+exchange counters                  the fifteen counters of both sides equal the model at the end
+ring latency                       in ``top_xboth_traffic``, at most 192 cycles from the last link
+                                   word of the block or of a neighbour model
 =================================  ===============================================================
 
 The latency of an event is counted from the last word or marker on an enabled link, or from the
@@ -298,6 +349,36 @@ top_reconfig_commit_at      600 events and up to 60 rewrites, 60% of them by
                             pretrigger, a quarter of those repeated at once one or two
                             numbers ahead. Rewrites stop when the traffic ends with a
                             scheduled commit pending
+top_xsend_bands             four rounds of 15 events with tracks and noise in both edge   XR-1
+                            bands, both outputs, each alone and none enabled, some
+                            events not processed
+top_xsend_full_band         both links of one layer send more than ``EDGE_SEGS`` band     XR-1
+                            words in the same cycles, so half-chamber 1 loses the last
+                            place. The last round disables the output
+top_xsend_deadline          words in the cycle before and in the deadline cycle, a word   XR-9, XM-1
+                            past ``EDGE_SEGS`` after the deadline, a last marker in the
+                            deadline cycle, a link open at the deadline with no later
+                            word, a babbling link and a zero deadline
+top_xrecv_clean             30 events of traffic and two rounds with clean exchange
+                            events on both inputs, saturating transforms on odd layers
+top_xrecv_parity            bad parity on a data beat, a header and a marker, bit 12      XR-10
+                            flipped in a header and in a marker
+top_xrecv_framing           a stray data beat and a stray marker, a header inside an
+                            open exchange event, count errors, capacity
+top_xrecv_order             stale and newer headers, a missing event closed by a newer    XR-3
+                            header and by the timeout, unawaited events on each disabled
+                            input
+top_xrecv_flags             markers with ``not_processed``, ``disabled``, ``truncated``   XM-2
+                            and ``deadline``, and with another ``cfg_id``
+top_xrecv_late_legal        data beats after the block's deadline and the marker two      XR-5
+                            cycles before the receiver timeout
+top_xrecv_neighbour_reset   the neighbour stops after two data beats and then sends the   XR-3
+                            next header, or nothing
+top_xboth_traffic           150 events with both inputs and outputs enabled, clean        XR-2
+                            neighbours and backpressure, latency from the last link word
+                            here or in a neighbour within 192 cycles
+top_xreset_traffic          two resets in traffic with the neighbours sending, transfers
+                            from the first cycle after reset
 top_case_*                  hand-written and generated case files
 top_l4_*, top_l8_*          smoke and random tests at LAYERS=4 SEGS_PER_LINK=16 EVENTS=4
                             and LAYERS=8 SEGS_PER_LINK=128 EVENTS=32
@@ -448,6 +529,14 @@ covergroup and coverpoint               where sampled and bins                  
                                         (``not_processed``)                               top_random_bp
 ``merger_cg.merger_drop``               merger port, header beat with a non-zero count    top_dr10_merger_stall
                                         of dropped packets
+``xchg_close_cg``                       lane close of an awaited event in the exchange    top_xrecv_*
+                                        model, one point per status bit and ``clean``
+``xchg_send_cg.truncation``             an output of the model left out words past        top_xsend_bands,
+                                        ``EDGE_SEGS``                                     top_xsend_full_band
+``xchg_send_cg.deadline_close``         an output of the model closed its exchange event  top_xsend_deadline
+                                        at the deadline
+``schedule_cg.landing``                 end of run, every scheduled commit of the lock    top_commit_at_on_time,
+                                        model that swapped, ``on_time`` or ``late``       top_commit_at_late_write
 ``strobe_cg.level_fate``                strobe ports, as the testbench's event queue      top_random_bp
                                         matches them, ``l1`` and ``l2`` crossed with
                                         ``matched``, ``lost`` and ``stray``

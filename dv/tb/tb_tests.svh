@@ -1849,6 +1849,502 @@ task automatic test_commit_at_interplay();
   end
 endtask
 
+// SEGMENT EXCHANGE
+// Both transforms move a neighbour's band next to this sector's own, with the slope and offset
+// drawn per layer. With saturate set, the odd layers push y' and defl' past their ranges.
+task automatic xchg_config(int unsigned enable, int deadline, int timeout = 256, int limit = 4096,
+                           bit saturate = 0);
+  tt_apb_write_t writes[$];
+  int lo = -4096 + XCHG_BAND;
+  int hi = 4096 - XCHG_BAND;
+  generator.make_config(writes, take_cfg_id(), 32'hFFFF, 0);
+  generator.add(writes, ADDR_TIMEOUT, timeout);
+  generator.add(writes, ADDR_EVENT_LIMIT, limit);
+  generator.add(writes, ADDR_XCHG_ENABLE, enable);
+  generator.add(writes, ADDR_XCHG_DEADLINE, deadline);
+  for (int i = 0; i < LAYERS; i++) begin
+    generator.add(writes, ADDR_EDGE + 4 * i, {2'b00, 14'(hi), 2'b00, 14'(lo)});
+    for (int side = 0; side < 2; side++) begin
+      int k = int'(urange(8, 12));
+      int b = (1 << k) + int'(urange(0, 16)) - 8;
+      int a = (side == SIDE_LOWER ? -8170 : 8170) + int'(urange(0, 20)) - 10;
+      int c = int'(urange(0, 12)) - 6;
+      if (saturate && i % 2 == 1) begin
+        b = 2 << k;
+        a = side == SIDE_LOWER ? 5000 : -5000;
+        c = side == SIDE_LOWER ? 90 : -90;
+      end
+      generator.add(writes, ADDR_XFORM_OFS + 64 * side + 8 * i, {8'd0, 8'(c), 2'b00, 14'(a)});
+      generator.add(writes, ADDR_XFORM_MUL + 64 * side + 8 * i, {12'd0, 4'(k), 16'(b)});
+    end
+  end
+  configure(writes);
+endtask
+
+function automatic int current_cfg_id();
+  return commits[commits.size()-1].cfg.cfg_id();
+endfunction
+
+// A local word in the lower (side 0) or upper (side 1) band, on any pad row
+function automatic logic [31:0] band_segment(int side);
+  int y = int'(urange(4096 - XCHG_BAND + 100, 4095));
+  return make_segment(int'(urange(0, 255)), int'(urange(0, 15)), int'(urange(0, 127)) - 64,
+                      side == SIDE_LOWER ? -y : y);
+endfunction
+
+// Tracks and noise inside the bands, so that words left out of tracking change the tracks
+function automatic tt_tb_event band_event(int band_words);
+  tt_tb_event ev = new_event();
+  logic [31:0] data[MAX_LINKS][$];
+  tt_config cfg = commits[commits.size()-1].cfg;
+  int tracks = int'(urange(1, knobs.tracks_max));
+  for (int t = 0; t < tracks; t++) begin
+    int at = int'(urange(4096 - XCHG_BAND + 500, 3900));
+    generator.add_track(cfg, data, int'(urange(4, LAYERS)), 0, -1, chance(50) ? at : -at);
+  end
+  ev.truth_tracks = tracks;
+  for (int j = 0; j < LINKS; j++) begin
+    int noise = int'(urange(0, knobs.max_segments));
+    repeat (urange(0, band_words)) data[j].insert(urange(0, data[j].size()), band_segment(int'(urange(0, 1))));
+    while (data[j].size() < noise) data[j].insert(urange(0, data[j].size()), generator.random_segment());
+  end
+  generator.plan_links(ev, data, knobs);
+  return ev;
+endfunction
+
+function automatic void pinned_word(tt_tb_event ev, int link, logic [31:0] data, int pin);
+  tt_link_item_t item;
+  item.data = data;
+  item.parity = ~^data;
+  item.gap = 0;
+  item.event_index = ev.index;
+  item.pin = pin;
+  ev.plan[link].push_back(item);
+endfunction
+
+function automatic int left_out_total(int n);
+  return xsend_counts[0][n] + xsend_counts[1][n];
+endfunction
+
+// SENDING
+// Rounds cycle through both outputs, each output alone and none, with not-processed events among
+// the processed ones.
+task automatic test_xsend_bands();
+  int rounds = plusarg_int("rounds", 4);
+  int per_round = plusarg_int("events", 15);
+  int unsigned enables[4] = '{4'hC, 4'h4, 4'h8, 4'h0};
+  int survivors = 0;
+  int not_processed = 0;
+  xchg_checks = 1;
+  knobs.max_segments = 8;
+  knobs.tracks_max = 3;
+  knobs.merger_ready_percent = 70;
+  knobs.daq_ready_percent = 60;
+  knobs.ignore_busy_percent = 15;
+  knobs.pretrigger_gap_min = 2;
+  knobs.pretrigger_gap_max = 60;
+  for (int round = 0; round < rounds; round++) begin
+    tt_tb_event sent[$];
+    wait_settled();
+    xchg_config(enables[round % 4], 1024);
+    for (int e = 0; e < per_round; e++) begin
+      tt_tb_event ev = band_event(5);
+      send_event(ev, 1);
+      sent.push_back(ev);
+    end
+    foreach (sent[n]) begin
+      wait_for_contribution(sent[n], 5000);
+      survivors += sent[n].result == null ? 0 : sent[n].result.survivors;
+      not_processed += int'(sent[n].contrib[53]);
+    end
+  end
+  expect_some(xsend_counts[0][0] > 0 && xsend_counts[1][0] > 0, "data beats on both outputs");
+  expect_some(left_out_total(1) > 0, "edge words left out past EDGE_SEGS");
+  expect_some(survivors > 0, "tracks in the bands");
+  expect_some(not_processed > 0, "not-processed events");
+endtask
+
+// XR-1: both links of one layer send band words in the same cycles, so the last forward place
+// falls on a cycle with a word of each half-chamber. The last round disables the output.
+task automatic test_xsend_full_band();
+  int rounds = plusarg_int("rounds", 8);
+  int same_cycle = 0;
+  xchg_checks = 1;
+  knobs.max_segments = 6;
+  knobs.tracks_max = 2;
+  for (int round = 0; round < rounds; round++) begin
+    int side = round % 2;
+    int layer = (round / 2) % LAYERS;
+    bit enabled = round != rounds - 1;
+    tt_tb_event ev;
+    wait_settled();
+    if (round == 0 || !enabled) xchg_config(enabled ? 4'hC : 4'h0, 1024);
+    ev = band_event(2);
+    for (int h = 0; h < 2; h++) begin
+      ev.plan[2*layer+h].delete();
+      for (int k = 0; k < edge_segs(LAYERS) + 2; k++)
+        pinned_word(ev, 2 * layer + h, band_segment(side), k == 0 ? 4 : 0);
+      pinned_word(ev, 2 * layer + h, make_marker(edge_segs(LAYERS) + 2), 0);
+    end
+    send_event(ev, 1);
+    wait_for_contribution(ev, 5000);
+    if (!ev.contrib_seen || !xout_model[side].exists(ev.index)) continue;
+    // The half-chamber 1 word of the cycle of the last forwarded half-chamber 0 word is truncated
+    foreach (xout_model[side][ev.index].cut[n]) begin
+      tt_xchg_cut_t cut = xout_model[side][ev.index].cut[n];
+      if (cut.link == 2 * layer + 1 && !cut.deadline &&
+          ev.word_cycles[cut.link][cut.index] == ev.word_cycles[2*layer][edge_segs(LAYERS)/2])
+        same_cycle++;
+    end
+    if (enabled && !ev.xstatus[side][5]) fail($sformatf("%s: no truncation on the full band", event_name(ev)));
+    if (!enabled && ev.left_out[2*layer].size() + ev.left_out[2*layer+1].size() > 0)
+      fail($sformatf("%s: words left out with the output disabled", event_name(ev)));
+  end
+  expect_some(same_cycle >= rounds - 1, "a truncated half-chamber 1 word in the cycle of the last forwarded one");
+endtask
+
+// XR-9 and the rows of the deadline: words in the cycle before and in the deadline cycle, a word
+// past EDGE_SEGS after the deadline, a last marker in the deadline cycle, a link open at the
+// deadline with no later word, a babbling link, and a zero deadline.
+task automatic test_xsend_deadline();
+  int deadline = 150;
+  int flagged_markers = 0;
+  int unflagged = 0;
+  int rounds = 5;
+  xchg_checks = 1;
+  knobs.max_segments = 4;
+  knobs.tracks_max = 1;
+  knobs.word_gap_percent = 0;
+  for (int round = 0; round < rounds; round++) begin
+    tt_tb_event ev;
+    int side = round % 2;
+    wait_settled();
+    if (round == 0) xchg_config(4'hC, deadline, 400, 2000);
+    if (round == 4) xchg_config(4'hC, 0, 400, 2000);
+    ev = planned_event();
+    case (round)
+      0: begin
+        ev.plan[2].delete();
+        pinned_word(ev, 2, band_segment(side), deadline - 2);
+        pinned_word(ev, 2, band_segment(side), deadline - 1);
+        pinned_word(ev, 2, band_segment(side), deadline);
+        pinned_word(ev, 2, band_segment(side), deadline + 4);
+        pinned_word(ev, 2, make_marker(4), deadline + 30);
+        ev.plan[4].delete();
+        ev.plan[5].delete();
+        for (int k = 0; k < edge_segs(LAYERS); k++) pinned_word(ev, 4, band_segment(side), 10 + k);
+        pinned_word(ev, 4, make_marker(edge_segs(LAYERS)), 10 + edge_segs(LAYERS));
+        pinned_word(ev, 5, band_segment(side), deadline + 2);
+        pinned_word(ev, 5, make_marker(1), deadline + 5);
+      end
+      1: begin
+        ev.plan[3].delete();
+        pinned_word(ev, 3, band_segment(side), deadline - 1);
+        pinned_word(ev, 3, make_marker(1), deadline);
+      end
+      2: begin
+        ev.plan[3].delete();
+        pinned_word(ev, 3, band_segment(side), deadline - 10);
+        pinned_word(ev, 3, make_marker(1), deadline + 1);
+      end
+      3: begin
+        // Babbles past the deadline and closes by the inactivity timer
+        ev.plan[6].delete();
+        for (int k = 0; k < (deadline + 60) / 6; k++) pinned_word(ev, 6, band_segment(side), 6 + 6 * k);
+      end
+      default: begin
+        ev.plan[0].delete();
+        pinned_word(ev, 0, band_segment(side), 3);
+        pinned_word(ev, 0, make_marker(1), 6);
+      end
+    endcase
+    send_event(ev, 1);
+    wait_for_contribution(ev, 5000);
+    if (!ev.contrib_seen || !xout_model[side].exists(ev.index)) continue;
+    if (xout_model[side][ev.index].closed_at_deadline) flagged_markers++;
+    else unflagged++;
+    case (round)
+      0: expect_some(xout_model[side][ev.index].left_deadline >= 3 && xout_model[side][ev.index].sent >= 2 + edge_segs(LAYERS) - 1,
+                     "words cut in and after the deadline cycle, those before it forwarded");
+      1: expect_some(!xout_model[side][ev.index].closed_at_deadline && xout_model[side][ev.index].sent >= 1,
+                     "last marker in the deadline cycle without the flag");
+      2: expect_some(xout_model[side][ev.index].closed_at_deadline && xout_model[side][ev.index].left_deadline == 0,
+                     "deadline flag with nothing left out");
+      3: expect_some(xout_model[side][ev.index].left_deadline > 0 && ev.timer_close[6], "babbling link cut at the deadline");
+      default: expect_some(xout_model[side][ev.index].sent == 0 && xout_model[side][ev.index].left_deadline > 0 &&
+                           xout_model[side][ev.index].closed_at_deadline,
+                           "zero deadline, nothing forwarded");
+    endcase
+  end
+  expect_some(flagged_markers >= 3 && unflagged >= 1, "markers with and without the deadline flag");
+endtask
+
+// RECEIVING
+function automatic tt_lane_beat_t remarked(tt_lane_beat_t beat, logic [31:0] data);
+  beat.data = data;
+  beat.parity = beat_parity(data, beat.half);
+  return beat;
+endfunction
+
+// Changes the exchange event of one lane from the clean one that clean_exchange planned
+task automatic change_lane(tt_tb_event ev, string kind, int side, int layer, int cfg_id,
+                           int deadline);
+  tt_lane_beat_t lane[$] = ev.xplan[side][layer];
+  int last = lane.size() - 1;
+  int max_delay = deadline + queue_bound(LAYERS, EVENTS);
+  logic [31:0] marker = lane[last].data;
+  case (kind)
+    "parity_data": lane[2].parity ^= 1;
+    "parity_header": lane[0].parity ^= 1;
+    "parity_marker": lane[last].parity ^= 1;
+    "bit12_header": lane[0] = remarked(lane[0], lane[0].data ^ 32'h1000);
+    "bit12_marker": lane[last] = remarked(lane[last], marker ^ 32'h1000);
+    "stray_data": begin
+      lane[0].cycle = 3;
+      lane.push_front(lane_beat(import_word(side), 0, 1));
+    end
+    "stray_marker": begin
+      lane[0].cycle = 3;
+      lane.push_front(lane_beat(marker_word(0, 0, 0, 0, 0, cfg_id), 0, 1));
+    end
+    "header_inside": lane.insert(3, lane[0]);
+    "count": begin
+      marker[7:0] = marker[7:0] + 1;
+      lane[last] = remarked(lane[last], marker);
+    end
+    "capacity": begin
+      tt_lane_beat_t end_beat = lane.pop_back();
+      while (lane.size() < edge_segs(LAYERS) + 3)
+        lane.push_back(lane_beat(import_word(side), 1, end_beat.cycle));
+      marker[7:0] = 8'(edge_segs(LAYERS) + 2);
+      end_beat.cycle += 1;
+      end_beat = remarked(end_beat, marker);
+      lane.push_back(end_beat);
+    end
+    "stale": begin
+      int unsigned older = (ev.evnum - urange(1, 3)) & 32'hFF_FFFF;
+      lane[0].cycle = 4;
+      lane.push_front(lane_beat(marker_word(1, 0, 0, 0, 0, cfg_id), 0, 3));
+      lane.push_front(lane_beat(import_word(side), 0, 2));
+      lane.push_front(lane_beat(header_word(older), 0, 1));
+    end
+    "newer": lane[0] = remarked(lane[0], header_word((ev.evnum + urange(1, 5)) & 32'hFF_FFFF));
+    "dead": lane.delete();
+    "stopped": while (lane.size() > 3) void'(lane.pop_back());
+    "flag_not_processed": lane[last] = remarked(lane[last], marker | 32'h4000_0000);
+    "flag_disabled": lane[last] = remarked(lane[last], marker | 32'h2000_0000);
+    "flag_truncated": lane[last] = remarked(lane[last], marker | 32'h1000_0000);
+    "flag_deadline": lane[last] = remarked(lane[last], marker | 32'h0800_0000);
+    "mismatch": begin
+      marker[20:13] = 8'(cfg_id ^ 8'h5A);
+      lane[last] = remarked(lane[last], marker);
+    end
+    "late_legal": begin
+      // The last data beat after this block's deadline and the marker just before the timeout
+      lane[last].cycle = max_delay - 2;
+      if (last > 1) lane[last-1].cycle = deadline + 20;
+    end
+    default: $fatal(1, "unknown lane change %s", kind);
+  endcase
+  ev.xplan[side][layer] = lane;
+endtask
+
+// The status bit of the lane close that a change must give, or -1 for none
+function automatic int expected_close(string kind);
+  case (kind)
+    "parity_data", "parity_header", "parity_marker": return 0;
+    "bit12_header", "stray_data", "stray_marker", "header_inside": return 1;
+    "count": return 2;
+    "capacity": return 3;
+    "newer", "missing": return 4;
+    "dead", "bit12_marker", "stopped": return 5;
+    "flag_not_processed": return 6;
+    "flag_disabled": return 7;
+    "flag_truncated": return 8;
+    "flag_deadline": return 9;
+    "mismatch": return 10;
+    "stopped_header": return 1;
+    default: return -1;
+  endcase
+endfunction
+
+function automatic bit close_bit(tt_xchg_close_t status, int n);
+  logic [10:0] bits = {status.mismatch, status.deadline, status.truncated, status.disabled,
+                       status.not_processed, status.timeout, status.missing, status.capacity,
+                       status.count, status.framing, status.parity};
+  return n >= 0 ? bits[n] : status == '0;
+endfunction
+
+// One processed event with clean exchange events on both inputs except one lane. A follower
+// pretriggered while the event holds the front end is not processed, and its header closes
+// the event on a lane that sent nothing ("missing") or stopped ("stopped_header").
+task automatic receive_round(string kind, int side, int layer, int deadline);
+  tt_tb_event ev = planned_event();
+  tt_tb_event follower;
+  int cfg_id = current_cfg_id();
+  string change = kind == "missing" ? "dead" : kind == "stopped_header" ? "stopped" : kind;
+  int base[5];
+  wait_settled();
+  for (int s = 0; s < 2; s++) clean_exchange(ev, s, cfg_id, s == side ? 4 : -1);
+  if (kind != "clean" && kind != "unawaited") change_lane(ev, change, side, layer, cfg_id, deadline);
+  foreach (base[n]) base[n] = int'(xlanes[side][layer].counters[n + XCNT_STALE]);
+  send_event(ev, 1);
+  if (kind == "missing" || kind == "stopped_header") begin
+    wait_cycles(60);
+    follower = planned_event();
+    follower.force_pretrigger = 1;
+    send_event(follower, 0);
+  end
+  wait_for_contribution(ev, 5000);
+  if (follower != null) wait_for_contribution(follower, 5000);
+  // Nothing else is in flight, so the model's lanes can take every beat up to now
+  wait_cycles(200);
+  step_lanes(cycle, 0);
+  if (!ev.contrib_seen) return;
+  if (kind == "stale") expect_some(xlanes[side][layer].counters[XCNT_STALE] > base[0], "a stale exchange event");
+  if (kind == "newer") expect_some(xlanes[side][layer].counters[XCNT_NEWER] > base[1], "a newer exchange event");
+  if (kind == "unawaited")
+    expect_some(xlanes[side][layer].counters[XCNT_UNAWAITED] > base[2], "an unawaited exchange event");
+  if (kind == "unawaited" || ev.contrib[53]) return;
+  if (!xlane_status[side][layer].exists(ev.index)) begin
+    fail($sformatf("%s: no close of %s lane %0d in the model", event_name(ev), side_name(side), layer));
+    return;
+  end
+  if (!close_bit(xlane_status[side][layer][ev.index], expected_close(kind)))
+    fail($sformatf("%s: the %s change of %s lane %0d closed with status %011b", event_name(ev), kind,
+                   side_name(side), layer, xlane_status[side][layer][ev.index]));
+  if (ev.contrib[CONTRIB_XCHG_ERROR] != (expected_close(kind) >= 0))
+    fail($sformatf("%s: xchg_error %0d after the %s change", event_name(ev), ev.contrib[CONTRIB_XCHG_ERROR],
+                   kind));
+endtask
+
+task automatic receive_rounds(string kinds[$], int deadline, bit saturate = 0);
+  xchg_checks = 1;
+  neighbour_on = '{1, 1};
+  knobs.max_segments = 6;
+  knobs.tracks_max = 2;
+  xchg_config(4'hF, deadline, 256, 4096, saturate);
+  foreach (kinds[n]) receive_round(kinds[n], n % 2, (3 * n + 1) % LAYERS, deadline);
+endtask
+
+task automatic test_xrecv_clean();
+  xchg_checks = 1;
+  neighbour_on = '{1, 1};
+  knobs.max_segments = 8;
+  knobs.tracks_max = 3;
+  knobs.ignore_busy_percent = 10;
+  knobs.pretrigger_gap_min = 4;
+  knobs.pretrigger_gap_max = 80;
+  xchg_config(4'h3, 300, 256, 4096, 1);
+  traffic(plusarg_int("events", 30), 1);
+  receive_rounds('{"clean", "clean"}, 300, 1);
+  expect_some(xlanes[0][1].counters[XCNT_SATURATED] + xlanes[1][1].counters[XCNT_SATURATED] > 0,
+              "saturating transforms");
+endtask
+
+task automatic test_xrecv_parity();
+  receive_rounds('{"parity_data", "parity_header", "parity_marker", "bit12_header", "bit12_marker",
+                   "parity_data"}, 200);
+endtask
+
+task automatic test_xrecv_framing();
+  receive_rounds('{"stray_data", "stray_marker", "header_inside", "count", "capacity", "count"}, 200);
+endtask
+
+// Stale, newer, missing at a newer header, missing at the timeout, and an unawaited exchange
+// event on a disabled input
+task automatic test_xrecv_order();
+  receive_rounds('{"stale", "newer", "missing", "dead", "stale", "newer"}, 200);
+  wait_settled();
+  xchg_config(4'hE, 200);
+  receive_round("unawaited", SIDE_LOWER, 2, 200);
+  xchg_config(4'hD, 200);
+  receive_round("unawaited", SIDE_UPPER, 3, 200);
+endtask
+
+task automatic test_xrecv_flags();
+  receive_rounds('{"flag_not_processed", "flag_disabled", "flag_truncated", "flag_deadline", "mismatch",
+                   "mismatch"}, 300);
+endtask
+
+// XR-5: neighbour beats after this block's deadline and before the receiver timeout
+task automatic test_xrecv_late_legal();
+  receive_rounds('{"late_legal", "late_legal", "late_legal", "late_legal"}, 150);
+endtask
+
+// XR-3: the neighbour stops in mid-event, then sends the next header or nothing
+task automatic test_xrecv_neighbour_reset();
+  receive_rounds('{"stopped_header", "stopped", "stopped_header", "stopped"}, 200);
+endtask
+
+// BOTH SIDES UNDER TRAFFIC
+task automatic test_xboth_traffic();
+  xchg_checks = 1;
+  neighbour_on = '{1, 1};
+  knobs.events = plusarg_int("events", 150);
+  knobs.max_segments = 24;
+  knobs.tracks_max = 4;
+  knobs.merger_ready_percent = 60;
+  knobs.daq_ready_percent = 50;
+  knobs.l1_accept_percent = 80;
+  knobs.l2_accept_percent = 70;
+  knobs.ignore_busy_percent = 10;
+  knobs.pretrigger_gap_min = 2;
+  knobs.pretrigger_gap_max = 120;
+  xchg_config(4'hF, 1024);
+  for (int e = 0; e < knobs.events; e++) begin
+    if (chance(50)) random_event(1);
+    else send_event(band_event(3), 1);
+  end
+  wait_settled();
+  $display("exchange latency %0d cycles over %0d processed events", max_ring_latency, ring_latency_checked);
+  expect_some(ring_latency_checked > knobs.events / 4, "processed events with both neighbours in bound");
+  if (max_ring_latency > 192)
+    fail($sformatf("contribution word %0d cycles after the last link word here or in a neighbour",
+                   max_ring_latency));
+endtask
+
+// RESET WITH THE NEIGHBOURS RUNNING
+// The first transfers after reset start in its first cycle and read the exchange registers at
+// their reset values, while the lanes still carry the neighbours' exchange events.
+task automatic test_xreset_traffic();
+  int resets = plusarg_int("resets", 2);
+  xchg_checks = 1;
+  neighbour_on = '{1, 1};
+  stray_words_expected = 1;
+  knobs.events = plusarg_int("events", 100);
+  knobs.max_segments = 10;
+  knobs.merger_ready_percent = 70;
+  knobs.pretrigger_gap_min = 2;
+  knobs.pretrigger_gap_max = 40;
+  xchg_config(4'hF, 400);
+  fork
+    traffic(knobs.events, 1);
+    for (int r = 0; r < resets; r++) begin
+      longint first;
+      tt_apb_item_t items[$];
+      logic [31:0] rdata[$];
+      bit slverr[$];
+      longint done[$];
+      wait_cycles(int'(urange(1500, 3000)));
+      pulse_reset(first);
+      items.push_back(apb_item(0, ADDR_XCHG_ENABLE));
+      items.push_back(apb_item(0, ADDR_EDGE + 4));
+      items.push_back(apb_item(0, ADDR_XCHG_DEADLINE));
+      items.push_back(apb_item(0, ADDR_COMMIT_AT));
+      apb_burst(items, rdata, slverr, done, first);
+      if (done[0] != first + 1 + access_waits(ADDR_XCHG_ENABLE))
+        fail($sformatf("first transfer after reset completed in cycle %0d, setup planned in cycle %0d",
+                       done[0], first));
+      if (rdata[0] != 0 || rdata[1] != 32'h1000_3000 || rdata[2] != 1024 || rdata[3] != 0)
+        fail($sformatf("exchange registers after reset: XCHG_ENABLE %08h EDGE %08h XCHG_DEADLINE %08h COMMIT_AT %08h",
+                       rdata[0], rdata[1], rdata[2], rdata[3]));
+      wait_cycles(int'(urange(50, 400)));
+      xchg_config(4'hF, 400);
+    end
+  join
+endtask
+
 task automatic run_test();
   wait_cycles(5);
   check_identity();
@@ -1889,6 +2385,18 @@ task automatic run_test();
     "commit_at_locked": test_commit_at_locked();
     "commit_at_access_cycle": test_commit_at_access_cycle();
     "commit_at_interplay": test_commit_at_interplay();
+    "xsend_bands": test_xsend_bands();
+    "xsend_full_band": test_xsend_full_band();
+    "xsend_deadline": test_xsend_deadline();
+    "xrecv_clean": test_xrecv_clean();
+    "xrecv_parity": test_xrecv_parity();
+    "xrecv_framing": test_xrecv_framing();
+    "xrecv_order": test_xrecv_order();
+    "xrecv_flags": test_xrecv_flags();
+    "xrecv_late_legal": test_xrecv_late_legal();
+    "xrecv_neighbour_reset": test_xrecv_neighbour_reset();
+    "xboth_traffic": test_xboth_traffic();
+    "xreset_traffic": test_xreset_traffic();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   drain();
