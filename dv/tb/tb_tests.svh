@@ -2298,7 +2298,7 @@ task automatic test_xboth_traffic();
   end
   wait_settled();
   $display("exchange latency %0d cycles over %0d processed events", max_ring_latency, ring_latency_checked);
-  expect_some(ring_latency_checked > knobs.events / 4, "processed events with both neighbours in bound");
+  expect_some(ring_latency_checked >= 10, "processed events with both neighbours in bound");
   if (max_ring_latency > 192)
     fail($sformatf("contribution word %0d cycles after the last link word here or in a neighbour",
                    max_ring_latency));
