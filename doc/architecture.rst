@@ -524,7 +524,9 @@ Segment exchange
 This section describes the exchange of the interface specification (section "Segment exchange").
 The collector, the receiver and ``tt_projection`` are built as units, and the link inputs use
 ``tt_projection``. The register file and the sequencer carry the exchange registers, the counters
-and the scheduled commit. The top does not instantiate the collector and the receiver yet.
+and the scheduled commit. The top places one collector and one receiver per side. Imports are not
+inserted yet, so the receivers' import outputs are left open, the import stores are never read and
+the top holds ``import_idle`` high.
 
 .. code-block:: text
 
@@ -571,6 +573,9 @@ signal                     from, to                   contract
 ``late_entries``           seq to decision            the late bit of every queue entry, from a register
 ``xstatus``                seq to decision to meb     with ``dec_req``, the final status of each side (receive bits from ``xin_close``, send bits from ``xout_done``), cleared for a disabled input or output and for a not-processed event; the decision sets ``xchg_error`` when any bit is set and passes the status with the formatter request and the track-done report to the DAQ trailer
 =========================  =========================  ==============================================================
+
+The top connects every interface of the table apart from ``import``, ``import_idle`` and
+``imp_rd``, which wait for the insertion of imports.
 
 Collector
 ~~~~~~~~~
@@ -647,8 +652,8 @@ The link input keeps the valid of the second projection stage itself and clears 
 collector withholds the word, so the word never reaches the ``proj`` register. The forwarding side
 and number are registered into ``proj.fwd`` in the same cycle. The raw word and the segment store
 are written from the check stage as before, so a withheld word is still buffered and read out.
-Until the collectors are placed in the top, the top holds the exchange settings and the replies
-at zero, and every word is tracked as in the released block.
+With both outputs disabled, which is the reset setting, no word is withheld and every word is
+tracked as in the released block.
 
 Receiver
 ~~~~~~~~
@@ -725,6 +730,32 @@ layer reports ``import_idle``. It issues ``dec_req`` after the input close and b
 because the status of the outputs is part of the decision, and it releases the configuration bank
 only after both ``xout_done``, because the collectors read the event's settings until the links
 have closed.
+
+Each queue entry keeps the exchange state of its event in flops, so the exchange terms of the
+close rule, the request and the release start from registers.
+
+================  ====  ==============================================================================
+register          bits  content
+================  ====  ==============================================================================
+``xin_wait``      2     input enables of the event's bank, copied at the open, zero when not processed
+``xout_used``     2     output enables, copied and cleared in the same way
+``xin_closed``    2     ``xin_close`` seen for the entry, per side
+``xout_done``     2     ``xout_done`` seen for the entry, per side
+``xstatus``       14    status of both sides, written already masked by ``xin_wait`` and ``xout_used``
+================  ====  ==============================================================================
+
+The collectors report in event order, so each side keeps a pointer to the oldest entry it has not
+reported yet, and ``xout_done`` marks that entry. The entry retires after its bank release, which
+waits for both reports.
+
+For the late flag, a receiver close counts at the cycle eight before its arrival. A stamp register
+runs eight cycles behind the cycle counter, and ``last_time`` takes the stamp only when the stamp is
+later. A link close replaces ``last_time`` without a compare, because link closes arrive five
+cycles after their input and therefore never carry an older time than a receiver close of the same
+or an earlier cycle.
+
+The front end keeps the input close of its event in a flag. The entry does not wait for
+``fe_start``, so it can retire while the import queues drain, and the start must still follow.
 
 Scheduled commit
 ~~~~~~~~~~~~~~~~
