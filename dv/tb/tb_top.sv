@@ -262,6 +262,7 @@ module tb_top #(
   int unsigned xsend_counts[2][3];  // exchange counters 11 to 13
   int max_ring_latency;
   int ring_latency_checked;
+  int xout_compared;
 
   `include "tb_cover.svh"
 
@@ -908,6 +909,7 @@ module tb_top #(
           if (want.link >= 0 && seen.cycle <= ev.word_cycles[want.link][want.index])
             fail($sformatf("%s: sent in cycle %0d, before its word of link %0d left the port in cycle %0d",
                            where, seen.cycle, want.link, ev.word_cycles[want.link][want.index]));
+          xout_compared++;
           if (want.link < 0 && !want.data[31]) xout_header_cycle[s][i] = seen.cycle;
           if (want.link < 0 && want.data[31]) begin
             xout_marker_cycle[s][i][ev.index] = seen.cycle;
@@ -1054,9 +1056,9 @@ module tb_top #(
           fail($sformatf("%s exchange counter %0d reads %0d, expected %0d", side_name(s), n, value, expected));
       end
     end
-    $display("SUMMARY exchange sent=%0d/%0d truncated=%0d/%0d after_deadline=%0d/%0d ring_latency=%0d over %0d events",
+    $display("SUMMARY exchange sent=%0d/%0d truncated=%0d/%0d after_deadline=%0d/%0d beats_compared=%0d xchg_error=%0d",
              xsend_counts[0][0], xsend_counts[1][0], xsend_counts[0][1], xsend_counts[1][1],
-             xsend_counts[0][2], xsend_counts[1][2], max_ring_latency, ring_latency_checked);
+             xsend_counts[0][2], xsend_counts[1][2], xout_compared, flagged[6]);
   endtask
 
   // APB MONITOR
@@ -1891,6 +1893,7 @@ module tb_top #(
     neighbour_on = '{0, 0};
     max_ring_latency = 0;
     ring_latency_checked = 0;
+    xout_compared = 0;
     foreach (xin_last_planned[s, i]) xin_last_planned[s][i] = -1;
     reset_exchange();
     reset_configuration();
