@@ -1863,6 +1863,10 @@ task automatic xchg_config(int unsigned enable, int deadline, int timeout = 256,
   generator.add(writes, ADDR_XCHG_ENABLE, enable);
   generator.add(writes, ADDR_XCHG_DEADLINE, deadline);
   for (int i = 0; i < LAYERS; i++) begin
+    // A small ALPHA_C, so that tracks can be placed in the bands, where y is large
+    int yc = int'(urange(0, 400)) - 200;
+    int ac = int'(urange(0, 16)) - 8;
+    generator.add(writes, ADDR_PROJ + 4 * i, {4'd0, 12'(ac), 4'd0, 12'(yc)});
     generator.add(writes, ADDR_EDGE + 4 * i, {2'b00, 14'(hi), 2'b00, 14'(lo)});
     for (int side = 0; side < 2; side++) begin
       int k = int'(urange(8, 12));
@@ -2139,6 +2143,15 @@ task automatic change_lane(tt_tb_event ev, string kind, int side, int layer, int
       marker[20:13] = 8'(cfg_id ^ 8'h5A);
       lane[last] = remarked(lane[last], marker);
     end
+    "marker_at_timeout": lane[last].cycle = max_delay;
+    "data_at_timeout": begin
+      void'(lane.pop_back());
+      lane[lane.size()-1].cycle = max_delay;
+    end
+    "newer_at_timeout": begin
+      lane.delete();
+      lane.push_back(lane_beat(header_word((ev.evnum + 1) & 32'hFF_FFFF), 0, max_delay));
+    end
     "late_legal": begin
       // The last data beat after this block's deadline and the marker just before the timeout
       lane[last].cycle = max_delay - 2;
@@ -2156,8 +2169,8 @@ function automatic int expected_close(string kind);
     "bit12_header", "stray_data", "stray_marker", "header_inside": return 1;
     "count": return 2;
     "capacity": return 3;
-    "newer", "missing": return 4;
-    "dead", "bit12_marker", "stopped": return 5;
+    "newer", "missing", "newer_at_timeout": return 4;
+    "dead", "bit12_marker", "stopped", "data_at_timeout": return 5;
     "flag_not_processed": return 6;
     "flag_disabled": return 7;
     "flag_truncated": return 8;
@@ -2267,9 +2280,11 @@ task automatic test_xrecv_flags();
                    "mismatch"}, 300);
 endtask
 
-// XR-5: neighbour beats after this block's deadline and before the receiver timeout
+// XR-5: neighbour beats after this block's deadline and before the receiver timeout. XM-4: a
+// marker, a data beat and a newer header in the timeout cycle are handled before the timeout.
 task automatic test_xrecv_late_legal();
-  receive_rounds('{"late_legal", "late_legal", "late_legal", "late_legal"}, 150);
+  receive_rounds('{"late_legal", "late_legal", "marker_at_timeout", "data_at_timeout", "newer_at_timeout",
+                   "late_legal"}, 150);
 endtask
 
 // XR-3: the neighbour stops in mid-event, then sends the next header or nothing
@@ -2305,44 +2320,47 @@ task automatic test_xboth_traffic();
 endtask
 
 // RESET WITH THE NEIGHBOURS RUNNING
-// The first transfers after reset start in its first cycle and read the exchange registers at
-// their reset values, while the lanes still carry the neighbours' exchange events.
+// Each round resets the block in the middle of its traffic. The first transfers after reset start
+// in its first cycle and read the exchange registers at their reset values, while the lanes still
+// carry the neighbours' exchange events. The rest of the round runs with the exchange disabled.
 task automatic test_xreset_traffic();
-  int resets = plusarg_int("resets", 2);
+  int resets = plusarg_int("resets", 3);
   xchg_checks = 1;
   neighbour_on = '{1, 1};
   stray_words_expected = 1;
-  knobs.events = plusarg_int("events", 100);
   knobs.max_segments = 10;
   knobs.merger_ready_percent = 70;
   knobs.pretrigger_gap_min = 2;
   knobs.pretrigger_gap_max = 40;
+  for (int r = 0; r < resets; r++) begin
+    xchg_config(4'hF, 400);
+    fork
+      traffic(40, 1);
+      begin
+        longint first;
+        tt_apb_item_t items[$];
+        logic [31:0] rdata[$];
+        bit slverr[$];
+        longint done[$];
+        wait_cycles(int'(urange(300, 900)));
+        pulse_reset(first);
+        items.push_back(apb_item(0, ADDR_XCHG_ENABLE));
+        items.push_back(apb_item(0, ADDR_EDGE + 4));
+        items.push_back(apb_item(0, ADDR_XCHG_DEADLINE));
+        items.push_back(apb_item(0, ADDR_COMMIT_AT));
+        apb_burst(items, rdata, slverr, done, first);
+        if (done[0] != first + 1 + access_waits(ADDR_XCHG_ENABLE))
+          fail($sformatf("first transfer after reset completed in cycle %0d, setup planned in cycle %0d",
+                         done[0], first));
+        if (rdata[0] != 0 || rdata[1] != 32'h1000_3000 || rdata[2] != 1024 || rdata[3] != 0)
+          fail($sformatf("exchange registers after reset: XCHG_ENABLE %08h EDGE %08h XCHG_DEADLINE %08h COMMIT_AT %08h",
+                         rdata[0], rdata[1], rdata[2], rdata[3]));
+      end
+    join
+    wait_settled();
+  end
   xchg_config(4'hF, 400);
-  fork
-    traffic(knobs.events, 1);
-    for (int r = 0; r < resets; r++) begin
-      longint first;
-      tt_apb_item_t items[$];
-      logic [31:0] rdata[$];
-      bit slverr[$];
-      longint done[$];
-      wait_cycles(int'(urange(1500, 3000)));
-      pulse_reset(first);
-      items.push_back(apb_item(0, ADDR_XCHG_ENABLE));
-      items.push_back(apb_item(0, ADDR_EDGE + 4));
-      items.push_back(apb_item(0, ADDR_XCHG_DEADLINE));
-      items.push_back(apb_item(0, ADDR_COMMIT_AT));
-      apb_burst(items, rdata, slverr, done, first);
-      if (done[0] != first + 1 + access_waits(ADDR_XCHG_ENABLE))
-        fail($sformatf("first transfer after reset completed in cycle %0d, setup planned in cycle %0d",
-                       done[0], first));
-      if (rdata[0] != 0 || rdata[1] != 32'h1000_3000 || rdata[2] != 1024 || rdata[3] != 0)
-        fail($sformatf("exchange registers after reset: XCHG_ENABLE %08h EDGE %08h XCHG_DEADLINE %08h COMMIT_AT %08h",
-                       rdata[0], rdata[1], rdata[2], rdata[3]));
-      wait_cycles(int'(urange(50, 400)));
-      xchg_config(4'hF, 400);
-    end
-  join
+  traffic(20, 1);
 endtask
 
 task automatic run_test();
