@@ -263,6 +263,7 @@ module tb_top #(
   int max_ring_latency;
   int ring_latency_checked;
   int xout_compared;
+  bit xin_ignored;  // the block is still in reset at this edge
 
   `include "tb_cover.svh"
 
@@ -856,11 +857,13 @@ module tb_top #(
   end
 
   // LANE MONITORS
+  // The monitor already runs at the second edge after the reset pin rises, where the block leaves
+  // reset. The neighbour models keep sending, and the block ignores a beat at that edge.
   function automatic void monitor_exchange();
     if (xin_stepped < 0) xin_stepped = cycle - 1;
     for (int s = 0; s < 2; s++)
       for (int i = 0; i < LAYERS; i++) begin
-        if (xin_valid[s][i])
+        if (xin_valid[s][i] && !xin_ignored)
           xin_seen[s][i].push_back('{xin_data[s][i], xin_half[s][i], xin_parity[s][i], cycle});
         if (xout_valid[s][i])
           xout_seen[s][i].push_back('{xout_data[s][i], xout_half[s][i], xout_parity[s][i], cycle});
@@ -1245,6 +1248,7 @@ module tb_top #(
       if (release_edges == 2) in_reset = 0;
     end
 
+    xin_ignored = block_in_reset;
     if (in_reset) begin
       if (cycle > 0 && (!busy || contrib_valid || merger_tvalid || daq_tvalid) && !rst_ni)
         fail("outputs not at their reset values during reset");
