@@ -161,7 +161,10 @@ exchange off.
   parity) and checks that it leaves by its bound. The bound is ``D_FWD`` after the word or the close
   for data beats and markers and three cycles after the pretrigger for a header, widened by two
   cycles for every earlier exchange event whose marker had not left at the pretrigger and by
-  ``EDGE_SEGS`` when one of them carried data. A data beat must also leave after its word.
+  ``EDGE_SEGS`` when one of them carried data. A data beat must also leave after its word. An
+  event pretriggered against ``busy_o`` can find a processed event still open on the lane, which
+  the specification's bound does not cover. Its header is then only required within three cycles
+  of the previous marker, and a marker without data within two cycles of its header.
 * The words that ``send`` left out are left out of the model's tracking for the event, so the
   contribution word, the merger packet and the DAQ packet follow the rule of section "Sending".
 * One ``tt_xchg_lane`` per input lane takes the beats seen at the port. A processed event whose
@@ -179,6 +182,7 @@ carries pad row 15, which joins no z-channel in the configurations of these test
 can never be a hit of a local candidate, and a track formed from imports alone would be ceded (L =
 0 < M). The expected results are therefore the same with or without tracking with imports. The
 ceded-track counter (event counter 12) depends on that tracking and is not checked in these tests.
+The lane tests run at the default build only.
 
 Checks
 ------
@@ -370,15 +374,17 @@ top_xrecv_order             stale and newer headers, a missing event closed by a
                             input
 top_xrecv_flags             markers with ``not_processed``, ``disabled``, ``truncated``   XM-2
                             and ``deadline``, and with another ``cfg_id``
-top_xrecv_late_legal        data beats after the block's deadline and the marker two      XR-5
-                            cycles before the receiver timeout
+top_xrecv_late_legal        data beats after the block's deadline and the marker two      XR-5, XM-4
+                            cycles before the receiver timeout, and a marker, a data
+                            beat and a newer header in the timeout cycle
 top_xrecv_neighbour_reset   the neighbour stops after two data beats and then sends the   XR-3
                             next header, or nothing
 top_xboth_traffic           150 events with both inputs and outputs enabled, clean        XR-2
                             neighbours and backpressure, latency from the last link word
                             here or in a neighbour within 192 cycles
-top_xreset_traffic          two resets in traffic with the neighbours sending, transfers
-                            from the first cycle after reset
+top_xreset_traffic          three rounds of 40 events, each with a reset in the middle of
+                            its traffic while the neighbours keep sending and transfers
+                            from the first cycle after reset, then 20 events
 top_case_*                  hand-written and generated case files
 top_l4_*, top_l8_*          smoke and random tests at LAYERS=4 SEGS_PER_LINK=16 EVENTS=4
                             and LAYERS=8 SEGS_PER_LINK=128 EVENTS=32
@@ -966,6 +972,45 @@ fitted in the merger queue. Every packet still matched the model, and the same h
 other seeds. The test now sends 120 events during the stall, and each packet has at least three
 beats, which overflows the queue whatever the track counts. Run alone after the change, it dropped
 55 packets and passed.
+
+Exchange lanes at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``top_x*`` tests were run on the block with the collectors and receivers in the top and the
+sequencer's close rule (the merge of those branches before the fit read the import store), with
+``python3 dv/run_tests.py --filter '^top_x' -j 2``. In the first run ``top_smoke`` and
+``top_commit_at_on_time`` ran beside them, and both passed. The second run followed the changes
+noted below.
+
+==========================  ======  ======  ==========================================================
+test                        first   second  notes
+==========================  ======  ======  ==========================================================
+top_xsend_bands             fail    pass    2,676 beats compared in the second run, 92 tracks, 9 words
+                                            truncated
+top_xsend_full_band         pass    pass    77 words truncated, every enabled round with the XR-1 pair
+top_xsend_deadline          pass    pass    15 words left out after the deadline, 17 truncated
+top_xrecv_clean             pass    pass
+top_xrecv_parity            pass    pass
+top_xrecv_framing           pass    pass
+top_xrecv_order             pass    pass
+top_xrecv_flags             pass    pass
+top_xrecv_late_legal        pass    pass    the timeout-cycle rounds were added for the second run
+top_xrecv_neighbour_reset   pass    pass
+top_xboth_traffic           pass    pass    latency at most 75 cycles over 138 processed events
+top_xreset_traffic          pass    fail    exchange counters 0 and 2 of both sides one below the model
+top_xchg_registers          pass    pass
+==========================  ======  ======  ==========================================================
+
+In the first run no track formed in any of the sending tests. The generated configuration has
+``ALPHA_C`` up to 100 in magnitude, which moves alpha by up to 93 at a y near 3,800, while the
+generator looks for a deflection within 12 of the track's alpha. ``top_xsend_bands`` failed on its
+own target for that reason, and the sending tests now load ``ALPHA_C`` within 8 of zero.
+
+The first run of ``top_xreset_traffic`` reset the block only once in its traffic. The test now
+resets it in each of three rounds, and the second run found a fault of the testbench. The monitor
+already runs at the second edge after the reset pin rises, where the block leaves reset, and the
+neighbour models keep sending, so the model counted a beat at that edge that the block ignores as
+it should. The monitor now leaves such beats out. The test has not been run again since that fix.
 
 First run
 ~~~~~~~~~
