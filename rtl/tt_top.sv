@@ -358,6 +358,19 @@ module tt_top
   assign xin_half   = {xin_hi_half_i, xin_lo_half_i};
   assign xin_parity = {xin_hi_parity_i, xin_lo_parity_i};
 
+  // Import store reads of the fit pipelines, regrouped per side
+  tt_import_rd_t [1:0][PORTS-1:0][LAYERS-1:0] xin_imp_rd;
+  tt_stored_import_t [1:0][PORTS-1:0][LAYERS-1:0] xin_imp_rd_data;
+  tt_import_rd_t [PORTS-1:0][1:0][LAYERS-1:0] fit_imp_rd;
+  tt_stored_import_t [PORTS-1:0][1:0][LAYERS-1:0] fit_imp_rd_data;
+
+  for (genvar pipe = 0; pipe < PORTS; pipe++) begin : g_imp_rd
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      assign xin_imp_rd[side][pipe]      = fit_imp_rd[pipe][side];
+      assign fit_imp_rd_data[pipe][side] = xin_imp_rd_data[side][pipe];
+    end
+  end
+
   for (genvar side = 0; side < 2; side++) begin : g_xchg
     tt_xchg_out #(
         .BUILD(BUILD),
@@ -392,8 +405,8 @@ module tt_top
         .count_late_o     (xout_late[side])
     );
 
-    // Imports are received, checked and counted, but the z-channel selectors and the fit do not
-    // take them yet, so the import outputs stay open and the store is never read.
+    // Imports are received, checked and counted, but the z-channel selectors do not take them yet,
+    // so the import outputs stay open and no candidate reads the import store.
     tt_xchg_in #(
         .BUILD     (BUILD),
         .SIDE      (side),
@@ -416,10 +429,8 @@ module tt_top
         /* verilator lint_on PINCONNECTEMPTY */
         .xin_close_valid_o(xin_close_valid[side]),
         .xin_close_o      (xin_close[side]),
-        .imp_rd_i         ('0),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .imp_rd_data_o    (),
-        /* verilator lint_on PINCONNECTEMPTY */
+        .imp_rd_i         (xin_imp_rd[side]),
+        .imp_rd_data_o    (xin_imp_rd_data[side]),
         .count_o          (xin_count[side])
     );
   end
@@ -565,6 +576,8 @@ module tt_top
         .be_cfg_bank_i   (be_cfg_bank),
         .seg_rd_o        (fit_seg_rd[pipe]),
         .seg_rd_data_i   (fit_seg_rd_data[pipe]),
+        .imp_rd_o        (fit_imp_rd[pipe]),
+        .imp_rd_data_i   (fit_imp_rd_data[pipe]),
         .coef_rd_bank_o  (coef_rd_bank[pipe]),
         .coef_rd_mask_o  (coef_rd_mask[pipe]),
         .coef_i          (coef[pipe]),
@@ -584,6 +597,10 @@ module tt_top
   logic rec_rd_bank;
   logic [CSLOT_W-1:0] rec_rd_slot;
   tt_record_t rec_rd;
+  logic [1:0][SLOTS-1:0] slot_ceded;
+  /* verilator lint_off UNUSEDSIGNAL */  // event counter 12 waits for the receivers
+  logic [TRACKS_W-1:0] ceded;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic late;
   logic trigger;
   logic xchg_error;
@@ -616,6 +633,8 @@ module tt_top
       .rec_rd_bank_i  (rec_rd_bank),
       .rec_rd_slot_i  (rec_rd_slot),
       .rec_rd_o       (rec_rd),
+      .slot_ceded_o   (slot_ceded),
+      .ceded_o        (ceded),
       .late_o         (late),
       .trigger_o      (trigger),
       .xchg_error_o   (xchg_error)
@@ -639,6 +658,7 @@ module tt_top
       .fmt_i            (fmt),
       .fmt_ready_o      (fmt_ready),
       .live_i           (live),
+      .ceded_i          (slot_ceded),
       .rec_rd_bank_o    (rec_rd_bank),
       .rec_rd_slot_o    (rec_rd_slot),
       .rec_rd_i         (rec_rd),
@@ -694,6 +714,7 @@ module tt_top
     event_count.merger_drop = merger_drop;
     event_count.readout     = readout;
     event_count.xchg_error  = xchg_error;
+    event_count.ceded       = ceded;
   end
 
   // ASSERTIONS
