@@ -1522,6 +1522,10 @@ task automatic test_xchg_registers();
     apb_write(list[n], $urandom);
     expect_read(list[n], shadow.read(list[n]));
   end
+  // No neighbour answers in this test, so the exchange stays off for its traffic. An enabled input
+  // would hold every processed event until its receiver timeout, up to 65,535 cycles and D_MAX.
+  apb_write(ADDR_XCHG_ENABLE, 0);
+  expect_read(ADDR_XCHG_ENABLE, 0);
 
   // COMMIT_AT holds 24 bits. With no pretrigger sampled since reset the write is not late.
   apb_write(ADDR_CFG_ID, take_cfg_id());
