@@ -227,6 +227,8 @@ Each figure names the target that measured it. Targets of the requirements are g
 | synthesis of the whole default build at the slow corner, commit `e55bfc5` (before the exchange registers and the edge path were merged) | 3,355,556 cells, 353,709 registers, 505,471 um2, no latch; -80.4 ps in the report, layout estimate met with 18 ps to spare; 63 failing endpoints in all, every one in the fit pipelines (half products of `yp_q`); the run before, on commit `4c65a29`, gave -116.9 ps, +16 ps and 190 failing endpoints (`syn/README.rst`) | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build) and `tt_zsel` (small build), RTL before the allocator, APB and strobe-match changes; `tt_dedup` (small build) on the current remover | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_dedup_small` with the allocator of registered prefix sums and the delayed generation raise at +823.0 ps setup and +32.1 ps hold slack at the slow corner and +907.0 ps and +17.5 ps at the fast one; `tt_cfg` and `tt_event_seq` not yet laid out again | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_zsel_small`, `tt_dedup_small` with `NUM_CORES=2`), then `make equiv` (`PNR_TOP=tt_dedup_small`) |
 | layout of the exchange units `tt_xchg_out` and `tt_xchg_in` (default build, not yet in the top) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; synthesis +649 ps and +96 ps in the report | routed, no DRC violation, setup and hold met at both corners; 2,600 ps | `make synth-unit-tt_xchg_out`, `make synth-unit-tt_xchg_in`, `make pnr PNR_TOP=tt_xchg_out`, `make pnr PNR_TOP=tt_xchg_in` (`syn/README.rst`) |
+| exchange at the top level, neighbour models on both inputs, default build | 13 tests pass (`top_xsend_*`, `top_xrecv_*`, `top_xboth_traffic`, `top_xreset_traffic`); latency at most 75 cycles over 138 processed events with both sides enabled, counted from the last link word of the block or of a neighbour model | 192 | `make test` |
+| three-sector efficiency on the reference model, pt >= 3 GeV/c, five or more layers, 200 noise segments per sector | 93.1% with the exchange on (529 of 568), 91.7% off (521 of 568), misses printed; the RTL does not track with imports yet | 95% with the exchange on | `make test` (`xchg_model_ring_noise200`) |
 | exchange units against the exchange reference model | 10 collector and 22 receiver tests pass, plus the designers' own smoke and random tests and the model's check against the three-sector generator | | `make test` (`xchg_out_*`, `xchg_in_*`, `xchg_model_ring`) |
 | layout of `tt_fit`, `tt_link_input` (default build, nine read ports), `tt_fit_tables` and `tt_finder` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_fit`, `tt_link_input_default`, `tt_fit_tables_small` and `tt_finder_small`, then `make equiv` |
 | layout of `tt_decision` (small build, three register files) | routed, no DRC violation, setup and hold met at both corners (third run, register files placed by a script), equivalent to RTL; the first two runs left 319 and 655 router DRC violations | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_decision_small`, `make equiv PNR_TOP=tt_decision_small` |
@@ -244,10 +246,14 @@ Each figure names the target that measured it. Targets of the requirements are g
   with 190 failing endpoints in the finder lanes, the fit tables' bank select and the remover's
   generations, which the second run no longer shows. The next step is to end the product stage of
   the fit in carry-save form, or to split the low byte into two nibbles.
-- The whole build has not been synthesized with the exchange registers, the scheduled commit and
-  the edge path of the link inputs, which were merged after that run. Their units meet the clock
-  alone (`make synth-unit-tt_cfg` +159 ps, `make synth-unit-tt_event_seq` +244 ps, the link input
-  +437 ps). The `small` build, synthesized for the gate-level run before the late-commit counter
+- The whole build has not been synthesized with the exchange registers, the scheduled commit, the
+  edge path of the link inputs, the collectors and receivers in the top (36 multipliers in the
+  receivers' lanes), the sequencer's close rule and the fit's reads of imported hits, which were
+  merged after that run, and the gate-level run has not been repeated. Their units meet the clock
+  alone (`make synth-unit-tt_cfg` +159 ps, `make synth-unit-tt_event_seq NUM_CORES=2` +265 ps with
+  the close rule, the link input +437 ps, `make synth-unit-tt_xchg_out` +649 ps,
+  `make synth-unit-tt_xchg_in` +96 ps, `make synth-unit-tt_fit NUM_CORES=2` +293 ps with the
+  imported hits, estimate +447 ps). The `small` build, synthesized for the gate-level run before the late-commit counter
   was registered, missed by 55.2 ps on the path from `pretrigger_i` into that counter.
 - The remover's proofs of the claims and of the survivor set at final (`dedup_claims`,
   `dedup_survivors`) are bounded at depth 9, which reaches one event per bank and no slot reused
@@ -268,23 +274,37 @@ Each figure names the target that measured it. Targets of the requirements are g
   tracks, SECDED and triplicated configuration, deflection-offset histograms) are not built. The
   exchange is in progress. Its specification (section "Segment exchange" of the interface
   specification and of the microarchitecture) has had two reviews and a model check (rows XR-1 to
-  XR-12 and XM-1 to XM-5 of the design review), and its collector `tt_xchg_out` and receiver
-  `tt_xchg_in` pass their unit tests against the exchange reference model. Built and tested so far:
-  the registers, the counters and the scheduled commit (unit tests of `tt_cfg`, `tt_event_seq` and
-  `tt_decision`, and the top-level tests `top_xchg_registers`, `top_commit_at_*` and
-  `top_reconfig_commit_at`), the edge path of the link inputs (`link_input_exchange*` and the pair
-  testbench `xchg_link_*` with both collectors), and the source and forwarding fields of the
-  segment identity and the stream entry, which hold local values only. The top does not
-  instantiate the collectors and receivers yet, and the sorters, remover, fit, decision and
-  formatter do not yet take imports or apply the ownership rule. `xchg_error` is set only by a late
-  scheduled commit, and the exchange settings have no effect. The insertion of imports into the
-  sorters, with streams of `2 * SEGS_PER_LINK + 2 * EDGE_SEGS` entries, is not yet in the RTL,
-  because it grows the sorters and finders and must be timed in the whole build first. The
-  top-level, ring and latency tests with neighbours that the design
-  review names are owed and not written, and the exchange's share of the efficiency and
-  exactly-once targets is not measured.
+  XR-12 and XM-1 to XM-5 of the design review). Built and tested so far:
+  - the collectors and receivers in the top, with the edge path of the link inputs, the close rule
+    of the sequencer, the side status in `xchg_error` and the DAQ trailer, the registers, the
+    counters and the scheduled commit (unit tests, and the top-level tests `top_xsend_*`,
+    `top_xrecv_*`, `top_xboth_traffic`, `top_xreset_traffic`, `top_xchg_registers` and
+    `top_commit_at_*` against the reference model with neighbour models on both inputs);
+  - the fit's reads of imported hits from the receivers' stores, the ownership rule, the ceded-track
+    counter and the record kind of an imported reference (unit tests `fit_imports`,
+    `decision_ceded*` and `outfmt_ceded`).
+- The z-channel sorters do not take the imports yet, so no candidate holds one, every track is kept
+  and the block does not yet find tracks across a sector boundary. The insertion of imports, the
+  deeper streams of `2 * SEGS_PER_LINK + 2 * EDGE_SEGS` entries, the remover's claims and rank
+  position for imports and the larger slot pool are built and unit-tested on a branch and not yet
+  merged, because they grow the sorters, finders, remover and record files and must be timed in
+  the whole build first. Alone they meet 2,600 ps (`make synth-unit-tt_finder`: +158.1 ps report,
+  +20 ps estimate; `make synth-unit-tt_dedup NUM_CORES=2`: +164.8 ps report, 0 ps estimate). The
+  ring test of three blocks, the dense-edge latency tests at 4, 6 and 8 layers, the exactly-once
+  and efficiency measurements on the RTL, and mutant rows for the exchange parts of `tt_cfg`,
+  `tt_event_seq`, `tt_link_input` and the top are owed.
+- The top-level exchange tests run at the default build only, and keep imported segments away from
+  every local segment, so their expected results do not depend on tracking with imports. The
+  ceded-track counter is not checked at the top level.
+- The three-sector efficiency on the reference model is below the target of 95%: 93.1% with the
+  exchange on and 91.7% with it off for tracks with pt >= 3 GeV/c on five or more layers at 200
+  noise segments per sector (`xchg_model_ring_noise200`, `make test`). At that occupancy the
+  800-step bands hold more than `EDGE_SEGS` (7) words on some layer in 68 of 72 sector events, so
+  nearly every event carries `xchg_error` and no boundary track falls under the exactly-once
+  conditions, and the words left out are lost to both sectors. On the window case
+  (`xchg_model_xr7_window_limit`) 4 of 266 counted boundary tracks were lost or doubled, each with
+  a window test that the two frames decide differently, as the specification states as a limit.
 - The exchange reference model and the three-sector generator come from one reading of the
   specification, so their agreement is weaker evidence than two independent implementations
-  would give. The model does not
-  track with imports (streams, candidates and fit with the source field), so ownership is checked
-  on generator truth tracks only.
+  would give. The generated cases do not exercise the rank position (a model that ranked by stream
+  order gave the same counts), so only `xchg_model_xr6_rank_order` checks it.
