@@ -1153,7 +1153,10 @@ The first run of ``top_xreset_traffic`` reset the block only once in its traffic
 resets it in each of three rounds, and the second run found a fault of the testbench. The monitor
 already runs at the second edge after the reset pin rises, where the block leaves reset, and the
 neighbour models keep sending, so the model counted a beat at that edge that the block ignores as
-it should. The monitor now leaves such beats out. The test has not been run again since that fix.
+it should. The monitor now leaves such beats out.
+
+A third run, after the fit was connected to the import store and the ceded tracks to event counter
+12, passed all 13 tests, ``top_xreset_traffic`` included.
 
 First run
 ~~~~~~~~~
