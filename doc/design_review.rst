@@ -298,7 +298,7 @@ test that passes. Every other test there is owed and not yet built.
      - high
      - A processed event with the output enabled still has a link open at the deadline. A word that was at its port in the cycle before the deadline is still in the three cycles of ``edge`` when the collector, comparing the cycle with the deadline itself, queues the marker. The word then reaches a closed exchange event, where it can neither be forwarded nor be left out under a flag, so XR-1 no longer holds.
      - The link input delays the deadline pulse with the edge words, and the collector closes at the deadline only on that pulse. The ``deadline`` flag and output status bit +6 now mean that the exchange event was closed at the deadline (section "Sending" of the interface specification, section "Collector" of the microarchitecture).
-     - xchg_out_xm1_deadline_word at unit level (words at the port in the cycle before the deadline and in the deadline cycle, links still open; passes). Owed, not yet built: top_xm1_deadline_word (the same at the top level, checked against the model).
+     - xchg_out_xm1_deadline_word at unit level (words at the port in the cycle before the deadline and in the deadline cycle, links still open; passes). top_xsend_deadline at the top level (words in the cycle before the deadline cycle and in it, a word past ``EDGE_SEGS`` after the deadline and a last marker in the deadline cycle, checked against the model; passes).
    * - XM-2
      - high
      - The host writes ``COMMIT_AT`` N to sector s, and its write to s+1 arrives after the pretrigger of N. Sector s swaps at N and s+1 at the next pretrigger. Event N closes clean on both sides of the lane on different settings, and neither block sets ``xchg_error``, so a boundary track can be reported twice or by neither.
