@@ -1853,6 +1853,10 @@ task automatic test_commit_at_interplay();
   end
 endtask
 
+`ifndef TB_NO_LANE_TESTS
+// The exchange lane tests run at the default build only. The other builds leave them out, because
+// every test task is inlined into the testbench's initial process, and that one C++ file then
+// needs several GB to compile in each build.
 // SEGMENT EXCHANGE
 // Both transforms move a neighbour's band next to this sector's own, with the slope and offset
 // drawn per layer. With saturate set, the odd layers push y' and defl' past their ranges.
@@ -2366,6 +2370,7 @@ task automatic test_xreset_traffic();
   xchg_config(4'hF, 400);
   traffic(20, 1);
 endtask
+`endif
 
 task automatic run_test();
   wait_cycles(5);
@@ -2407,6 +2412,7 @@ task automatic run_test();
     "commit_at_locked": test_commit_at_locked();
     "commit_at_access_cycle": test_commit_at_access_cycle();
     "commit_at_interplay": test_commit_at_interplay();
+`ifndef TB_NO_LANE_TESTS
     "xsend_bands": test_xsend_bands();
     "xsend_full_band": test_xsend_full_band();
     "xsend_deadline": test_xsend_deadline();
@@ -2419,6 +2425,7 @@ task automatic run_test();
     "xrecv_neighbour_reset": test_xrecv_neighbour_reset();
     "xboth_traffic": test_xboth_traffic();
     "xreset_traffic": test_xreset_traffic();
+`endif
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   drain();

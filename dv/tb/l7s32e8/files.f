@@ -1,1 +1,2 @@
++define+TB_NO_LANE_TESTS
 -f dv/tb/files.f
