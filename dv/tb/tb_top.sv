@@ -11,7 +11,9 @@ module tb_top #(
   localparam int LINKS = 2 * LAYERS;
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int GUARD = 4;  // cycles kept clear of a link timer expiry
+  /* verilator lint_off UNUSEDPARAM */  // used by the lane tests, which some builds leave out
   localparam int XCHG_BAND = 900;  // width of the edge bands of the exchange tests, in y steps
+  /* verilator lint_on UNUSEDPARAM */
   localparam int MAX_ERRORS = 25;
   // Cycles between an event's end at the ports and the release of its bank that the lock bound
   // allows. It covers the link pipeline before a close, the release in event order and the copy.
