@@ -203,6 +203,18 @@ coverage (100.0% of lines, 99.8% of branches, 31 of 31 cover points, 9 s), elab 
 (18 jobs, 337 s) and mutants (32 killed, 2 proved, 2 waived, 488 s), 3,254 s in all while the
 machine was shared.
 
+The run on commit `d6de287`, with the exchange in the top and its lane tests, passed lint (310 s),
+elab and formal (18 jobs, 272 s), but the test step failed: the compiler building `dv/tb` was
+killed when the machine ran out of memory, so the 55 tests of that testbench did not run and the
+coverage step had no data for them. The other 171 tests passed. The lane tests had grown the
+initial process of the top-level testbench, into which every test task is inlined, from a C++ file
+of about 20 MB to one of 67 MB, in all six top-level builds, and their verilation took 700 to
+850 s each instead of about 200 s. The other builds never run the lane tests, so their testbenches
+now leave them out (`+define+TB_NO_LANE_TESTS` in their file lists), and only `dv/tb` carries
+them. We did not repeat the whole clean-clone run on the final tree before the session ended.
+`make test` also deletes each model's C++ files and objects once it is linked (`--prune`), after a
+run in which the disk of the machine filled up, so a whole run keeps about 2 GB in `build/`.
+
 The test step dominates, and its builds dominate it (see above). The release run, before the
 larger C++ files, took 2,544 s for the test step of 130 tests and 3,588 s in all.
 
