@@ -211,7 +211,10 @@ initial process of the top-level testbench, into which every test task is inline
 of about 20 MB to one of 67 MB, in all six top-level builds, and their verilation took 700 to
 850 s each instead of about 200 s. The other builds never run the lane tests, so their testbenches
 now leave them out (`+define+TB_NO_LANE_TESTS` in their file lists), and only `dv/tb` carries
-them. We did not repeat the whole clean-clone run on the final tree before the session ended.
+them. In a build of `dv/tb`, `dv/tb/l4s16e4` and `dv/tb/l8s128e32` with coverage at eight jobs after
+the change, `dv/tb/l4s16e4` verilated in 170 s again and the largest single compile, the initial
+process of `dv/tb/l8s128e32`, took 5.4 GB. The whole clean-clone run was not repeated on the final
+tree.
 `make test` also deletes each model's C++ files and objects once it is linked (`--prune`), after a
 run in which the disk of the machine filled up, so a whole run keeps about 2 GB in `build/`.
 
