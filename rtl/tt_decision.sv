@@ -303,6 +303,8 @@ module tt_decision
   tt_count_t   [NUM_CONDITIONS-1:0] second_q;
   tt_count_t                        survivors1_q;
   tt_count_t                        survivors2_q;
+  tt_count_t                        ceded1_q;
+  tt_count_t                        ceded2_q;
 
   assign dec_req_ready_o = !busy_q && (!dec_req_i.processed || counts_ready);
   assign accept = dec_req_valid_i && dec_req_ready_o;
@@ -332,6 +334,7 @@ module tt_decision
         second_q[k] <= dec_req_i.processed ? count[NUM_CONDITIONS+k] : '0;
       end
       survivors1_q <= dec_req_i.processed ? count[SurvivorCount] : '0;
+      ceded1_q     <= dec_req_i.processed ? count[CededCount] : '0;
     end
   end
 
@@ -358,6 +361,7 @@ module tt_decision
       req2_q       <= req1_q;
       raw_q        <= raw_d;
       survivors2_q <= survivors1_q;
+      ceded2_q     <= ceded1_q;
       elapsed_q    <= now_i - req1_q.last_time;
     end
   end
@@ -419,27 +423,6 @@ module tt_decision
     word.tracks        = 32'(survivors2_q) > 255 ? 8'd255 : 8'(survivors2_q);
   end
 
-  // CEDED TRACKS
-  tt_count_t ceded1_q;
-  tt_count_t ceded2_q;
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      ceded1_q <= dec_req_i.processed ? count[CededCount] : '0;
-    end
-    if (stage1_valid_q) begin
-      ceded2_q <= ceded1_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ceded_o <= '0;
-    end else begin
-      ceded_o <= stage2_valid_q ? TRACKS_W'(ceded2_q) : '0;
-    end
-  end
-
   // OUTPUTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -448,6 +431,7 @@ module tt_decision
       late_o          <= 1'b0;
       trigger_o       <= 1'b0;
       xchg_error_o    <= 1'b0;
+      ceded_o         <= '0;
       fmt_valid_o     <= 1'b0;
     end else begin
       contrib_valid_o <= stage2_valid_q;
@@ -455,6 +439,7 @@ module tt_decision
       late_o          <= stage2_valid_q && word.late;
       trigger_o       <= stage2_valid_q && word.trigger;
       xchg_error_o    <= stage2_valid_q && word.xchg_error;
+      ceded_o         <= stage2_valid_q ? TRACKS_W'(ceded2_q) : '0;
       if (stage2_valid_q) begin
         fmt_valid_o <= 1'b1;
       end else if (fmt_ready_i) begin
