@@ -314,7 +314,7 @@ module tb_dedup_env
     next_yproj[bank][port] += rnd_between(1, 3);
     for (int layer = 0; layer < int'(LAYERS); layer++) begin
       if (mask[layer]) begin
-        c.segid[layer] = '{source: tt_source_e'(rnd(2)), index: INDEX_W'(rnd(SEGS))};
+        c.segid[layer] = '{source: tt_source_e'(2'(rnd(2))), index: INDEX_W'(rnd(SEGS))};
       end
     end
     return c;
@@ -633,7 +633,7 @@ module tb_dedup_env
             ports[i] = triples[t][roles[r][i]];
             chain[i] = new_cand(bank, ports[i], draw_mask(ports[i], int'(LAYERS)));
             for (int l = 0; l < int'(LAYERS); l++) begin
-              chain[i].segid[l] = '{source: tt_source_e'(i % 2), index: INDEX_W'(3 * l + i)};
+              chain[i].segid[l] = '{source: tt_source_e'(2'(i % 2)), index: INDEX_W'(3 * l + i)};
             end
           end
           shared[0] = int'(rnd(LAYERS));
@@ -655,7 +655,7 @@ module tb_dedup_env
         tt_cand_t c;
         c = new_cand(bank, port, draw_mask(port, int'(BUILD.min_layers)));
         for (int l = 0; l < int'(LAYERS); l++)
-        c.segid[l] = '{source: tt_source_e'(i % 2), index: INDEX_W'(l)};
+        c.segid[l] = '{source: tt_source_e'(2'(i % 2)), index: INDEX_W'(l)};
         cands.push_back(c);
       end
       run_event(cands, bank, port % 3, $sformatf("chain port %0d", port));
@@ -883,7 +883,7 @@ module tb_dedup_env
       for (int layer = 0; layer < int'(LAYERS); layer++) begin
         if (mask[layer]) begin
           c.segid[layer] = '{
-              source: tt_source_e'(used[layer] / int'(SEGS)),
+              source: tt_source_e'(2'(used[layer] / int'(SEGS))),
               index: INDEX_W'(used[layer] % int'(SEGS))
           };
           used[layer]++;
@@ -1108,7 +1108,7 @@ module tb_dedup_env
           int position;
           position = order[layer][used[layer]];
           c.segid[layer] = '{
-              source: tt_source_e'(position / int'(SEGS)),
+              source: tt_source_e'(2'(position / int'(SEGS))),
               index: INDEX_W'(position % int'(SEGS))
           };
           used[layer]++;
