@@ -30,7 +30,7 @@ module tt_dedup_formal
 
   localparam int unsigned SLOTS = tt_cand_slots(BUILD);
   localparam int unsigned LIVE_BOUND = tt_links(BUILD) * SEGS / 4;
-  localparam int unsigned DEPTH = tt_stream_depth(BUILD);  // candidates of one port and event
+  localparam int unsigned DEPTH = 2 * SEGS;  // candidates of one port and event
   localparam int unsigned LANES = tt_lanes(BUILD);
   localparam int unsigned ENTRIES = PORTS * DEPTH;
   localparam int unsigned SEG_W = $clog2(SEGS);

@@ -34,12 +34,15 @@ module tt_dedup
   localparam int unsigned SEG_W = $clog2(SEGS);
   localparam int unsigned ENTRY_W = SEG_W + 2;
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
-  localparam int unsigned SEQ_W = $clog2(tt_stream_depth(BUILD));
+  // A port takes at most one candidate per local reference word of an event. Imports in the
+  // streams would raise this to the stream depth, and seq and the generation would then widen.
+  localparam int unsigned PORT_CANDS = 2 * SEGS;
+  localparam int unsigned SEQ_W = $clog2(PORT_CANDS);
   // Live candidates hold disjoint claims on at least four layers.
   localparam int unsigned LIVE_BOUND = tt_links(BUILD) * SEGS / 4;
   // The generation counts past the largest number of candidates of one event, so it never wraps
   // within an event. Only its low GEN_W bits leave the block.
-  localparam int unsigned MAX_CANDS = PORTS * tt_stream_depth(BUILD);
+  localparam int unsigned MAX_CANDS = PORTS * PORT_CANDS;
   localparam int unsigned HGEN_W = $clog2(MAX_CANDS + 1) > GEN_W ? $clog2(MAX_CANDS + 1) : GEN_W;
 
   typedef logic [SLOT_IDX_W-1:0] slot_t;
@@ -608,7 +611,7 @@ module tt_dedup
             end
             assert (!seen_q[bank][port] || key_in[port] > last_key_q[bank][port])
             else $error("reference keys of port %0d do not rise", port);
-            assert (arrivals_q[bank][port] < tt_stream_depth(BUILD))
+            assert (arrivals_q[bank][port] < PORT_CANDS)
             else $error("arrival count of port %0d wraps", port);
             seen_q[bank][port] <= 1'b1;
             last_key_q[bank][port] <= key_in[port];

@@ -24,7 +24,7 @@ module tt_finder_lane
 
   localparam int unsigned REF = tt_ref_layer(BUILD, LANE);
   localparam int unsigned VIEW = 8;  // entries visible per layer, also the longest skip
-  localparam int unsigned ROWS = DEPTH / VIEW;
+  localparam int unsigned ROWS = (DEPTH + VIEW - 1) / VIEW;
   localparam int unsigned PTR_W = COUNT_W + 1;
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
   localparam int unsigned BOUND_W = 16;
@@ -171,10 +171,12 @@ module tt_finder_lane
       tt_row_t [1:0] row_d;
       logic [1:0] row_valid_d;
 
+      // The depth need not be a multiple of eight, so the last row can be partial and reads zero
+      // past the end.
       always_comb begin
         for (int half = 0; half < 2; half++) begin
           for (int k = 0; k < VIEW; k++) begin
-            rows[half*VIEW+k] = row_valid_q[half] ?
+            rows[half*VIEW+k] = row_valid_q[half] && 32'(row_q[half]) * VIEW + 32'(k) < DEPTH ?
                 stream_i[layer][{row_q[half][INDEX_BITS-4:0], 3'(k)}] : '0;
           end
         end
@@ -359,10 +361,6 @@ module tt_finder_lane
   assign busy_o       = ref_valid_q;
 
   // ASSERTIONS
-  if (DEPTH % VIEW != 0) begin : g_depth_check
-    $error("tt_finder_lane needs a stream depth that is a multiple of eight");
-  end
-
   default clocking @(posedge clk_i);
   endclocking
 

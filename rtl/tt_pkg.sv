@@ -64,9 +64,6 @@ package tt_pkg;
     return build.layers - build.min_layers + 1;
   endfunction
 
-  function automatic int unsigned tt_stream_depth(tt_build_t build);
-    return 2 * build.segs_per_link;
-  endfunction
 
   // Remover intake ports, one per lane and channel
   function automatic int unsigned tt_ports(tt_build_t build);
@@ -489,6 +486,11 @@ package tt_pkg;
       7:          return 5;
       default:    return 4;
     endcase
+  endfunction
+
+  // Entries of one layer and channel: the words of both links and the imports of both sides
+  function automatic int unsigned tt_stream_depth(tt_build_t build);
+    return 2 * build.segs_per_link + 2 * tt_edge_segs(build);
   endfunction
 
   // One lane beat without its valid. Data beats carry the segment word with the sign of y cleared.

@@ -342,6 +342,15 @@ module tt_top
   logic [CHANNELS-1:0][LAYERS-1:0][COUNT_W:0] channel_count;
   logic [CHANNELS-1:0] walk_done;
   logic [CHANNELS-1:0] walk_pending;
+  // The exchange receivers are not in the top yet, so no import arrives.
+  logic [LAYERS-1:0][1:0] imp_valid;
+  tt_import_t [LAYERS-1:0][1:0] imp;
+  /* verilator lint_off UNUSEDSIGNAL */  // the sequencer does not wait for the import queues yet
+  logic [LAYERS-1:0] import_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign imp_valid = '0;
+  assign imp = '0;
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer
     tt_zsel #(
@@ -350,13 +359,20 @@ module tt_top
     ) u_zsel (
         .clk_i        (clk_i),
         .rst_ni       (rst_sync_n),
+        .ev_open_i    (ev_open),
+        .ev_tag_i     (ev_tag),
+        .close_i      (close[2*layer+1:2*layer]),
+        .close_valid_i(close_valid[2*layer+1:2*layer]),
         .proj_valid_i (proj_valid[2*layer+1:2*layer]),
         .proj_i       (proj[2*layer+1:2*layer]),
+        .imp_valid_i  (imp_valid[layer]),
+        .imp_i        (imp[layer]),
         .evcfg_i      (evcfg),
         .fe_cfg_bank_i(fe_cfg_bank),
         .clear_i      (fe_done),
         .stream_o     (layer_stream[layer]),
-        .count_o      (layer_count[layer])
+        .count_o      (layer_count[layer]),
+        .import_idle_o(import_idle[layer])
     );
 
     for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel

@@ -1,4 +1,4 @@
-// Z-channel selector and stream sorters of one layer.
+// Z-channel selector, import queue and stream sorters of one layer.
 module tt_zsel
   import tt_pkg::*;
 #(
@@ -6,19 +6,156 @@ module tt_zsel
     parameter  int unsigned LAYER = 0,
     localparam int unsigned DEPTH = tt_stream_depth(BUILD)
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic      [             1:0]            proj_valid_i,
-    input  tt_proj_t  [             1:0]            proj_i,
-    input  tt_evcfg_t [             1:0]            evcfg_i,
-    input  logic                                    fe_cfg_bank_i,
-    input  logic                                    clear_i,
-    output tt_entry_t [MAX_CHANNELS-1:0][DEPTH-1:0] stream_o,
-    output logic      [MAX_CHANNELS-1:0][COUNT_W:0] count_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     ev_open_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the processed flag and the queue entry are needed
+    input  tt_tag_t                                  ev_tag_i,
+    input  tt_close_t  [             1:0]            close_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [             1:0]            close_valid_i,
+    input  logic       [             1:0]            proj_valid_i,
+    input  tt_proj_t   [             1:0]            proj_i,
+    input  logic       [             1:0]            imp_valid_i,    // lower and upper side
+    input  tt_import_t [             1:0]            imp_i,
+    input  tt_evcfg_t  [             1:0]            evcfg_i,
+    input  logic                                     fe_cfg_bank_i,
+    input  logic                                     clear_i,
+    output tt_entry_t  [MAX_CHANNELS-1:0][DEPTH-1:0] stream_o,
+    output logic       [MAX_CHANNELS-1:0][COUNT_W:0] count_o,
+    output logic                                     import_idle_o
 );
 
   localparam int unsigned CHANNELS = MAX_CHANNELS;
   localparam logic [COUNT_W:0] FullCount = (COUNT_W + 1)'(DEPTH);
+  localparam int unsigned IMPORTS = 2 * tt_edge_segs(BUILD);
+  localparam int unsigned FILL_W = $clog2(IMPORTS + 1);
+
+  // LINK CLOSES OF THE FRONT-END EVENT
+  // A disabled link sends no words, and its close is not awaited, so it counts as closed.
+  logic [QIDX_W-1:0] fe_qidx_q;
+  logic [       1:0] closed_q;
+  logic [       1:0] link_enabled;
+  logic              drain;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fe_qidx_q <= '0;
+      closed_q  <= '0;
+    end else if (ev_open_i && ev_tag_i.processed) begin
+      fe_qidx_q <= ev_tag_i.qidx;
+      closed_q  <= '0;
+    end else if (clear_i) begin
+      closed_q <= '0;
+    end else begin
+      for (int link = 0; link < 2; link++) begin
+        if (close_valid_i[link] && close_i[link].qidx == fe_qidx_q) begin
+          closed_q[link] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar link = 0; link < 2; link++) begin : g_enabled
+    assign link_enabled[link] = evcfg_i[fe_cfg_bank_i].link_enable[2*LAYER+link];
+  end
+
+  assign drain = &(closed_q | ~link_enabled);
+
+  // IMPORT QUEUE
+  // The head sits in entry 0, so the insertion ports read fixed registers.
+  tt_import_t              queue_q     [IMPORTS];
+  tt_import_t              queue_d     [IMPORTS];
+  logic       [FILL_W-1:0] fill_q;
+  logic       [  FILL_W:0] fill_next;
+  logic       [FILL_W-1:0] kept;
+  logic                    idle_q;
+  logic       [       1:0] link_free;
+  logic       [       1:0] wanted;
+  logic       [       1:0] taken;
+  logic       [       1:0] take_import;  // insertion port takes an import
+  tt_import_t [       1:0] port_import;
+
+  assign link_free = ~proj_valid_i;
+
+  // Port 0 takes the head when its link is free, otherwise port 1 does. Only a drained layer
+  // takes two imports in a cycle.
+  always_comb begin
+    if (drain) begin
+      wanted = 2'(link_free[0]) + 2'(link_free[1]);
+    end else begin
+      wanted = 2'(|link_free);
+    end
+    if (32'(wanted) > 32'(fill_q)) begin
+      taken = 2'(fill_q);
+    end else begin
+      taken = wanted;
+    end
+    take_import[0] = link_free[0] && taken != 2'd0;
+    take_import[1] = link_free[1] && taken == (link_free[0] ? 2'd2 : 2'd1);
+    port_import[0] = queue_q[0];
+    port_import[1] = link_free[0] ? queue_q[1] : queue_q[0];
+  end
+
+  // Shift out what was taken, then append the lower import ahead of the upper one
+  always_comb begin
+    kept = fill_q - FILL_W'(taken);
+    for (int j = 0; j < IMPORTS; j++) begin
+      queue_d[j] = queue_q[j];
+      if (taken == 2'd1) begin
+        queue_d[j] = j + 1 < IMPORTS ? queue_q[j+1] : '0;
+      end else if (taken == 2'd2) begin
+        queue_d[j] = j + 2 < IMPORTS ? queue_q[j+2] : '0;
+      end
+      if (imp_valid_i[0] && FILL_W'(j) == kept) begin
+        queue_d[j] = imp_i[0];
+      end
+      if (imp_valid_i[1] && FILL_W'(j) == kept + FILL_W'(imp_valid_i[0])) begin
+        queue_d[j] = imp_i[1];
+      end
+    end
+    fill_next = (FILL_W + 1)'(kept) + (FILL_W + 1)'(imp_valid_i[0]) +
+        (FILL_W + 1)'(imp_valid_i[1]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q <= '0;
+      idle_q <= 1'b1;
+    end else if (clear_i) begin
+      fill_q <= '0;
+      idle_q <= 1'b1;
+    end else begin
+      fill_q <= fill_next[FILL_W-1:0];
+      idle_q <= fill_next == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    queue_q <= queue_d;
+  end
+
+  assign import_idle_o = idle_q;
+
+  // INSERTION PORTS
+  // A link word has the port when there is one, otherwise the port takes an import.
+  logic     [1:0] port_valid;
+  tt_proj_t [1:0] port_word;
+
+  always_comb begin
+    for (int link = 0; link < 2; link++) begin
+      port_valid[link] = proj_valid_i[link] || take_import[link];
+      port_word[link]  = proj_i[link];
+      if (!proj_valid_i[link]) begin
+        port_word[link].yproj  = port_import[link].yproj;
+        port_word[link].alpha  = port_import[link].alpha;
+        port_word[link].source = port_import[link].source;
+        port_word[link].index  = INDEX_W'(port_import[link].index);
+        port_word[link].padrow = port_import[link].padrow;
+        port_word[link].fwd    = '{side: FWD_NONE, number: '0};
+      end
+    end
+  end
 
   // CHANNEL LOOKUP
   // The lookup is registered so that the insert cycle holds only compare, shift and write.
@@ -31,8 +168,8 @@ module tt_zsel
     end else begin
       for (int channel = 0; channel < CHANNELS; channel++) begin
         for (int link = 0; link < 2; link++) begin
-          word_valid_q[channel][link] <= !clear_i && proj_valid_i[link] &&
-              evcfg_i[fe_cfg_bank_i].zsel[LAYER][proj_i[link].padrow][channel].member;
+          word_valid_q[channel][link] <= !clear_i && port_valid[link] &&
+              evcfg_i[fe_cfg_bank_i].zsel[LAYER][port_word[link].padrow][channel].member;
         end
       end
     end
@@ -42,12 +179,12 @@ module tt_zsel
     for (int channel = 0; channel < CHANNELS; channel++) begin
       for (int link = 0; link < 2; link++) begin
         word_q[channel][link].sub <=
-            evcfg_i[fe_cfg_bank_i].zsel[LAYER][proj_i[link].padrow][channel].sub;
-        word_q[channel][link].yproj <= proj_i[link].yproj;
-        word_q[channel][link].alpha <= proj_i[link].alpha;
-        word_q[channel][link].source <= proj_i[link].source;
-        word_q[channel][link].fwd <= proj_i[link].fwd;
-        word_q[channel][link].index <= proj_i[link].index;
+            evcfg_i[fe_cfg_bank_i].zsel[LAYER][port_word[link].padrow][channel].sub;
+        word_q[channel][link].yproj <= port_word[link].yproj;
+        word_q[channel][link].alpha <= port_word[link].alpha;
+        word_q[channel][link].source <= port_word[link].source;
+        word_q[channel][link].fwd <= port_word[link].fwd;
+        word_q[channel][link].index <= port_word[link].index;
       end
     end
   end
@@ -192,6 +329,20 @@ module tt_zsel
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !clear_i |-> total <= (COUNT_W + 2)'(DEPTH))
     else $error("stream of channel %0d overflows, an entry is dropped", channel);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !clear_i |-> fill_next <= (FILL_W + 1)'(IMPORTS))
+  else $error("import queue overflows, an import is dropped");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!imp_valid_i[0] || imp_i[0].source == SOURCE_LOWER) &&
+      (!imp_valid_i[1] || imp_i[1].source == SOURCE_UPPER))
+  else $error("import with the source of another side");
+
+  for (genvar link = 0; link < 2; link++) begin : g_close_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) closed_q[link] |-> !proj_valid_i[link])
+    else $error("link %0d sent a word after its close", link);
   end
 
 endmodule

@@ -11,15 +11,24 @@ module tt_zsel_small
     },
     localparam int unsigned DEPTH = tt_stream_depth(BUILD)
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic      [             1:0]            proj_valid_i,
-    input  tt_proj_t  [             1:0]            proj_i,
-    input  tt_evcfg_t [             1:0]            evcfg_i,
-    input  logic                                    fe_cfg_bank_i,
-    input  logic                                    clear_i,
-    output tt_entry_t [MAX_CHANNELS-1:0][DEPTH-1:0] stream_o,
-    output logic      [MAX_CHANNELS-1:0][COUNT_W:0] count_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     ev_open_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tt_tag_t                                  ev_tag_i,
+    input  tt_close_t  [             1:0]            close_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [             1:0]            close_valid_i,
+    input  logic       [             1:0]            proj_valid_i,
+    input  tt_proj_t   [             1:0]            proj_i,
+    input  logic       [             1:0]            imp_valid_i,
+    input  tt_import_t [             1:0]            imp_i,
+    input  tt_evcfg_t  [             1:0]            evcfg_i,
+    input  logic                                     fe_cfg_bank_i,
+    input  logic                                     clear_i,
+    output tt_entry_t  [MAX_CHANNELS-1:0][DEPTH-1:0] stream_o,
+    output logic       [MAX_CHANNELS-1:0][COUNT_W:0] count_o,
+    output logic                                     import_idle_o
 );
 
   tt_zsel #(
@@ -28,13 +37,20 @@ module tt_zsel_small
   ) u_zsel (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .ev_open_i    (ev_open_i),
+      .ev_tag_i     (ev_tag_i),
+      .close_i      (close_i),
+      .close_valid_i(close_valid_i),
       .proj_valid_i (proj_valid_i),
       .proj_i       (proj_i),
+      .imp_valid_i  (imp_valid_i),
+      .imp_i        (imp_i),
       .evcfg_i      (evcfg_i),
       .fe_cfg_bank_i(fe_cfg_bank_i),
       .clear_i      (clear_i),
       .stream_o     (stream_o),
-      .count_o      (count_o)
+      .count_o      (count_o),
+      .import_idle_o(import_idle_o)
   );
 
 endmodule

@@ -13,7 +13,7 @@ module tb_dedup_env
   localparam int unsigned PORTS = tt_ports(BUILD);
   localparam int unsigned LANES = tt_lanes(BUILD);
   localparam int unsigned SLOTS = tt_cand_slots(BUILD);
-  localparam int unsigned DEPTH = tt_stream_depth(BUILD);
+  localparam int unsigned DEPTH = 2 * SEGS;  // candidates of one port and event
   localparam int unsigned CHANNELS = MAX_CHANNELS;
   localparam int unsigned LIVE_BOUND = tt_links(BUILD) * SEGS / 4;
   localparam longint unsigned FinalTimeout = 50_000;

@@ -83,10 +83,12 @@ module tb_finder_env
   endfunction
 
   // STREAM BUILDING
-  // Segments get distinct (half, index) pairs per layer and are sorted by the key of the spec.
+  // Segments get distinct (source, index) pairs per layer and are sorted by the key of the spec.
+  // Once the local ids of a layer are used up, the stream fills with imports.
   tt_entry_t build[LAYERS][$];
-  int unsigned free_ids[LAYERS][2][$];
+  int unsigned free_ids[LAYERS][4][$];
   tt_entry_t next_stream[LAYERS][DEPTH];
+  tt_entry_t [LAYERS-1:0][DEPTH-1:0] stream_next;
   int unsigned next_count[LAYERS];
   logic [WINDOW_W-1:0] next_dy[LAYERS];
   logic [WINDOW_W-1:0] next_da[LAYERS];
@@ -98,16 +100,18 @@ module tb_finder_env
   function automatic void reset_build();
     for (int layer = 0; layer < LAYERS; layer++) begin
       build[layer].delete();
-      for (int half = 0; half < 2; half++) begin
-        free_ids[layer][half].delete();
-        for (int index = 0; index < SEGS; index++) free_ids[layer][half].push_back(index);
-        for (int n = SEGS - 1; n > 0; n--) begin
+      for (int source = 0; source < 4; source++) begin
+        int number;
+        number = source < 2 ? int'(SEGS) : int'(tt_edge_segs(BUILD));
+        free_ids[layer][source].delete();
+        for (int index = 0; index < number; index++) free_ids[layer][source].push_back(index);
+        for (int n = number - 1; n > 0; n--) begin
           int unsigned other;
           int unsigned swap;
           other = rnd(n + 1);
-          swap = free_ids[layer][half][n];
-          free_ids[layer][half][n] = free_ids[layer][half][other];
-          free_ids[layer][half][other] = swap;
+          swap = free_ids[layer][source][n];
+          free_ids[layer][source][n] = free_ids[layer][source][other];
+          free_ids[layer][source][other] = swap;
         end
       end
     end
@@ -115,13 +119,16 @@ module tb_finder_env
 
   function automatic void add(int layer, int sub, int yproj, int alpha, int half);
     tt_entry_t entry;
+    int source;
     if (build[layer].size() >= DEPTH) return;
-    if (free_ids[layer][half].size() == 0) half = 1 - half;
+    source = half;
+    if (free_ids[layer][source].size() == 0) source = 1 - half;
+    if (free_ids[layer][source].size() == 0) source = free_ids[layer][2].size() > 0 ? 2 : 3;
     entry.sub   = SUB_W'(sub);
     entry.yproj = YPROJ_W'(clamp(yproj, -8192, 8191));
     entry.alpha = ALPHA_W'(clamp(alpha, -2048, 2047));
-    entry.source = half[0] ? SOURCE_HALF1 : SOURCE_HALF0;
-    entry.index = INDEX_W'(free_ids[layer][half].pop_front());
+    entry.source = tt_source_e'(source);
+    entry.index = INDEX_W'(free_ids[layer][source].pop_front());
     build[layer].push_back(entry);
   endfunction
 
@@ -531,10 +538,13 @@ module tb_finder_env
     turn_event[slot] = kind == KIND_TURN;
     ready_percent = kind == KIND_TURN ? 100 : (rnd(3) == 0 ? 100 : rnd_between(5, 100));
 
+    // The streams are written as one vector, because Verilator 5.052 lost the nonblocking writes
+    // of single entries at depths of 72 and 78.
     for (int layer = 0; layer < LAYERS; layer++) begin
       count[layer] <= (COUNT_W + 1)'(next_count[layer]);
-      for (int j = 0; j < DEPTH; j++) stream[layer][j] <= next_stream[layer][j];
+      for (int j = 0; j < DEPTH; j++) stream_next[layer][j] = next_stream[layer][j];
     end
+    stream <= stream_next;
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
       logic [WINDOW_W-1:0] other;
       other = WINDOW_W'(rnd(4096));
