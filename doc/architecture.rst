@@ -108,7 +108,8 @@ Storage
 ===============================  =========================================  ==============================================
 storage (default build)          size                                       kept in
 ===============================  =========================================  ==============================================
-sorted streams                   18 x 128 entries x 37 bits                 flops
+sorted streams                   18 x 142 entries x 44 bits                 flops
+import queues                    6 x 14 entries x 36 bits                   flops
 segment store                    12 links x 2 banks x 64 x 25 bits          flops
 segment claims                   2 banks x 768 claims of 35 bits and valid  flops
 candidate slots                  2 banks x 255                              flops (live bit, generation, owner port)
@@ -716,6 +717,33 @@ event, both ports take imports, so the queue drains at two per cycle. The channe
 for both kinds of word, and the stream entry carries the 2-bit source in place of the half-chamber
 bit. A local word also carries its forwarding side and number into the entry, for the rank.
 
+The queue is one register stage, with its head in entry 0. An import at the input in cycle t is in
+the queue from cycle t+1, can take a port in that cycle and is in the stream from cycle t+3. When
+both sides deliver in one cycle, the lower import is queued first.
+
+A link word always has its port. Until both links have closed the event, a layer takes at most one
+import per cycle. The head goes to port 0 when link 0 has no word, and otherwise to port 1 when
+link 1 has none. After both links have closed, port 0 takes the head and port 1 the entry behind
+it. An import passes the channel lookup register like a link word, with source 2 or 3, its index
+and ``FWD_NONE``.
+
+The zsel takes the ``close`` pulses of its two link inputs. It keeps the queue entry of the
+front-end event from the processed ``ev_open`` and sets a closed bit per link when a close of that
+entry arrives, so closes of earlier events are ignored. A bit takes effect in the cycle after its
+pulse, because a close can share its cycle with the link's last word. A link that is disabled in
+the event's configuration counts as closed, since it sends no words and its close is not awaited.
+The clear at ``fe_done`` empties the queue and the closed bits, and an import at the input in the
+clear cycle is dropped.
+
+``import_idle`` is a register that is high in every cycle in which the queue holds no import. It
+falls in the cycle after an import arrives and rises in the cycle after the last import has taken
+its port. The close rule needs no more, because ``xin_close`` reaches the sequencer two cycles
+after the last import was at the input of the queue, and a ``fe_start`` registered from
+``import_idle`` finds that import in the stream.
+
+Assertions check that the queue never holds more than ``2 * EDGE_SEGS`` imports, that each side
+delivers its own source, and that no link word comes after the link's close.
+
 Close rule
 ~~~~~~~~~~
 
@@ -877,6 +905,9 @@ Cost and clock
 Each receiver lane has one 16 x 13 multiply for the transform and the two multiplies of
 ``tt_projection``, which is 36 multipliers at the default build. The sorter depth grows from 128 to
 142 entries at the default build, which lengthens the insert broadcast, one of the loops that set
-the clock. The claim read of S1 grows from 256 to 284 claims per layer. Both must be timed again
-before the exchange is built. The import stores add ``P`` read ports per side, and the fit's hit
+the clock. Synthesized alone at the default build, ``tt_zsel`` with the import queue meets the
+clock by 262 ps in the report and by 122 ps in the layout estimate, against 236 and 202 ps with
+streams of 128 entries. The estimate's worst path is the insert broadcast (``syn/README.rst``).
+The claim read of S1 grows from 256 to 284 claims per layer and must be timed again before the
+exchange is built. The import stores add ``P`` read ports per side, and the fit's hit
 select grows from two to four words per layer.

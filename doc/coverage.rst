@@ -91,8 +91,9 @@ point                        arm    reason
 ``tt_meb.sv:699``            case   unreachable, the eighth readout state code is never loaded
 ``tt_outfmt.sv:120``         case   unreachable, three of the eight formatter state codes are
                                     never loaded
-``tt_zsel.sv:153``           if     unreachable, the two links of a layer store at most
-                                    ``2 * SEGS_PER_LINK`` segments, which is ``DEPTH``, and the
+``tt_zsel.sv:290``           if     unreachable, the two links of a layer store at most
+                                    ``2 * SEGS_PER_LINK`` segments and the imports of both sides
+                                    at most ``2 * EDGE_SEGS``, which is ``DEPTH``, and the
                                     assertion on ``total`` checks it
 ``tt_fit.sv:42``             if     ``sat16`` saturating high, taken by ``fit_extreme`` but not
                                     counted by the simulator

@@ -402,6 +402,36 @@ The last four tests offer the first candidate of an event no sooner than the eig
 its ``ev_open``, as the front end does (microarchitecture, section "Slot allocation"). The other
 tests offer it from the second cycle, and a port whose queue is still empty then waits.
 
+Selector unit tests
+-------------------
+
+``dv/unit/zsel`` drives one ``tt_zsel`` at four, six and eight layers (16, 64 and 128 segments per
+link), one build per run, with link words, their closes and the imports of both sides. Its model
+keeps the import queue and the closed bits of section "Insertion of imports" of the
+microarchitecture, and it compares the three streams, their counts and ``import_idle`` in every
+cycle.
+
+Each event is opened with a queue entry, and closes of other entries come between the event's own.
+A link is disabled now and then, and a disabled link may never close. The yproj range is at times
+only a few units wide, so imports and link words meet with equal subchannel and yproj. Every fifth
+event keeps both links busy in every cycle while both sides send all ``EDGE_SEGS`` imports at once,
+so the queue fills to ``2 * EDGE_SEGS`` and drains at two per cycle after the closes. Some events
+are cleared with imports still queued. A run fails unless it has seen equal keys, equal yproj
+beside an import, a cycle with two imports, an import beside a link word, a full queue and a clear
+with imports queued.
+
+==================  ======================================================================
+test                build
+==================  ======================================================================
+``zsel_oak``,       default build, layer 2
+``zsel_birch``,
+``zsel_cedar``
+``zsel_l4_oak``,    4 layers, 16 segments per link, layer 1
+``zsel_l4_birch``
+``zsel_l8_oak``,    8 layers, 128 segments per link, layer 7
+``zsel_l8_birch``
+==================  ======================================================================
+
 Cover points
 ------------
 

@@ -273,13 +273,13 @@ Each figure names the target that measured it. Targets of the requirements are g
   `top_reconfig_commit_at`), the edge path of the link inputs (`link_input_exchange*` and the pair
   testbench `xchg_link_*` with both collectors), and the source and forwarding fields of the
   segment identity and the stream entry, which hold local values only. The top does not
-  instantiate the collectors and receivers yet, and the sorters, remover, fit, decision and
-  formatter do not yet take imports or apply the ownership rule. `xchg_error` is set only by a late
-  scheduled commit, and the exchange settings have no effect. The insertion of imports into the
-  sorters, with streams of `2 * SEGS_PER_LINK + 2 * EDGE_SEGS` entries, is not yet in the RTL,
-  because it grows the sorters and finders and must be timed in the whole build first. The
-  top-level, ring and latency tests with neighbours that the design
-  review names are owed and not written, and the exchange's share of the efficiency and
+  instantiate the collectors and receivers yet, and the remover, fit, decision and formatter
+  do not yet take imports or apply the ownership rule. `xchg_error` is set only by a late
+  scheduled commit, and the exchange settings have no effect. The sorters take the imports of
+  both sides through an import queue per layer and hold streams of
+  `2 * SEGS_PER_LINK + 2 * EDGE_SEGS` entries, and the top ties their import inputs to zero. The
+  sequencer does not yet wait for `import_idle`. The top-level, ring and latency tests with
+  neighbours that the design review names are owed and not written, and the exchange's share of the efficiency and
   exactly-once targets is not measured.
 - The exchange reference model and the three-sector generator come from one reading of the
   specification, so their agreement is weaker evidence than two independent implementations
