@@ -24,9 +24,10 @@ module tt_finder_lane
 
   localparam int unsigned REF = tt_ref_layer(BUILD, LANE);
   localparam int unsigned VIEW = 8;  // entries visible per layer, also the longest skip
-  localparam int unsigned ROWS = (DEPTH + VIEW - 1) / VIEW;
   localparam int unsigned PTR_W = COUNT_W + 1;
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
+  localparam int unsigned SPAN = 1 << INDEX_BITS;  // stream index space
+  localparam int unsigned ROWS = SPAN / VIEW;
   localparam int unsigned BOUND_W = 16;
 
   localparam int unsigned ROW_W = PTR_W - 3;
@@ -171,13 +172,23 @@ module tt_finder_lane
       tt_row_t [1:0] row_d;
       logic [1:0] row_valid_d;
 
-      // The depth need not be a multiple of eight, so the last row can be partial and reads zero
-      // past the end.
+      // The depth need not be a multiple of eight, so the rows are read from a copy of the stream
+      // padded with zeros to a power of two, and no index passes the end.
+      tt_entry_t padded[SPAN];
+
+      for (genvar j = 0; j < SPAN; j++) begin : g_pad
+        if (j < DEPTH) begin : g_entry
+          assign padded[j] = stream_i[layer][j];
+        end else begin : g_zero
+          assign padded[j] = '0;
+        end
+      end
+
       always_comb begin
         for (int half = 0; half < 2; half++) begin
           for (int k = 0; k < VIEW; k++) begin
-            rows[half*VIEW+k] = row_valid_q[half] && 32'(row_q[half]) * VIEW + 32'(k) < DEPTH ?
-                stream_i[layer][{row_q[half][INDEX_BITS-4:0], 3'(k)}] : '0;
+            rows[half*VIEW+k] = row_valid_q[half] ?
+                padded[{row_q[half][INDEX_BITS-4:0], 3'(k)}] : '0;
           end
         end
       end
@@ -402,7 +413,8 @@ module tt_finder_lane
 
         assign stream_index = position + PTR_W'(k);
         assign view_entry = g_layer[layer].g_other.view_q[k];
-        assign entry_matches = view_entry == stream_i[layer][stream_index[INDEX_BITS-1:0]];
+        assign entry_matches =
+            view_entry == g_layer[layer].g_other.padded[stream_index[INDEX_BITS-1:0]];
 
         assert property (busy_o |-> view_valid[k] == (stream_index < count_i[layer]))
         else $error("lane %0d layer %0d view entry %0d valid off its stream", LANE, layer, k);
