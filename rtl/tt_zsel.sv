@@ -78,8 +78,8 @@ module tt_zsel
 
   assign link_free = ~proj_valid_i;
 
-  // Port 0 takes the head when its link is free, otherwise port 1 does. Only a drained layer
-  // takes two imports in a cycle.
+  // Port 0 takes the head when its link is free, otherwise port 1 does. Only a layer whose links
+  // have both closed takes two imports in a cycle.
   always_comb begin
     if (drain) begin
       wanted = 2'(link_free[0]) + 2'(link_free[1]);
