@@ -411,7 +411,7 @@ keeps the import queue and the closed bits of section "Insertion of imports" of 
 microarchitecture, and it compares the three streams, their counts and ``import_idle`` in every
 cycle.
 
-Each event is opened with a queue entry, and closes of other entries come between the event's own.
+Each event is opened with a queue entry, and closes of other entries arrive beside the event's own.
 A link is disabled now and then, and a disabled link may never close. The yproj range is at times
 only a few units wide, so imports and link words meet with equal subchannel and yproj. Every fifth
 event keeps both links busy in every cycle while both sides send all ``EDGE_SEGS`` imports at once,
@@ -420,17 +420,13 @@ are cleared with imports still queued. A run fails unless it has seen equal keys
 beside an import, a cycle with two imports, an import beside a link word, a full queue and a clear
 with imports queued.
 
-==================  ======================================================================
-test                build
-==================  ======================================================================
-``zsel_oak``,       default build, layer 2
-``zsel_birch``,
-``zsel_cedar``
-``zsel_l4_oak``,    4 layers, 16 segments per link, layer 1
-``zsel_l4_birch``
-``zsel_l8_oak``,    8 layers, 128 segments per link, layer 7
-``zsel_l8_birch``
-==================  ======================================================================
+==============================================  ==================================================
+tests                                           build
+==============================================  ==================================================
+``zsel_oak``, ``zsel_birch``, ``zsel_cedar``    default build, layer 2
+``zsel_l4_oak``, ``zsel_l4_birch``              4 layers, 16 segments per link, layer 1
+``zsel_l8_oak``, ``zsel_l8_birch``              8 layers, 128 segments per link, layer 7
+==============================================  ==================================================
 
 Cover points
 ------------
