@@ -28,7 +28,10 @@ module tt_dedup_formal
     input logic      [MAX_CHANNELS-1:0]             event_done_bank_i
 );
 
-  localparam int unsigned SLOTS = tt_cand_slots(BUILD);
+  // One import per layer and side keeps the import claims and the pool small. The inputs carry
+  // local words only, so the live bound counts the local words.
+  localparam int unsigned EDGE_SEGS = 1;
+  localparam int unsigned SLOTS = tt_slot_pool(BUILD, EDGE_SEGS);
   localparam int unsigned LIVE_BOUND = tt_links(BUILD) * SEGS / 4;
   localparam int unsigned DEPTH = 2 * SEGS;  // candidates of one port and event
   localparam int unsigned LANES = tt_lanes(BUILD);
@@ -74,7 +77,8 @@ module tt_dedup_formal
   logic        [      1:0]                       final_flag;
 
   tt_dedup #(
-      .BUILD(BUILD)
+      .BUILD    (BUILD),
+      .EDGE_SEGS(EDGE_SEGS)
   ) u_dedup (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -821,16 +825,17 @@ module tt_dedup_formal
   // (the lowest entry number), and a settled entry is live exactly when it holds every claim of its
   // segments. A claim that still names a live slot with its generation names that entry's slot.
   localparam int unsigned VALUES = 2 * SEGS;  // segment values per layer and bank
-  localparam int unsigned SEQ_W = $clog2(DEPTH);
+  localparam int unsigned POS_W = $clog2(2 * SEGS + 4 * EDGE_SEGS);
 
   logic check_claim_lemmas;
 
   assign check_claim_lemmas = CHECK == 0 || CHECK == 7;
 
-  function automatic logic [4+CHANNEL_W+LANE_W+SEQ_W-1:0] rank_of(int unsigned entry);
+  // A local word that was not forwarded takes the position 2 * EDGE_SEGS + seq.
+  function automatic logic [4+CHANNEL_W+LANE_W+POS_W-1:0] rank_of(int unsigned entry);
     int unsigned port;
     port = entry / DEPTH;
-    return {4'(LAYERS), ~CHANNEL_W'(port / LANES), ~LANE_W'(port % LANES), ~SEQ_W'(entry % DEPTH)};
+    return {4'(LAYERS), ~CHANNEL_W'(port / LANES), ~LANE_W'(port % LANES), ~POS_W'(2 * EDGE_SEGS + entry % DEPTH)};
   endfunction
 
   logic [1:0][ENTRIES-1:0] in_flight_entry;

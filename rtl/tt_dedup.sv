@@ -2,9 +2,10 @@
 module tt_dedup
   import tt_pkg::*;
 #(
-    parameter  tt_build_t   BUILD = TT_BUILD_DEFAULT,
-    localparam int unsigned PORTS = tt_ports(BUILD),
-    localparam int unsigned SLOTS = tt_cand_slots(BUILD)
+    parameter  tt_build_t   BUILD     = TT_BUILD_DEFAULT,
+    parameter  int unsigned EDGE_SEGS = tt_edge_segs(BUILD),  // smaller only in reduced proofs
+    localparam int unsigned PORTS     = tt_ports(BUILD),
+    localparam int unsigned SLOTS     = tt_slot_pool(BUILD, EDGE_SEGS)
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -29,17 +30,22 @@ module tt_dedup
   localparam int unsigned CHANNELS = MAX_CHANNELS;
   localparam int unsigned LANES = tt_lanes(BUILD);
   localparam logic [MAX_LAYERS-1:0] LAYER_MASK = MAX_LAYERS'((1 << LAYERS) - 1);
-  localparam int unsigned CLAIMS = 2 * SEGS;  // claims per layer and bank
-  localparam int unsigned ENTRIES = 2 * CLAIMS;  // claims per layer, both banks
+  // Claims of local words and of imports are kept apart, so neither address needs an add.
+  localparam int unsigned CLAIMS = 2 * SEGS;  // local claims per layer and bank
+  localparam int unsigned ENTRIES = 2 * CLAIMS;  // local claims per layer, both banks
   localparam int unsigned SEG_W = $clog2(SEGS);
   localparam int unsigned ENTRY_W = SEG_W + 2;
+  localparam int unsigned EDGE_W = EDGE_SEGS > 1 ? $clog2(EDGE_SEGS) : 1;
+  localparam int unsigned IMPORT_W = EDGE_W + 2;
+  localparam int unsigned IMPORT_SPAN = 1 << IMPORT_W;  // import claims per layer, padded
+  localparam int unsigned KEY_W = SEG_W > EDGE_W ? SEG_W : EDGE_W;
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
-  // A port takes at most one candidate per local reference word of an event. Imports in the
-  // streams would raise this to the stream depth, and seq and the generation would then widen.
-  localparam int unsigned PORT_CANDS = 2 * SEGS;
-  localparam int unsigned SEQ_W = $clog2(PORT_CANDS);
-  // Live candidates hold disjoint claims on at least four layers.
-  localparam int unsigned LIVE_BOUND = tt_links(BUILD) * SEGS / 4;
+  // A port takes at most one candidate per entry of its reference stream in an event, and seq
+  // counts the local words that were not forwarded.
+  localparam int unsigned PORT_CANDS = 2 * SEGS + 2 * EDGE_SEGS;
+  localparam int unsigned SEQ_W = $clog2(2 * SEGS);
+  localparam int unsigned POS_W = $clog2(2 * SEGS + 4 * EDGE_SEGS);
+  localparam int unsigned LIVE_BOUND = tt_live_bound(BUILD, EDGE_SEGS);
   // The generation counts past the largest number of candidates of one event, so it never wraps
   // within an event. Only its low GEN_W bits leave the block.
   localparam int unsigned MAX_CANDS = PORTS * PORT_CANDS;
@@ -47,14 +53,16 @@ module tt_dedup
 
   typedef logic [SLOT_IDX_W-1:0] slot_t;
   typedef logic [HGEN_W-1:0] hgen_t;
-  typedef logic [ENTRY_W-1:0] entry_t;  // bank, half and index of a claim
+  typedef logic [ENTRY_W-1:0] entry_t;  // bank, half and index of a local claim
+  typedef logic [IMPORT_W-1:0] import_entry_t;  // bank, side and index of an import claim
+  typedef logic [POS_W-1:0] position_t;
 
   // Compact rank, unique within an event
   typedef struct packed {
     logic [3:0]           hits;
     logic [CHANNEL_W-1:0] channel_n;
     logic [LANE_W-1:0]    lane_n;
-    logic [SEQ_W-1:0]     seq_n;
+    position_t            position_n;
   } rank_t;
 
   typedef struct packed {
@@ -71,6 +79,15 @@ module tt_dedup
 
   function automatic entry_t claim_entry(logic bank, tt_segid_t segid);
     return {bank, segid.source[0], segid.index[SEG_W-1:0]};
+  endfunction
+
+  function automatic import_entry_t import_entry(logic bank, tt_segid_t segid);
+    return {bank, segid.source[0], segid.index[EDGE_W-1:0]};
+  endfunction
+
+  // Segment of a claim, for the forward compare
+  function automatic logic [KEY_W+2:0] claim_key(logic bank, tt_segid_t segid);
+    return {bank, segid.source, KEY_W'(segid.index)};
   endfunction
 
   function automatic logic [CHANNEL_W-1:0] port_channel(int unsigned port);
@@ -156,14 +173,36 @@ module tt_dedup
   );
 
   // STAGE 0: INTAKE AND COMPACT RANK
-  // The reference keys of one port rise within an event, so the arrival count stands in for the
-  // key in the rank.
+  // The position orders the references of a port in ring order. Local words that were not
+  // forwarded arrive in key order, so their arrival count stands in for the key. The other
+  // references are placed by the forwarding number or import index, which both sectors share.
+  localparam int unsigned FWD_LOWER_BASE = EDGE_SEGS;
+  localparam int unsigned LOCAL_BASE = 2 * EDGE_SEGS;
+  localparam int unsigned FWD_UPPER_BASE = 2 * EDGE_SEGS + 2 * SEGS;
+  localparam int unsigned UPPER_BASE = 3 * EDGE_SEGS + 2 * SEGS;
+
   logic [1:0][PORTS-1:0][SEQ_W-1:0] seq_q;
   rank_t rank_in[PORTS];
+  position_t position_in[PORTS];
+  logic [PORTS-1:0] counted;  // the reference is a local word that was not forwarded
 
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
+      tt_segid_t reference;
       logic [3:0] hits;
+      reference = cand_i[port].segid[tt_ref_layer(BUILD, port % LANES)];
+      counted[port] = !reference.source[1] && cand_i[port].ref_fwd.side == FWD_NONE;
+      if (reference.source == SOURCE_LOWER) begin
+        position_in[port] = POS_W'(reference.index[EDGE_W-1:0]);
+      end else if (reference.source == SOURCE_UPPER) begin
+        position_in[port] = POS_W'(UPPER_BASE) + POS_W'(reference.index[EDGE_W-1:0]);
+      end else if (cand_i[port].ref_fwd.side == FWD_LOWER) begin
+        position_in[port] = POS_W'(FWD_LOWER_BASE) + POS_W'(cand_i[port].ref_fwd.number);
+      end else if (cand_i[port].ref_fwd.side == FWD_UPPER) begin
+        position_in[port] = POS_W'(FWD_UPPER_BASE) + POS_W'(cand_i[port].ref_fwd.number);
+      end else begin
+        position_in[port] = POS_W'(LOCAL_BASE) + POS_W'(seq_q[cand_i[port].be_bank][port]);
+      end
       hits = '0;
       for (int unsigned layer = 0; layer < LAYERS; layer++) begin
         hits += 4'(cand_i[port].mask[layer]);
@@ -172,7 +211,7 @@ module tt_dedup
           hits: hits,
           channel_n: ~port_channel(port),
           lane_n: ~port_lane(port),
-          seq_n: ~seq_q[cand_i[port].be_bank][port]
+          position_n: ~position_in[port]
       };
     end
   end
@@ -185,7 +224,7 @@ module tt_dedup
         for (int unsigned port = 0; port < PORTS; port++) begin
           if (clear[bank]) begin
             seq_q[bank][port] <= '0;
-          end else if (consume[bank][port]) begin
+          end else if (consume[bank][port] && counted[port]) begin
             seq_q[bank][port] <= seq_q[bank][port] + 1'b1;
           end
         end
@@ -219,6 +258,8 @@ module tt_dedup
   // the store would be inferred as a memory far above the flop limit.
   logic [LAYERS-1:0][ENTRIES-1:0] claim_valid;
   claim_t [LAYERS-1:0][ENTRIES-1:0] claim;
+  logic [LAYERS-1:0][IMPORT_SPAN-1:0] import_claim_valid;  // zero past EDGE_SEGS
+  claim_t [LAYERS-1:0][IMPORT_SPAN-1:0] import_claim;
   logic [PORTS-1:0][LAYERS-1:0] write_en;
   claim_t write_data[PORTS];
 
@@ -239,17 +280,27 @@ module tt_dedup
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
       for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+        tt_segid_t segid;
         entry_t address;
+        import_entry_t import_address;
+        logic stored_valid;
+        claim_t stored;
         claim_t forwarded;
-        address   = claim_entry(s1_q[port].cand.be_bank, s1_q[port].cand.segid[layer]);
+        segid = s1_q[port].cand.segid[layer];
+        address = claim_entry(s1_q[port].cand.be_bank, segid);
+        import_address = import_entry(s1_q[port].cand.be_bank, segid);
+        stored_valid = segid.source[1] ? import_claim_valid[layer][import_address]
+                                       : claim_valid[layer][address];
+        stored = segid.source[1] ? import_claim[layer][import_address] : claim[layer][address];
         forwarded = '0;
         for (int unsigned other = 0; other < PORTS; other++) begin
           forward_match[port][layer][other] = write_en[other][layer] &&
-              claim_entry(s2_q[other].cand.be_bank, s2_q[other].cand.segid[layer]) == address;
+              claim_key(s2_q[other].cand.be_bank, s2_q[other].cand.segid[layer]) ==
+              claim_key(s1_q[port].cand.be_bank, segid);
           forwarded |= write_data[other] & {$bits(claim_t) {forward_match[port][layer][other]}};
         end
-        read_valid[port][layer] = claim_valid[layer][address] || |forward_match[port][layer];
-        read_data[port][layer]  = |forward_match[port][layer] ? forwarded : claim[layer][address];
+        read_valid[port][layer] = stored_valid || |forward_match[port][layer];
+        read_data[port][layer]  = |forward_match[port][layer] ? forwarded : stored;
       end
     end
   end
@@ -335,14 +386,21 @@ module tt_dedup
 
   // CLAIM WRITE
   logic [LAYERS-1:0][PORTS-1:0][ENTRIES-1:0] write_select;
+  logic [LAYERS-1:0][PORTS-1:0][IMPORT_SPAN-1:0] import_write_select;
 
   always_comb begin
     for (int unsigned layer = 0; layer < LAYERS; layer++) begin
       for (int unsigned port = 0; port < PORTS; port++) begin
+        tt_segid_t segid;
+        segid = s2_q[port].cand.segid[layer];
         write_select[layer][port] = '0;
-        if (write_en[port][layer]) begin
-          write_select[layer][port] = ENTRIES'(1) <<
-              claim_entry(s2_q[port].cand.be_bank, s2_q[port].cand.segid[layer]);
+        import_write_select[layer][port] = '0;
+        if (write_en[port][layer] && !segid.source[1]) begin
+          write_select[layer][port] = ENTRIES'(1) << claim_entry(s2_q[port].cand.be_bank, segid);
+        end
+        if (write_en[port][layer] && segid.source[1]) begin
+          import_write_select[layer][port] = IMPORT_SPAN'(1) <<
+              import_entry(s2_q[port].cand.be_bank, segid);
         end
       end
     end
@@ -383,6 +441,47 @@ module tt_dedup
 
       assign claim_valid[layer][entry] = valid_q;
       assign claim[layer][entry] = claim_q;
+    end
+
+    for (genvar entry = 0; entry < IMPORT_SPAN; entry++) begin : g_import
+      localparam logic BANK = entry >= IMPORT_SPAN / 2;
+      if (entry % (1 << EDGE_W) < EDGE_SEGS) begin : g_claim
+        logic   valid_q;
+        claim_t claim_q;
+        logic   write;
+        claim_t data;
+
+        always_comb begin
+          write = 1'b0;
+          data  = '0;
+          for (int unsigned port = 0; port < PORTS; port++) begin
+            write |= import_write_select[layer][port][entry];
+            data |= write_data[port] & {$bits(claim_t) {import_write_select[layer][port][entry]}};
+          end
+        end
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            valid_q <= 1'b0;
+          end else if (write) begin
+            valid_q <= 1'b1;
+          end else if (clear[BANK]) begin
+            valid_q <= 1'b0;
+          end
+        end
+
+        always_ff @(posedge clk_i) begin
+          if (write) begin
+            claim_q <= data;
+          end
+        end
+
+        assign import_claim_valid[layer][entry] = valid_q;
+        assign import_claim[layer][entry] = claim_q;
+      end else begin : g_pad
+        assign import_claim_valid[layer][entry] = 1'b0;
+        assign import_claim[layer][entry] = '0;
+      end
     end
   end
 
@@ -570,10 +669,12 @@ module tt_dedup
   end
 
 `ifndef SYNTHESIS
-  // Reference keys of one port and event strictly increase.
+  // Reference keys of one port and event strictly increase, and its positions are distinct.
   tt_key_t last_key_q[2][PORTS];
   logic [1:0][PORTS-1:0] seen_q;
   int unsigned arrivals_q[2][PORTS];
+  int unsigned counted_q[2][PORTS];
+  logic [(1 << POS_W)-1:0] positions_q[2][PORTS];
 
   function automatic tt_key_t reference_key(logic [SUB_W-1:0] sub, logic [YPROJ_W-1:0] yproj,
                                             tt_segid_t segid);
@@ -597,28 +698,44 @@ module tt_dedup
     if (!rst_ni) begin
       seen_q <= '0;
       for (int unsigned port = 0; port < PORTS; port++) begin
-        arrivals_q[0][port] <= 0;
-        arrivals_q[1][port] <= 0;
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          arrivals_q[bank][port] <= 0;
+          counted_q[bank][port] <= 0;
+          positions_q[bank][port] <= '0;
+        end
       end
     end else begin
       for (int unsigned port = 0; port < PORTS; port++) begin
         for (int unsigned bank = 0; bank < 2; bank++) begin
           if (consume[bank][port]) begin
-            // Claims are addressed by half-chamber until the imports reach the back end.
+            // The import claims hold EDGE_SEGS segments per side, and a forwarding number stays
+            // below EDGE_SEGS as well.
             for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-              assert (!cand_i[port].mask[layer] || !cand_i[port].segid[layer].source[1])
-              else $error("import on port %0d layer %0d", port, layer);
+              assert (!cand_i[port].mask[layer] || (cand_i[port].segid[layer].source[1] ?
+                  int'(cand_i[port].segid[layer].index) < EDGE_SEGS :
+                  int'(cand_i[port].segid[layer].index) < SEGS))
+              else $error("segment index out of range on port %0d layer %0d", port, layer);
             end
+            assert (cand_i[port].ref_fwd.side != 2'd3 && (cand_i[port].ref_fwd.side == FWD_NONE ||
+                (int'(cand_i[port].ref_fwd.number) < EDGE_SEGS &&
+                !cand_i[port].segid[tt_ref_layer(BUILD, port % LANES)].source[1])))
+            else $error("reference of port %0d with a bad forwarding", port);
             assert (!seen_q[bank][port] || key_in[port] > last_key_q[bank][port])
             else $error("reference keys of port %0d do not rise", port);
-            assert (arrivals_q[bank][port] < PORT_CANDS)
+            assert (!positions_q[bank][port][position_in[port]])
+            else $error("position %0d taken twice on port %0d", position_in[port], port);
+            assert (arrivals_q[bank][port] < PORT_CANDS && counted_q[bank][port] < 2 * SEGS)
             else $error("arrival count of port %0d wraps", port);
             seen_q[bank][port] <= 1'b1;
             last_key_q[bank][port] <= key_in[port];
             arrivals_q[bank][port] <= arrivals_q[bank][port] + 1;
+            if (counted[port]) counted_q[bank][port] <= counted_q[bank][port] + 1;
+            positions_q[bank][port][position_in[port]] <= 1'b1;
           end else if (clear[bank]) begin
             seen_q[bank][port] <= 1'b0;
             arrivals_q[bank][port] <= 0;
+            counted_q[bank][port] <= 0;
+            positions_q[bank][port] <= '0;
           end
         end
       end
@@ -675,6 +792,10 @@ module tt_dedup
         assert property (@(posedge clk_i) disable iff (!rst_ni)
             (write_select[layer][port] & write_select[layer][other]) == '0)
         else $error("ports %0d and %0d write one claim of layer %0d", port, other, layer);
+
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            (import_write_select[layer][port] & import_write_select[layer][other]) == '0)
+        else $error("ports %0d and %0d write one import claim of layer %0d", port, other, layer);
       end
     end
   end

@@ -70,11 +70,36 @@ package tt_pkg;
     return build.channels * tt_lanes(build);
   endfunction
 
-  // Live candidates hold disjoint claims on at least four layers. Each port holds seven more slots
-  // outside the counted pool: three in the release pipeline, two in S1 and S2, and two in its
-  // reservation queue and request.
+  // Edge words forwarded per layer, side and event, the most that keeps the 192-cycle budget
+  function automatic int unsigned tt_edge_segs(tt_build_t build);
+    case (build.layers)
+      1, 2, 3, 4: return 12;  // below four layers only in reduced proofs
+      5:          return 9;
+      6:          return 7;
+      7:          return 5;
+      default:    return 4;
+    endcase
+  endfunction
+
+  // Entries of one layer and channel: the words of both links and the imports of both sides
+  function automatic int unsigned tt_stream_depth(tt_build_t build);
+    return 2 * build.segs_per_link + 2 * tt_edge_segs(build);
+  endfunction
+
+  // Live candidates hold disjoint claims on at least four layers, among the words of every link
+  // and the imports of both sides of every layer. The remover's proofs pass a smaller edge.
+  function automatic int unsigned tt_live_bound(tt_build_t build, int unsigned edge_segs);
+    return (tt_links(build) * build.segs_per_link + 2 * build.layers * edge_segs) / 4;
+  endfunction
+
+  // Each port holds seven slots outside the counted pool: three in the release pipeline, two in
+  // S1 and S2, and two in its reservation queue and request.
+  function automatic int unsigned tt_slot_pool(tt_build_t build, int unsigned edge_segs);
+    return tt_live_bound(build, edge_segs) + 7 * tt_ports(build);
+  endfunction
+
   function automatic int unsigned tt_cand_slots(tt_build_t build);
-    return tt_links(build) * build.segs_per_link / 4 + 7 * tt_ports(build);
+    return tt_slot_pool(build, tt_edge_segs(build));
   endfunction
 
   // Survivors share no segment and each covers at least min_layers layers.
@@ -477,22 +502,6 @@ package tt_pkg;
   } tt_trk_done_t;
 
   // SEGMENT EXCHANGE
-  // Edge words forwarded per layer, side and event, the most that keeps the 192-cycle budget
-  function automatic int unsigned tt_edge_segs(tt_build_t build);
-    case (build.layers)
-      1, 2, 3, 4: return 12;  // below four layers only in reduced proofs
-      5:          return 9;
-      6:          return 7;
-      7:          return 5;
-      default:    return 4;
-    endcase
-  endfunction
-
-  // Entries of one layer and channel: the words of both links and the imports of both sides
-  function automatic int unsigned tt_stream_depth(tt_build_t build);
-    return 2 * build.segs_per_link + 2 * tt_edge_segs(build);
-  endfunction
-
   // One lane beat without its valid. Data beats carry the segment word with the sign of y cleared.
   typedef struct packed {
     logic        parity;  // odd over half and word
