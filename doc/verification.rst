@@ -358,6 +358,21 @@ arrival, and at ``final`` the live set must equal the survivor set, with each su
 and generation of its fit. Each test runs at the three layer counts (``dedup_l4_*``, ``dedup_*``
 and ``dedup_l8_*``).
 
+The model ranks two candidates of one channel and lane by the position of their references, as
+section "Tracking with imports" of the interface specification orders them: lower imports by
+index, words forwarded to the lower neighbour by forwarding number, the other local words by stream
+key, words forwarded to the upper neighbour by number, and upper imports by index. Two candidates
+share when a layer holds the same source and index in both. Without imports and forwarded words
+this is the order of the reference keys, so the tests before ``imports`` carry local words only and
+check the rank of the released block.
+
+In the two import tests every layer of an event holds its local words, ``EDGE_SEGS`` of them
+forwarded to each side with shuffled numbers, and ``EDGE_SEGS`` imports from each side. Band words
+lie at the ends of the yproj range and the others between them, with random subchannels, so the
+arrival order of a lane mixes the five groups. A lane takes its references in stream key order and
+each at most once, which is what the remover's assertions on rising keys and distinct positions
+expect.
+
 =====================  ===========================================================  ===========
 test                   what it does                                                 review
 =====================  ===========================================================  ===========
@@ -396,9 +411,20 @@ test                   what it does                                             
                        events of the other bank run between them and are
                        reopened in the same way. Each bank is tested in one
                        pass
+``imports``            30 events with full edge bands on alternating banks, with
+                       random gaps and hit pools of the band segments alone, with
+                       a quarter of the link segments or with all of them. Four
+                       more in which every port takes every entry of its
+                       reference stream in consecutive cycles, two of them at
+                       the full stream depth. No port may wait
+``imports_exhaust``    the live bound with imports filled by disjoint
+                       candidates over every segment of the links and bands,
+                       then copies on every port in every cycle, each port up
+                       to a full stream of distinct references. No port may wait
 =====================  ===========================================================  ===========
 
-The last four tests offer the first candidate of an event no sooner than the eighth cycle after
+The tests from ``back_to_back`` to ``clear_after_final``, the busy rounds of ``imports`` and
+``imports_exhaust`` offer the first candidate of an event no sooner than the eighth cycle after
 its ``ev_open``, as the front end does (microarchitecture, section "Slot allocation"). The other
 tests offer it from the second cycle, and a port whose queue is still empty then waits.
 

@@ -13,9 +13,14 @@ module tb_dedup_env
   localparam int unsigned PORTS = tt_ports(BUILD);
   localparam int unsigned LANES = tt_lanes(BUILD);
   localparam int unsigned SLOTS = tt_cand_slots(BUILD);
-  localparam int unsigned DEPTH = 2 * SEGS;  // candidates of one port and event
+  localparam int unsigned DEPTH = 2 * SEGS;  // local references of one port and event
   localparam int unsigned CHANNELS = MAX_CHANNELS;
-  localparam int unsigned LIVE_BOUND = tt_links(BUILD) * SEGS / 4;
+  localparam int unsigned LIVE_BOUND = tt_links(BUILD) * SEGS / 4;  // with local words only
+  // Edge words per layer and side (interface specification, section "Edge capacity")
+  localparam int unsigned EDGE = LAYERS == 4 ? 12 : LAYERS == 5 ? 9 : LAYERS == 6 ? 7 :
+      LAYERS == 7 ? 5 : 4;
+  localparam int unsigned STREAM_DEPTH = 2 * SEGS + 2 * EDGE;
+  localparam int unsigned BAND_LIVE_BOUND = (tt_links(BUILD) * SEGS + 2 * LAYERS * EDGE) / 4;
   localparam longint unsigned FinalTimeout = 50_000;
   // The first candidate of an event reaches the remover in this cycle after its ev_open at the
   // earliest (microarchitecture, section "Slot allocation").
@@ -93,17 +98,38 @@ module tb_dedup_env
     return hits;
   endfunction
 
-  // True when x ranks above y: more layers, lower channel, lower lane, lower reference key
+  // Group of the reference in ring order: lower imports, local words forwarded to the lower
+  // neighbour, local words not forwarded, local words forwarded to the upper neighbour, upper
+  // imports
+  function automatic int ref_group(tt_cand_t c);
+    tt_segid_t reference;
+    reference = c.segid[ref_layer(int'(c.lane))];
+    if (reference.source == SOURCE_LOWER) return 0;
+    if (reference.source == SOURCE_UPPER) return 4;
+    if (c.ref_fwd.side == FWD_LOWER) return 1;
+    if (c.ref_fwd.side == FWD_UPPER) return 3;
+    return 2;
+  endfunction
+
+  // True when x ranks above y: more layers, lower channel, lower lane, lower reference position.
+  // Imports are placed by index and forwarded words by forwarding number, the other words by
+  // stream key.
   function automatic bit ranks_above(tt_cand_t x, tt_cand_t y);
     tt_segid_t x_ref;
     tt_segid_t y_ref;
     if (hit_count(x) != hit_count(y)) return hit_count(x) > hit_count(y);
     if (x.channel != y.channel) return x.channel < y.channel;
     if (x.lane != y.lane) return x.lane < y.lane;
-    if (x.ref_sub != y.ref_sub) return x.ref_sub < y.ref_sub;
-    if (x.ref_yproj != y.ref_yproj) return $signed(x.ref_yproj) < $signed(y.ref_yproj);
+    if (ref_group(x) != ref_group(y)) return ref_group(x) < ref_group(y);
     x_ref = x.segid[ref_layer(int'(x.lane))];
     y_ref = y.segid[ref_layer(int'(y.lane))];
+    case (ref_group(x))
+      0, 4: return x_ref.index < y_ref.index;
+      1, 3: return x.ref_fwd.number < y.ref_fwd.number;
+      default: ;
+    endcase
+    if (x.ref_sub != y.ref_sub) return x.ref_sub < y.ref_sub;
+    if (x.ref_yproj != y.ref_yproj) return $signed(x.ref_yproj) < $signed(y.ref_yproj);
     if (x_ref.source != y_ref.source) return x_ref.source < y_ref.source;
     return x_ref.index < y_ref.index;
   endfunction
@@ -1443,6 +1469,350 @@ module tb_dedup_env
     end
   endtask
 
+  // FULL EDGE BANDS
+  // Every layer holds local words, EDGE of them forwarded to each side, and EDGE imports from
+  // each side. A lane takes its references in stream key order, at most once each, and its other
+  // hits from a pool of the layer's segments.
+  typedef struct {
+    tt_segid_t segid;
+    tt_fwd_t   fwd;
+    int        sub;
+    int        yproj;
+  } band_seg_t;
+
+  band_seg_t layer_segs[MAX_LAYERS][$];  // stream of each layer, in key order
+
+  function automatic longint band_key(band_seg_t seg);
+    return (longint'(seg.sub) << 32) | ((longint'(seg.yproj) + 8192) << 16) |
+        (longint'(seg.segid.source) << 8) | longint'(seg.segid.index);
+  endfunction
+
+  function automatic void shuffle(ref int values[$]);
+    for (int n = values.size() - 1; n > 0; n--) begin
+      int swap;
+      int held;
+      swap = int'(rnd(n + 1));
+      held = values[n];
+      values[n] = values[swap];
+      values[swap] = held;
+    end
+  endfunction
+
+  // Band words lie at the ends of the y range and the other words between them.
+  function automatic int band_yproj(int region);
+    case (region)
+      0: return rnd_between(-8000, -6000);
+      2: return rnd_between(6000, 8000);
+      default: return rnd_between(-5000, 5000);
+    endcase
+  endfunction
+
+  function automatic void draw_bands(int locals);
+    for (int layer = 0; layer < int'(LAYERS); layer++) begin
+      int order[$];
+      int lower[$];
+      int upper[$];
+      band_seg_t segs[$];
+      for (int n = 0; n < 2 * int'(SEGS); n++) order.push_back(n);
+      for (int n = 0; n < int'(EDGE); n++) begin
+        lower.push_back(n);
+        upper.push_back(n);
+      end
+      shuffle(order);
+      shuffle(lower);
+      shuffle(upper);
+      for (int n = 0; n < locals; n++) begin
+        band_seg_t seg;
+        int region;
+        int number;
+        number = 0;
+        if (n < int'(EDGE)) begin
+          number = lower[n];
+        end else if (n < 2 * int'(EDGE)) begin
+          int at;
+          at = n - int'(EDGE);
+          number = upper[at];
+        end
+        seg.segid = '{
+            source: tt_source_e'(2'(order[n] / int'(SEGS))),
+            index: INDEX_W'(order[n] % int'(SEGS))
+        };
+        if (n < int'(EDGE)) begin
+          seg.fwd.side = FWD_LOWER;
+          seg.fwd.number = XIDX_W'(number);
+          region = 0;
+        end else if (n < 2 * int'(EDGE)) begin
+          seg.fwd.side = FWD_UPPER;
+          seg.fwd.number = XIDX_W'(number);
+          region = 2;
+        end else begin
+          seg.fwd = '{side: FWD_NONE, number: '0};
+          region = 1;
+        end
+        seg.sub = int'(rnd(3));
+        seg.yproj = band_yproj(region);
+        segs.push_back(seg);
+      end
+      for (int side = 0; side < 2; side++) begin
+        for (int index = 0; index < int'(EDGE); index++) begin
+          band_seg_t seg;
+          seg.segid = '{source: side == 0 ? SOURCE_LOWER : SOURCE_UPPER, index: INDEX_W'(index)};
+          seg.fwd = '{side: FWD_NONE, number: '0};
+          seg.sub = int'(rnd(3));
+          seg.yproj = band_yproj(2 * side);
+          segs.push_back(seg);
+        end
+      end
+      // Insertion sort by stream key
+      layer_segs[layer].delete();
+      foreach (segs[n]) begin
+        int at;
+        at = layer_segs[layer].size();
+        while (at > 0) begin
+          int previous;
+          previous = at - 1;
+          if (band_key(layer_segs[layer][previous]) <= band_key(segs[n])) break;
+          at--;
+        end
+        layer_segs[layer].insert(at, segs[n]);
+      end
+    end
+  endfunction
+
+  function automatic bit in_band(band_seg_t seg);
+    return seg.segid.source[1] || seg.fwd.side != FWD_NONE;
+  endfunction
+
+  // Each port takes references at the given rate in percent. The hit pool of a layer is its band
+  // segments and extra other words. With busy set the ports take turns, as in busy_event.
+  function automatic cand_list_t band_event(bit bank, int rate, int extra, bit busy);
+    cand_list_t lists[PORTS];
+    cand_list_t cands;
+    tt_segid_t pool[MAX_LAYERS][$];
+    int remaining;
+    for (int layer = 0; layer < int'(LAYERS); layer++) begin
+      int others;
+      others = 0;
+      foreach (layer_segs[layer][n]) begin
+        if (in_band(layer_segs[layer][n])) begin
+          pool[layer].push_back(layer_segs[layer][n].segid);
+        end else if (others < extra) begin
+          pool[layer].push_back(layer_segs[layer][n].segid);
+          others++;
+        end
+      end
+    end
+    for (int port = 0; port < int'(PORTS); port++) begin
+      int reference;
+      reference = ref_layer(port % int'(LANES));
+      foreach (layer_segs[reference][n]) begin
+        tt_cand_t c;
+        band_seg_t seg;
+        if (int'(rnd(100)) >= rate) continue;
+        seg = layer_segs[reference][n];
+        c = '0;
+        c.be_bank = bank;
+        c.channel = CHANNEL_W'(port / int'(LANES));
+        c.lane = LANE_W'(port % int'(LANES));
+        c.mask = draw_mask(port, int'(BUILD.min_layers));
+        c.ref_sub = SUB_W'(seg.sub);
+        c.ref_yproj = YPROJ_W'(seg.yproj);
+        c.ref_fwd = seg.fwd;
+        for (int layer = 0; layer < int'(LAYERS); layer++) begin
+          if (c.mask[layer]) begin
+            int pick;
+            pick = int'(rnd(pool[layer].size()));
+            c.segid[layer] = pool[layer][pick];
+          end
+        end
+        c.segid[reference] = seg.segid;
+        lists[port].push_back(c);
+      end
+    end
+    if (busy) begin
+      for (int n = 0; n < int'(STREAM_DEPTH); n++) begin
+        for (int port = 0; port < int'(PORTS); port++) begin
+          if (n < lists[port].size()) cands.push_back(lists[port][n]);
+        end
+      end
+      return cands;
+    end
+    remaining = 0;
+    for (int port = 0; port < int'(PORTS); port++) remaining += lists[port].size();
+    while (remaining > 0) begin
+      int port;
+      port = int'(rnd(PORTS));
+      if (lists[port].size() == 0) continue;
+      cands.push_back(lists[port].pop_front());
+      remaining--;
+    end
+    return cands;
+  endfunction
+
+  // Random band events on both banks with random gaps, then events in which every port takes
+  // every entry of its reference stream in consecutive cycles
+  task automatic test_imports();
+    for (int round = 0; round < 30; round++) begin
+      bit bank;
+      int extra;
+      bank = 1'(round % 2);
+      draw_bands(rnd_between(2 * int'(EDGE), 2 * int'(SEGS)));
+      case (round % 3)
+        0: extra = 0;
+        1: extra = int'(SEGS) / 4;
+        default: extra = 2 * int'(SEGS);
+      endcase
+      run_event(band_event(bank, rnd_between(20, 100), extra, 0), bank, int'(rnd(3)),
+                $sformatf("imports %0d", round));
+    end
+    for (int round = 0; round < 4; round++) begin
+      bit bank;
+      int length;
+      string label;
+      bank = 1'(round % 2);
+      label = $sformatf("imports busy %0d", round);
+      length = round < 2 ? int'(STREAM_DEPTH) : rnd_between(2 * int'(EDGE), int'(STREAM_DEPTH));
+      draw_bands(length - 2 * int'(EDGE));
+      open_event_timed(bank);
+      stall_cycles = 0;
+      queue_event(band_event(bank, 100, round % 2 == 0 ? 0 : int'(SEGS), 1), 0, 0);
+      wait_final(bank, label);
+      check_event(bank, label);
+      check_busy(bank, length, label);
+      checks++;
+      if (stall_cycles != 0) fail(label, $sformatf("%0d stall cycles", stall_cycles));
+    end
+  endtask
+
+  // The largest disjoint set of four-layer candidates over every segment of the bands and the
+  // links fills the live bound with imports. Copies on the first two channels then replace them
+  // while every port takes a candidate in every cycle. A port takes each reference once, so its
+  // positions stay distinct.
+  task automatic test_imports_exhaust();
+    for (int round = 0; round < 2; round++) begin
+      cand_list_t lists[PORTS];
+      cand_list_t cands;
+      int used[MAX_LAYERS];
+      int members[PORTS];
+      int longest;
+      int total;
+      bit bank;
+      string label;
+      bank = 1'(round);
+      label = $sformatf("imports exhaust %0d", round);
+      draw_bands(2 * int'(SEGS));
+      for (int layer = 0; layer < int'(LAYERS); layer++) begin
+        int order[$];
+        band_seg_t shuffled[$];
+        foreach (layer_segs[layer][n]) order.push_back(n);
+        shuffle(order);
+        foreach (order[n]) begin
+          int at;
+          at = order[n];
+          shuffled.push_back(layer_segs[layer][at]);
+        end
+        layer_segs[layer] = shuffled;
+        used[layer] = 0;
+      end
+      for (int port = 0; port < int'(PORTS); port++) members[port] = 0;
+      open_event_timed(bank);
+
+      // Members, each on a lane of the last channel whose reference layer is in its mask
+      for (int k = 0; k < int'(BAND_LIVE_BOUND); k++) begin
+        logic [MAX_LAYERS-1:0] mask;
+        tt_cand_t c;
+        int port;
+        mask = '0;
+        for (int j = 0; j < 4; j++) mask[(4*k+j)%int'(LAYERS)] = 1'b1;
+        port = -1;
+        for (int lane = 0; lane < int'(LANES); lane++) begin
+          if (mask[ref_layer(lane)]) port = 2 * int'(LANES) + lane;
+        end
+        if (port < 0) continue;
+        c = new_cand(bank, port, mask);
+        for (int layer = 0; layer < int'(LAYERS); layer++) begin
+          if (mask[layer]) begin
+            c.segid[layer] = layer_segs[layer][used[layer]].segid;
+            if (layer == ref_layer(port % int'(LANES))) begin
+              c.ref_fwd = layer_segs[layer][used[layer]].fwd;
+            end
+            used[layer]++;
+          end
+        end
+        lists[port].push_back(c);
+        members[port]++;
+      end
+      longest = 0;
+      for (int port = 0; port < int'(PORTS); port++) begin
+        if (members[port] > longest) longest = members[port];
+      end
+
+      // Copies of members whose reference the port has not used, up to a full stream per port
+      for (int port = 0; port < int'(PORTS); port++) begin
+        int reference;
+        int order[$];
+        bit taken[string];
+        reference = ref_layer(port % int'(LANES));
+        foreach (lists[port][n]) taken[$sformatf("%h", lists[port][n].segid[reference])] = 1;
+        for (int other = 0; other < int'(PORTS); other++) begin
+          foreach (lists[other][n]) begin
+            if (n < members[other] && lists[other][n].mask[reference]) begin
+              order.push_back(other * int'(STREAM_DEPTH) + n);
+            end
+          end
+        end
+        shuffle(order);
+        foreach (order[n]) begin
+          tt_cand_t member;
+          tt_cand_t c;
+          string key;
+          int member_port;
+          int member_index;
+          if (lists[port].size() >= int'(STREAM_DEPTH)) break;
+          member_port = order[n] / int'(STREAM_DEPTH);
+          member_index = order[n] % int'(STREAM_DEPTH);
+          member = lists[member_port][member_index];
+          key = $sformatf("%h", member.segid[reference]);
+          if (taken.exists(key)) continue;
+          taken[key] = 1;
+          c = new_cand(bank, port, member.mask);
+          c.segid = member.segid;
+          foreach (layer_segs[reference][m]) begin
+            if (layer_segs[reference][m].segid == member.segid[reference]) begin
+              c.ref_fwd = layer_segs[reference][m].fwd;
+            end
+          end
+          lists[port].push_back(c);
+        end
+      end
+      total = 0;
+      for (int port = 0; port < int'(PORTS); port++) total += members[port];
+      $display("%s: %0d disjoint candidates for a live bound of %0d and %0d slots", label, total,
+               BAND_LIVE_BOUND, SLOTS);
+
+      // The set first, then every port in every cycle
+      for (int port = 0; port < int'(PORTS); port++) begin
+        foreach (lists[port][n]) begin
+          if (n < members[port]) push_cand(lists[port][n], 0);
+        end
+      end
+      for (int port = 0; port < int'(PORTS); port++) begin
+        foreach (lists[port][n]) begin
+          if (n >= members[port]) push_cand(lists[port][n], n == members[port] ?
+                                            longest + 4 - members[port] : 0);
+        end
+      end
+      push_ends(bank, 0);
+      stall_cycles = 0;
+      wait_final(bank, label);
+      check_event(bank, label);
+      checks++;
+      if (stall_cycles != 0) fail(label, $sformatf("%0d stall cycles", stall_cycles));
+      $display("%s: %0d candidates taken with %0d stall cycles", label, accept_cycle[bank].num(),
+               stall_cycles);
+    end
+  endtask
+
   // MAIN
   string test_name;
   string seed;
@@ -1453,7 +1823,7 @@ module tb_dedup_env
     if (!$value$plusargs("seed=%s", seed)) seed = "oak";
     if (!(test_name inside {"all", "ports", "chain", "random", "banks", "dense", "reuse",
                             "exhaust", "back_to_back", "reset_open", "clear_twice",
-                            "clear_after_final"})) begin
+                            "clear_after_final", "imports", "imports_exhaust"})) begin
       $fatal(1, "unknown test %s", test_name);
     end
     rng_state = seed_hash(seed) ^ 64'(LAYERS);
@@ -1488,6 +1858,8 @@ module tb_dedup_env
     if (test_name inside {"all", "reset_open"}) test_reset_open();
     if (test_name inside {"all", "clear_twice"}) test_clear_twice();
     if (test_name inside {"all", "clear_after_final"}) test_clear_after_final();
+    if (test_name inside {"all", "imports"}) test_imports();
+    if (test_name inside {"all", "imports_exhaust"}) test_imports_exhaust();
 
     $display("%0d layers: %0d events, %0d checks, %0d errors", LAYERS, events_checked, checks,
              errors);
