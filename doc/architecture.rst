@@ -111,11 +111,11 @@ storage (default build)          size                                       kept
 sorted streams                   18 x 142 entries x 44 bits                 flops
 import queues                    6 x 14 entries x 36 bits                   flops
 segment store                    12 links x 2 banks x 64 x 25 bits          flops
-segment claims                   2 banks x 768 claims of 35 bits and valid  flops
-candidate slots                  2 banks x 255                              flops (live bit, generation, owner port)
-track records                    2 banks x 255 x 64 bits                    one two-port register file per result port (9)
+segment claims                   2 banks x 852 claims of 37 bits and valid  flops
+candidate slots                  2 banks x 276                              flops (live bit, generation, owner port)
+track records                    2 banks x 276 x 64 bits                    one two-port register file per result port (9)
 segment rings                    12 x (16 slots x 64 words x 32 bits)       single-port SRAM, even and odd banks
-track ring                       16 slots x 256 x 64 bits                   single-port SRAM, even and odd banks
+track ring                       16 slots x 276 x 64 bits                   single-port SRAM, even and odd banks
 fit tables                       2 banks x 64 masks x 14 coefficients x 16  flops
 merger queue                     196 x 64 bits, with the last flag          two-port register file, flag and head in flops
 ===============================  =========================================  ==============================================
@@ -299,9 +299,9 @@ half. The sums of R3 enter the prefix sums at the end of the R3 cycle.
 
 Loops. Every register that feeds itself closes one of the loops below. Each holds at most one add,
 subtract or compare, plus muxes and one-hot logic. The prefix sums are ``ceil(log2(SLOTS + 1))``
-bits wide, which is eight bits at the default build and at every other shipped build but ``large``
-(617 slots, ten bits). Builds of the test sweep with more than 255 slots, such as eight layers at 64
-segments per link (361 slots), have nine.
+bits wide. That is nine bits at the default build (276 slots) and at eight layers with 64 segments
+per link (377), ten at ``large`` (633), eight at ``l5s32e8`` (144) and ``l7s32e8`` (213), and
+seven at ``l4s32e8`` (109) and ``small`` (77).
 
 ================  =======================  ================================================================
 loop              state                    logic in the loop
@@ -356,13 +356,13 @@ Pool size. In the pick stage of cycle t the slots of one bank that are not count
 
 Every request of the cycle therefore finds a counted slot when
 
-``SLOTS = LINKS * SEGS_PER_LINK / 4 + 7P``
+``SLOTS = (LINKS * SEGS_PER_LINK + 2 * LAYERS * EDGE_SEGS) / 4 + 7P``
 
-which is 255 at the default build (``P = 9``), 85 at ``l4s32e8`` (``P = 3``), 53 at the ``small``
-build and 617 at the ``large`` build (``P = 15``). The prefix sums of the default build fit eight
-bits. The decision's record files hold ``2 x SLOTS`` entries, 510 at the default build, in four
-register files of 128 entries per port as before, and the track ring keeps ``SLOTS`` rounded up to
-even per event (256).
+where the first term is the live bound with the imports of section "Derived sizes" below. That is
+276 at the default build (``P = 9``), 109 at ``l4s32e8`` (``P = 3``), 77 at the ``small`` build and
+633 at the ``large`` build (``P = 15``). The decision's record files hold ``2 x SLOTS`` entries, 552
+at the default build, in five register files of 128 entries per port, and the track ring keeps
+``SLOTS`` rounded up to even per event (276).
 
 Bank clear. The clear comes with the bank's next processed ``ev_open``. No candidate of the bank is
 then in S0, S1 or S2 and none is released in that cycle, which an assertion checks. In the clear
@@ -525,7 +525,9 @@ Segment exchange
 This section describes the exchange of the interface specification (section "Segment exchange").
 The collector, the receiver and ``tt_projection`` are built as units, and the link inputs use
 ``tt_projection``. The register file and the sequencer carry the exchange registers, the counters
-and the scheduled commit. The top does not instantiate the collector and the receiver yet.
+and the scheduled commit. The sorters take imports, and the remover addresses its claims by
+source and ranks by position. The top does not instantiate the collector and the receiver yet, so
+no import reaches the sorters.
 
 .. code-block:: text
 
@@ -800,7 +802,11 @@ Source through the back end
 
 A segment id in the candidate becomes ``{source, index}``. The claim of a segment is addressed by
 layer, source and index, with ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS`` claims per layer and bank. The
-fit's hit read takes the source of each layer, reads the link store for sources 0 and 1 and the
+remover keeps the claims of local words and of imports in two arrays, addressed by
+``{bank, half, index}`` and ``{bank, side, index}``, and S1 selects between the two reads by the
+upper source bit. Neither address needs an add, and the forward compares the bank, source and
+index directly. The import array is padded to a power of two per side, and the entries past
+``EDGE_SEGS`` read as invalid claims. The fit's hit read takes the source of each layer, reads the link store for sources 0 and 1 and the
 import store of the side for 2 and 3, and selects one of four words per layer.
 
 The fit pipeline counts the local and imported hits of the request in stage 0 and carries the
