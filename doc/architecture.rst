@@ -108,13 +108,14 @@ Storage
 ===============================  =========================================  ==============================================
 storage (default build)          size                                       kept in
 ===============================  =========================================  ==============================================
-sorted streams                   18 x 128 entries x 37 bits                 flops
+sorted streams                   18 x 142 entries x 44 bits                 flops
+import queues                    6 x 14 entries x 36 bits                   flops
 segment store                    12 links x 2 banks x 64 x 25 bits          flops
-segment claims                   2 banks x 768 claims of 35 bits and valid  flops
-candidate slots                  2 banks x 255                              flops (live bit, generation, owner port)
-track records                    2 banks x 255 x 64 bits                    one two-port register file per result port (9)
+segment claims                   2 banks x 852 claims of 37 bits and valid  flops
+candidate slots                  2 banks x 276                              flops (live bit, generation, owner port)
+track records                    2 banks x 276 x 64 bits                    one two-port register file per result port (9)
 segment rings                    12 x (16 slots x 64 words x 32 bits)       single-port SRAM, even and odd banks
-track ring                       16 slots x 256 x 64 bits                   single-port SRAM, even and odd banks
+track ring                       16 slots x 276 x 64 bits                   single-port SRAM, even and odd banks
 fit tables                       2 banks x 64 masks x 14 coefficients x 16  flops
 merger queue                     196 x 64 bits, with the last flag          two-port register file, flag and head in flops
 ===============================  =========================================  ==============================================
@@ -298,9 +299,9 @@ half. The sums of R3 enter the prefix sums at the end of the R3 cycle.
 
 Loops. Every register that feeds itself closes one of the loops below. Each holds at most one add,
 subtract or compare, plus muxes and one-hot logic. The prefix sums are ``ceil(log2(SLOTS + 1))``
-bits wide, which is eight bits at the default build and at every other shipped build but ``large``
-(617 slots, ten bits). Builds of the test sweep with more than 255 slots, such as eight layers at 64
-segments per link (361 slots), have nine.
+bits wide. That is nine bits at the default build (276 slots) and at eight layers with 64 segments
+per link (377), ten at ``large`` (633), eight at ``l5s32e8`` (144) and ``l7s32e8`` (213), and
+seven at ``l4s32e8`` (109) and ``small`` (77).
 
 ================  =======================  ================================================================
 loop              state                    logic in the loop
@@ -355,13 +356,13 @@ Pool size. In the pick stage of cycle t the slots of one bank that are not count
 
 Every request of the cycle therefore finds a counted slot when
 
-``SLOTS = LINKS * SEGS_PER_LINK / 4 + 7P``
+``SLOTS = (LINKS * SEGS_PER_LINK + 2 * LAYERS * EDGE_SEGS) / 4 + 7P``
 
-which is 255 at the default build (``P = 9``), 85 at ``l4s32e8`` (``P = 3``), 53 at the ``small``
-build and 617 at the ``large`` build (``P = 15``). The prefix sums of the default build fit eight
-bits. The decision's record files hold ``2 x SLOTS`` entries, 510 at the default build, in four
-register files of 128 entries per port as before, and the track ring keeps ``SLOTS`` rounded up to
-even per event (256).
+where the first term is the live bound with the imports of section "Derived sizes" below. That is
+276 at the default build (``P = 9``), 109 at ``l4s32e8`` (``P = 3``), 77 at the ``small`` build and
+633 at the ``large`` build (``P = 15``). The decision's record files hold ``2 x SLOTS`` entries, 552
+at the default build, in five register files of 128 entries per port, and the track ring keeps
+``SLOTS`` rounded up to even per event (276).
 
 Bank clear. The clear comes with the bank's next processed ``ev_open``. No candidate of the bank is
 then in S0, S1 or S2 and none is released in that cycle, which an assertion checks. In the clear
@@ -723,6 +724,33 @@ event, both ports take imports, so the queue drains at two per cycle. The channe
 for both kinds of word, and the stream entry carries the 2-bit source in place of the half-chamber
 bit. A local word also carries its forwarding side and number into the entry, for the rank.
 
+The queue is one register stage, with its head in entry 0. An import at the input in cycle t is in
+the queue from cycle t+1, can take a port in that cycle and is in the stream from cycle t+3. When
+both sides deliver in one cycle, the lower import is queued first.
+
+A link word always has its port. Until both links have closed the event, a layer takes at most one
+import per cycle. The head goes to port 0 when link 0 has no word, and otherwise to port 1 when
+link 1 has none. After both links have closed, port 0 takes the head and port 1 the entry behind
+it. An import passes the channel lookup register like a link word, with source 2 or 3, its index
+and ``FWD_NONE``.
+
+The zsel takes the ``close`` pulses of its two link inputs. It keeps the queue entry of the
+front-end event from the processed ``ev_open`` and sets a closed bit per link when a close of that
+entry arrives, so closes of earlier events are ignored. A bit takes effect in the cycle after its
+pulse, because a close can share its cycle with the link's last word. A link that is disabled in
+the event's configuration counts as closed, since it sends no words and its close is not awaited.
+The clear at ``fe_done`` empties the queue and the closed bits, and an import at the input in the
+clear cycle is dropped.
+
+``import_idle`` is a register that is high in every cycle in which the queue holds no import. It
+falls in the cycle after an import arrives and rises in the cycle after the last import has taken
+its port. The close rule needs no more, because ``xin_close`` reaches the sequencer two cycles
+after the last import was at the input of the queue, and a ``fe_start`` registered from
+``import_idle`` finds that import in the stream.
+
+Assertions check that the queue never holds more than ``2 * EDGE_SEGS`` imports, that each side
+delivers its own source, and that no link word comes after the link's close.
+
 Close rule
 ~~~~~~~~~~
 
@@ -805,7 +833,11 @@ Source through the back end
 
 A segment id in the candidate becomes ``{source, index}``. The claim of a segment is addressed by
 layer, source and index, with ``2 * SEGS_PER_LINK + 2 * EDGE_SEGS`` claims per layer and bank. The
-fit's hit read takes the source of each layer, reads the link store for sources 0 and 1 and the
+remover keeps the claims of local words and of imports in two arrays, addressed by
+``{bank, half, index}`` and ``{bank, side, index}``, and S1 selects between the two reads by the
+upper source bit. Neither address needs an add, and the forward compares the bank, source and
+index directly. The import array is padded to a power of two per side, and the entries past
+``EDGE_SEGS`` read as invalid claims. The fit's hit read takes the source of each layer, reads the link store for sources 0 and 1 and the
 import store of the side for 2 and 3, and selects one of four words per layer.
 
 The fit pipeline counts the local and imported hits of the request in stage 0 and carries the
@@ -923,6 +955,9 @@ Cost and clock
 Each receiver lane has one 16 x 13 multiply for the transform and the two multiplies of
 ``tt_projection``, which is 36 multipliers at the default build. The sorter depth grows from 128 to
 142 entries at the default build, which lengthens the insert broadcast, one of the loops that set
-the clock. The claim read of S1 grows from 256 to 284 claims per layer. Both must be timed again
-before the exchange is built. The import stores add ``P`` read ports per side, and the fit's hit
+the clock. Synthesized alone at the default build, ``tt_zsel`` with the import queue meets the
+clock by 262 ps in the report and by 122 ps in the layout estimate, against 236 and 202 ps with
+streams of 128 entries. The estimate's worst path is the insert broadcast (``syn/README.rst``).
+The claim read of S1 grows from 256 to 284 claims per layer and must be timed again before the
+exchange is built. The import stores add ``P`` read ports per side, and the fit's hit
 select grows from two to four words per layer.

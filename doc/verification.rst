@@ -474,6 +474,21 @@ arrival, and at ``final`` the live set must equal the survivor set, with each su
 and generation of its fit. Each test runs at the three layer counts (``dedup_l4_*``, ``dedup_*``
 and ``dedup_l8_*``).
 
+The model ranks two candidates of one channel and lane by the position of their references, as
+section "Tracking with imports" of the interface specification orders them: lower imports by
+index, words forwarded to the lower neighbour by forwarding number, the other local words by stream
+key, words forwarded to the upper neighbour by number, and upper imports by index. Two candidates
+share when a layer holds the same source and index in both. Without imports and forwarded words
+this is the order of the reference keys, so the tests before ``imports`` carry local words only and
+check the rank of the released block.
+
+In the two import tests every layer of an event holds its local words, ``EDGE_SEGS`` of them
+forwarded to each side with shuffled numbers, and ``EDGE_SEGS`` imports from each side. Band words
+lie at the ends of the yproj range and the others between them, with random subchannels, so the
+arrival order of a lane mixes the five groups. A lane takes its references in stream key order and
+each at most once, which is what the remover's assertions on rising keys and distinct positions
+expect.
+
 =====================  ===========================================================  ===========
 test                   what it does                                                 review
 =====================  ===========================================================  ===========
@@ -512,11 +527,48 @@ test                   what it does                                             
                        events of the other bank run between them and are
                        reopened in the same way. Each bank is tested in one
                        pass
+``imports``            30 events with full edge bands on alternating banks, with
+                       random gaps and hit pools of the band segments alone, with
+                       a quarter of the link segments or with all of them. Four
+                       more in which every port takes every entry of its
+                       reference stream in consecutive cycles, two of them at
+                       the full stream depth. No port may wait
+``imports_exhaust``    the live bound with imports filled by disjoint
+                       candidates over every segment of the links and bands,
+                       then copies on every port in every cycle, each port up
+                       to a full stream of distinct references. No port may wait
 =====================  ===========================================================  ===========
 
-The last four tests offer the first candidate of an event no sooner than the eighth cycle after
+The tests from ``back_to_back`` to ``clear_after_final``, the busy rounds of ``imports`` and
+``imports_exhaust`` offer the first candidate of an event no sooner than the eighth cycle after
 its ``ev_open``, as the front end does (microarchitecture, section "Slot allocation"). The other
 tests offer it from the second cycle, and a port whose queue is still empty then waits.
+
+Selector unit tests
+-------------------
+
+``dv/unit/zsel`` drives one ``tt_zsel`` at four, six and eight layers (16, 64 and 128 segments per
+link), one build per run, with link words, their closes and the imports of both sides. Its model
+keeps the import queue and the closed bits of section "Insertion of imports" of the
+microarchitecture, and it compares the three streams, their counts and ``import_idle`` in every
+cycle.
+
+Each event is opened with a queue entry, and closes of other entries arrive beside the event's own.
+A link is disabled now and then, and a disabled link may never close. The yproj range is at times
+only a few units wide, so imports and link words meet with equal subchannel and yproj. Every fifth
+event keeps both links busy in every cycle while both sides send all ``EDGE_SEGS`` imports at once,
+so the queue fills to ``2 * EDGE_SEGS`` and drains at two per cycle after the closes. Some events
+are cleared with imports still queued. A run fails unless it has seen equal keys, equal yproj
+beside an import, a cycle with two imports, an import beside a link word, a full queue and a clear
+with imports queued.
+
+==============================================  ==================================================
+tests                                           build
+==============================================  ==================================================
+``zsel_oak``, ``zsel_birch``, ``zsel_cedar``    default build, layer 2
+``zsel_l4_oak``, ``zsel_l4_birch``              4 layers, 16 segments per link, layer 1
+``zsel_l8_oak``, ``zsel_l8_birch``              8 layers, 128 segments per link, layer 7
+==============================================  ==================================================
 
 Cover points
 ------------

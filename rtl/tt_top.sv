@@ -171,6 +171,9 @@ module tt_top
   tt_close_t [LINKS-1:0] close;
   logic [1:0] xin_close_valid;
   tt_xin_close_t [1:0] xin_close;
+  logic [1:0][LAYERS-1:0] xin_imp_valid;
+  tt_import_t [1:0][LAYERS-1:0] xin_imp;
+  logic [LAYERS-1:0] import_idle;
   logic [1:0] xout_done;
   tt_xout_status_t [1:0] xout_status;
   logic fe_start;
@@ -231,7 +234,7 @@ module tt_top
       .xin_close_i        (xin_close),
       .xout_done_i        (xout_done),
       .xout_status_i      (xout_status),
-      .import_idle_i      ('1),  // imports are not inserted yet
+      .import_idle_i      (import_idle),
       .fe_start_o         (fe_start),
       .fe_be_bank_o       (fe_be_bank),
       .fe_cfg_bank_o      (fe_cfg_bank),
@@ -405,8 +408,7 @@ module tt_top
         .count_late_o     (xout_late[side])
     );
 
-    // Imports are received, checked and counted, but the z-channel selectors do not take them yet,
-    // so the import outputs stay open and no candidate reads the import store.
+    // Imports go to the import queue of each layer's z-channel selector.
     tt_xchg_in #(
         .BUILD     (BUILD),
         .SIDE      (side),
@@ -423,10 +425,8 @@ module tt_top
         .ev_evnum_i       (alloc.evnum),
         .evcfg_i          (evcfg),
         .xcfg_i           (xcfg),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .imp_valid_o      (),
-        .imp_o            (),
-        /* verilator lint_on PINCONNECTEMPTY */
+        .imp_valid_o      (xin_imp_valid[side]),
+        .imp_o            (xin_imp[side]),
         .xin_close_valid_o(xin_close_valid[side]),
         .xin_close_o      (xin_close[side]),
         .imp_rd_i         (xin_imp_rd[side]),
@@ -442,6 +442,16 @@ module tt_top
   logic [CHANNELS-1:0][LAYERS-1:0][COUNT_W:0] channel_count;
   logic [CHANNELS-1:0] walk_done;
   logic [CHANNELS-1:0] walk_pending;
+  // Imports of each layer, lower side first, regrouped from the receivers
+  logic [LAYERS-1:0][1:0] imp_valid;
+  tt_import_t [LAYERS-1:0][1:0] imp;
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_imp
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      assign imp_valid[layer][side] = xin_imp_valid[side][layer];
+      assign imp[layer][side]       = xin_imp[side][layer];
+    end
+  end
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer
     tt_zsel #(
@@ -450,13 +460,20 @@ module tt_top
     ) u_zsel (
         .clk_i        (clk_i),
         .rst_ni       (rst_sync_n),
+        .ev_open_i    (ev_open),
+        .ev_tag_i     (ev_tag),
+        .close_i      (close[2*layer+1:2*layer]),
+        .close_valid_i(close_valid[2*layer+1:2*layer]),
         .proj_valid_i (proj_valid[2*layer+1:2*layer]),
         .proj_i       (proj[2*layer+1:2*layer]),
+        .imp_valid_i  (imp_valid[layer]),
+        .imp_i        (imp[layer]),
         .evcfg_i      (evcfg),
         .fe_cfg_bank_i(fe_cfg_bank),
         .clear_i      (fe_done),
         .stream_o     (layer_stream[layer]),
-        .count_o      (layer_count[layer])
+        .count_o      (layer_count[layer]),
+        .import_idle_o(import_idle[layer])
     );
 
     for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
