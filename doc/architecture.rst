@@ -525,9 +525,9 @@ Segment exchange
 This section describes the exchange of the interface specification (section "Segment exchange").
 The collector, the receiver and ``tt_projection`` are built as units, and the link inputs use
 ``tt_projection``. The register file and the sequencer carry the exchange registers, the counters
-and the scheduled commit. The top places one collector and one receiver per side. Imports are not
-inserted yet, so the receivers' import outputs are left open, the import stores are never read and
-the top holds ``import_idle`` high.
+and the scheduled commit. The top places one collector and one receiver per side. The receivers'
+imports enter the import queue of each layer's ``tt_zsel``, the fit pipelines read the import
+stores, and the sequencer waits for every layer's ``import_idle`` before the front end starts.
 
 .. code-block:: text
 
@@ -855,9 +855,6 @@ as a third count after ``final``, which leaves as ``ceded`` with the contributio
 formatter walks the live slots whose ``slot_ceded`` bit is clear, so the track count of the
 header, the records sent to the merger and those written to the track ring agree. The survivor
 rule of the remover is unchanged, so a ceded survivor removes what it shares with as before.
-
-Until the receivers are placed in the top, the fit's import read data are tied to zero and
-``ceded`` reaches no counter, so event counter 12 reads zero.
 
 Rank position
 ~~~~~~~~~~~~~
