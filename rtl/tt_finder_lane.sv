@@ -325,6 +325,37 @@ module tt_finder_lane
           view_q <= view_d;
         end
       end
+
+`ifndef SYNTHESIS
+      // Position and view against the stream
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          pos_q <= count_i[layer] || !busy_o)
+      else $error("lane %0d layer %0d ran past its stream", LANE, layer);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni) run |-> pos_d >= pos_q)
+      else $error("lane %0d layer %0d moved backwards", LANE, layer);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          busy_o |-> ((view_valid_q + 1'b1) & view_valid_q) == '0)
+      else $error("lane %0d layer %0d view valid bits are not a prefix", LANE, layer);
+
+      // The view copies the stream from its position on, and the stream is stable during a walk.
+      for (genvar k = 0; k < VIEW; k++) begin : g_view_check
+        tt_ptr_t stream_index;
+        logic    entry_matches;
+
+        assign stream_index  = pos_q + PTR_W'(k);
+        assign entry_matches = view_q[k] == padded[stream_index[INDEX_BITS-1:0]];
+
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            busy_o |-> view_valid_q[k] == (stream_index < count_i[layer]))
+        else $error("lane %0d layer %0d view entry %0d valid off its stream", LANE, layer, k);
+
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            busy_o && view_valid_q[k] |-> entry_matches)
+        else $error("lane %0d layer %0d view entry %0d is not its stream entry", LANE, layer, k);
+      end
+`endif
     end
   end
 
@@ -385,44 +416,5 @@ module tt_finder_lane
 
   assert property (launch_i |-> !busy_o)
   else $error("lane %0d launched while walking", LANE);
-
-  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_check
-    if (layer != REF) begin : g_check
-      tt_ptr_t position;
-      tt_ptr_t position_next;
-      logic [VIEW-1:0] view_valid;
-
-      assign position = g_layer[layer].g_other.pos_q;
-      assign position_next = g_layer[layer].g_other.pos_d;
-      assign view_valid = g_layer[layer].g_other.view_valid_q;
-
-      assert property (position <= count_i[layer] || !busy_o)
-      else $error("lane %0d layer %0d ran past its stream", LANE, layer);
-
-      assert property (run |-> position_next >= position)
-      else $error("lane %0d layer %0d moved backwards", LANE, layer);
-
-      assert property (busy_o |-> ((view_valid + 1'b1) & view_valid) == '0)
-      else $error("lane %0d layer %0d view valid bits are not a prefix", LANE, layer);
-
-      // The view copies the stream from its position on, and the stream is stable during a walk.
-      for (genvar k = 0; k < VIEW; k++) begin : g_view_check
-        tt_ptr_t   stream_index;
-        tt_entry_t view_entry;
-        logic      entry_matches;
-
-        assign stream_index = position + PTR_W'(k);
-        assign view_entry = g_layer[layer].g_other.view_q[k];
-        assign entry_matches =
-            view_entry == g_layer[layer].g_other.padded[stream_index[INDEX_BITS-1:0]];
-
-        assert property (busy_o |-> view_valid[k] == (stream_index < count_i[layer]))
-        else $error("lane %0d layer %0d view entry %0d valid off its stream", LANE, layer, k);
-
-        assert property (busy_o && view_valid[k] |-> entry_matches)
-        else $error("lane %0d layer %0d view entry %0d is not its stream entry", LANE, layer, k);
-      end
-    end
-  end
 
 endmodule
