@@ -647,7 +647,9 @@ def make_event(rng, geometry, options, settings, number, evnum, next_tid):
 
     if number == options.dense_event:
         layer = options.dense_layer
-        for _ in range(limit + 2):
+        # A link of the small builds holds fewer words than EDGE_SEGS + 2 beside its tracks and noise
+        room = options.segs_per_link - len(segments[CENTRE][2 * layer + 1])
+        for _ in range(min(limit + 2, room)):
             segments[CENTRE][2 * layer + 1].append(band_noise(rng, geometry, options, settings[CENTRE], layer, UPPER))
         # The crossed word takes the last place, so its partner in the same cycle is truncated
         segment = band_noise(rng, geometry, options, settings[CENTRE], layer, UPPER)
@@ -966,7 +968,8 @@ def lane_cases(rng, geometry, options, settings):
     cases.append(case)
 
     # Numbers half the event number range away, and a marker of a disabled output
-    case = LaneCase(rng, "distance", LOWER, 4, options.deadline, centre.transform[LOWER][4])
+    top = min(4, geometry.layers - 1)
+    case = LaneCase(rng, "distance", LOWER, top, options.deadline, centre.transform[LOWER][top])
     case.await_event(0x400000, 100)
     case.header(102, 0x400000 + (1 << 23))
     case.marker(103, 0)
