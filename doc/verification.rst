@@ -980,6 +980,64 @@ outfmt_ceded                          ceded bits on live and idle slots, events 
 The existing tests of the three testbenches give no result a ceded bit and draw their stimulus as
 before, so they also check that a block without imports keeps every track.
 
+Ring of three blocks
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/ring/tb_ring.sv`` places three ``tt_top`` blocks of the build ``l4s16e4`` side by side as
+sectors 0, 1 and 2. ``xout_hi`` of each sector drives ``xin_lo`` of the next one, and ``xout_lo`` of
+the next one drives its ``xin_hi``. All three see the same pretriggers and L1 rejects, and each takes
+its own link words from ``dv/tests/cases/ring_heron.txt``, which ``dv/gen/tt_ring.py`` writes with
+the options in ``dv/gen/physics.mk``. The case disables the lower input of sector 0 and the upper
+input of sector 2. Their neighbour models send a header and a marker with the ``disabled`` flag for
+every event, which the blocks count as unawaited. Each block is configured over its own APB port
+from the case and committed before the first pretrigger.
+
+Every block has its own models: the exchange model for both outputs and all receiver lanes, the
+tracking model with imports, and the two bounds of the shadow lock used in ``dv/tb``. The outputs
+are computed from the words that the link tracker gives the event, and the receiver lanes of the
+model take the beats seen at the block's inputs, so each inner lane is checked at both of its ends.
+For every event and block the testbench checks the lane beats against their bounds, the
+contribution word (the late bit against the block's last input, lane closes included) and the
+merger packet with its records. At the end it reads every event, link and exchange counter. No
+event is accepted at L1, so a DAQ beat fails the test.
+
+Three scheduled commits go to all three blocks:
+
+* Before event 9, a new ``CFG_ID``, bands 100 y steps narrower on every layer and a ``TILT`` table
+  of layer 1 changed by 3. It lands on time at event 9, which is processed.
+* Event 10 sends its link markers 140 cycles after its pretrigger in every sector, and a filler
+  event with markers only follows four cycles after it, so no block processes the filler. A commit
+  with another ``CFG_ID`` and the bands and tilts of the case lands on time at the filler.
+* ``COMMIT_AT`` of event 12 is written after the filler's pretrigger, and event 12 is pretriggered
+  as soon as ``busy_o`` is low in all three blocks. Event 10 still holds the old bank there, so the
+  commit is late on the lock, and event 12 is processed on the old bank with ``xchg_error``. This
+  commit cannot change a setting, because banked writes wait while the shadow is locked and the copy
+  then makes the shadow equal to the active bank.
+
+The exactly-once check takes every truth track with hits on four layers of two adjacent sectors, in
+an event that both blocks processed without ``xchg_error``, with every hit in the bands of the
+event's settings. It counts the blocks whose merger packet matched the model and holds a kept track
+with all four hits. That count must equal the count of the two models, and the test prints every
+counted track that is not reported exactly once, with the fate of each block's best candidate. Such
+a track is not traced to a window decided differently in the two frames, as
+``xchg_model_xr7_window_limit`` does.
+
+Every decision is printed on a line ``RING LATENCY event=... sector=... latency=...`` with its
+latency from the last word or marker of the event on an enabled link of any of the three sectors,
+and the run ends with the worst one. A latency above 192 cycles fails the test.
+
+Verilator stops at elaboration when two ``tt_top`` instances share one parameter set (``Can't find
+definition of 'g_other'`` in ``tt_finder_lane``), while one instance elaborates. The test therefore
+runs in the second simulator only (``make sim-alt TEST_ARGS='--filter ring_xr1'``), and
+``dv/known_failures.txt`` lists it for the Verilator runs.
+
+=====================  ===================================================================  ==========
+test                   what it does                                                         review
+=====================  ===================================================================  ==========
+ring_xr1_exactly_once  ``ring_heron`` on three blocks with three scheduled commits, one of   XR-1
+                       them held by the lock, exactly-once, counters and ring latency
+=====================  ===================================================================  ==========
+
 Choices where the specification is open
 ---------------------------------------
 
@@ -1397,3 +1455,32 @@ m09 proved again with the formatter's new input in its port wrapper.
 
 The other builds, the rest of the suite, coverage and synthesis were not run for this change. The
 top does not connect the import stores yet, so imported hits are tested in the unit testbenches only.
+
+Ring of three blocks
+~~~~~~~~~~~~~~~~~~~~
+
+``make sim-alt TEST_ARGS='--filter ring_xr1'`` passed in 27 s and 6,209 cycles. The three blocks
+sent 903 lane beats and 52 track records as their models did, and every counter matched.
+
+===============================  ==================================================================
+item                             result
+===============================  ==================================================================
+``xchg_error``                   events 3, 5, 7 and 12 in sectors 1 and 2, events 5, 7 and 12 in
+                                 sector 0 (truncation, words after the deadline, links open at the
+                                 deadline and the late commit)
+scheduled commits                on time at events 9 and 11, late on the lock at event 12 in every
+                                 block, one late commit counted in each
+exactly once                     15 boundary tracks counted, 14 reported once, 1 lost, 7 in events
+                                 with ``xchg_error`` not counted
+ring latency                     at most 55 cycles, 52 for a processed event
+===============================  ==================================================================
+
+The lost track is track 90 of event 10, between sectors 0 and 1. Sector 0 cedes and sector 1 keeps
+a candidate with three of its four hits, and the models do the same. Its fourth hit differs between
+the two blocks, which points to a window decided differently in the two frames, but the test does
+not show that. With a header bit flipped in one expected beat, and with one ceded track added to the
+expected counter of sector 1, the test failed on exactly these two checks.
+
+``python3 dv/run_tests.py --filter ring`` reports ``ring_xr1_exactly_once`` as a known failure,
+because its Verilator build stops at elaboration. The latencies stay far below 192 cycles at this
+occupancy, and the full bands of XR-2 are not reached.
