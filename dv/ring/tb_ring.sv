@@ -19,7 +19,8 @@ module tb_ring;
   localparam int BAND_STEP = 100;  // y steps each band narrows by in the first commit
   localparam int TILT_STEP = 3;
   localparam int TILT_LAYER = 1;
-  localparam int SHARED_MIN = 4;
+  localparam int TRACK_LAYERS = 4;
+  localparam int SHARED_MIN = 3;  // a found track holds a truth track with three of its hits
   localparam int FOREIGN_MAX = 1;
   localparam int MAX_ERRORS = 40;
 
@@ -191,6 +192,7 @@ module tb_ring;
     tt_xchg_config cfg;
     tt_xchg_output out[2];
     tt_xchg_result result;
+    tt_xchg_import_t received[2][MAX_LAYERS][$];
     bit expect_processed;
     bit merger_checked;
     bit merger_ok;  // the packet matched the model
@@ -268,6 +270,8 @@ module tb_ring;
 
   // schedule
   int unsigned commit_lander[$];  // event numbers named by COMMIT_AT
+  int landing[3];  // events of the on-time commit, the filler and the late commit
+  int landing_id[3];
   int late_expected[SECTORS];
 
   // REPORTING
@@ -632,6 +636,7 @@ module tb_ring;
       end
     end
     b.last_input = last_input;
+    b.received = xev.imports;
 
     // Tracking model
     input_data.evnum = ev.evnum;
@@ -1076,6 +1081,8 @@ module tb_ring;
         wait_decided(events.size() - 1);
         wait_cycles(LOCK_SLACK + 8);
         schedule_commit(8'h61, BAND_STEP, TILT_STEP, (case_events[0].case_evnum + events.size()) & 24'hFF_FFFF);
+        landing[0] = events.size();
+        landing_id[0] = 8'h61;
       end
       if (n == first_commit + 1) begin
         // The filler lands the next commit on time while the holder is in flight. Its own
@@ -1088,6 +1095,8 @@ module tb_ring;
         holder = ev;
         pretrigger_event(ev, next, 1);
         filler = add_event(null);
+        landing[1] = filler.index;
+        landing_id[1] = 8'h62;
         pretrigger_event(filler, holder.pre_cycle + FILLER_GAP, 0);
         ring_write(ADDR_COMMIT_AT, (filler.evnum + 1) & 24'hFF_FFFF);
         commit_lander.push_back((filler.evnum + 1) & 24'hFF_FFFF);
@@ -1096,6 +1105,8 @@ module tb_ring;
       end
       ev = add_event(case_events[n]);
       if (n == first_commit + 2) begin
+        landing[2] = ev.index;
+        landing_id[2] = 8'h62;
         // The shadow is still locked by the holder, so this commit is late and the event is
         // pretriggered as soon as every front end is free.
         pretrigger_event(ev, holder.pre_cycle + FILLER_GAP + 2, 1);
@@ -1256,7 +1267,8 @@ module tb_ring;
   endfunction
 
   // A track matches a truth track when it holds SHARED_MIN of its segments and at most FOREIGN_MAX
-  // others, the rule of the top-level physics check.
+  // others. The physics check of the top-level cases asks for four at six layers, which at four
+  // layers would count a track that took one other word on a layer as lost.
   function automatic bit same_track(int truth[$], int keys[$]);
     int shared = 0;
     foreach (keys[n]) if (holds(truth, keys[n])) shared++;
@@ -1264,13 +1276,14 @@ module tb_ring;
   endfunction
 
   // Whether block s reports the truth track: a kept track of the model whose record the block
-  // sent. The records themselves are compared with the model in the merger check.
-  function automatic bit reports(int e, int s, int truth[$], bit by_model);
+  // sent. The records themselves are compared with the model in the merger check. With
+  // survivors set, a survivor of the model is enough, kept or ceded.
+  function automatic bit reports(int e, int s, int truth[$], bit by_model, bit survivors = 0);
     tt_xchg_result x = blocks[s][e].result;
     int record = 0;
     foreach (x.found[n]) begin
       int keys[$];
-      if (!x.kept[n]) continue;
+      if (survivors ? !x.survives[n] : !x.kept[n]) continue;
       record++;
       if (!by_model && !blocks[s][e].merger_ok) continue;
       for (int i = 0; i < LAYERS; i++)
@@ -1300,6 +1313,155 @@ module tb_ring;
                      x.kept[best] ? "keeps" : x.survives[best] ? "cedes" : "removes", best_shared);
   endfunction
 
+  // Words of the two bands at the boundary between sectors low and low + 1
+  function automatic void band_keys(int e, int low, output int keys[$]);
+    keys.delete();
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      foreach (blocks[low][e].out[SIDE_UPPER].lanes[layer][k])
+      if (blocks[low][e].out[SIDE_UPPER].lanes[layer][k].link >= 0)
+        keys.push_back(global_key(low, blocks[low][e].out[SIDE_UPPER].lanes[layer][k].link,
+                                  blocks[low][e].out[SIDE_UPPER].lanes[layer][k].index));
+      foreach (blocks[low+1][e].out[SIDE_LOWER].lanes[layer][k])
+      if (blocks[low+1][e].out[SIDE_LOWER].lanes[layer][k].link >= 0)
+        keys.push_back(global_key(low + 1, blocks[low+1][e].out[SIDE_LOWER].lanes[layer][k].link,
+                                  blocks[low+1][e].out[SIDE_LOWER].lanes[layer][k].index));
+    end
+  endfunction
+
+  function automatic bit saturated_hit(int e, int s, tt_candidate_t c);
+    for (int i = 0; i < LAYERS; i++) begin
+      int side;
+      if (!c.mask[i] || c.half[i] < SOURCE_LOWER) continue;
+      side = c.half[i] == SOURCE_LOWER ? SIDE_LOWER : SIDE_UPPER;
+      foreach (blocks[s][e].received[side][i][n])
+      if (blocks[s][e].received[side][i][n].index == c.index[i] && blocks[s][e].received[side][i][n].saturated)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // References of the candidates of either block that share a segment with the truth track, with
+  // the track's own segments, and whether every hit of those candidates lies in the two bands
+  // with no saturated transform
+  function automatic bit sharing_candidates(int e, int low, int truth[$], int band[$],
+                                            output int references[$]);
+    bit in_bands = 1;
+    references.delete();
+    for (int s = low; s <= low + 1; s++) begin
+      tt_xchg_result x = blocks[s][e].result;
+      foreach (x.found[n]) begin
+        int keys[$];
+        int key;
+        bit sharing = 0;
+        for (int i = 0; i < LAYERS; i++)
+        if (x.found[n].mask[i]) keys.push_back(segment_origin(e, s, i, x.found[n].half[i], x.found[n].index[i]));
+        foreach (keys[k]) if (holds(truth, keys[k])) sharing = 1;
+        if (!sharing) continue;
+        foreach (keys[k]) if (!holds(band, keys[k])) in_bands = 0;
+        if (saturated_hit(e, s, x.found[n])) in_bands = 0;
+        key = segment_origin(e, s, x.found[n].reference.layer, x.found[n].reference.half,
+                             x.found[n].reference.index);
+        if (!holds(references, key)) references.push_back(key);
+      end
+    end
+    foreach (truth[n]) if (!holds(references, truth[n])) references.push_back(truth[n]);
+    return in_bands;
+  endfunction
+
+  // Stream place of a word in one block, -1 when the block does not track it
+  function automatic int stream_place(int e, int s, int channel, int key);
+    int layer = ((key / 1024) % MAX_LINKS) / 2;
+    tt_xchg_result x = blocks[s][e].result;
+    foreach (x.stream[channel][layer][m]) begin
+      tt_entry_t entry = x.stream[channel][layer][m].segment;
+      if (segment_origin(e, s, layer, entry.half, entry.index) == key) return m;
+    end
+    return -1;
+  endfunction
+
+  // Hit that a reference selects on one layer in one block, with the first two window entries
+  function automatic int window_hit(int e, int s, int channel, int ref_layer, int place, int layer,
+                                    output int entries[$]);
+    tt_xchg_result x = blocks[s][e].result;
+    tt_entry_t rf = x.stream[channel][ref_layer][place].segment;
+    int members[$];
+    bit alpha_ok[$];
+    int hit = -1;
+    entries.delete();
+    models[s].window(blocks[s][e].cfg, x.stream[channel][layer], rf, layer, members, alpha_ok);
+    for (int k = 0; k < members.size() && k < 2; k++) begin
+      tt_entry_t entry = x.stream[channel][layer][members[k]].segment;
+      int key = segment_origin(e, s, layer, entry.half, entry.index);
+      entries.push_back(key);
+      if (alpha_ok[k] && hit < 0) hit = key;
+    end
+    return hit;
+  endfunction
+
+  typedef enum int {
+    FRAMES_AGREE,
+    FRAMES_DIFFER,
+    FRAMES_OUTSIDE  // a window entry outside the bands or untracked by one block
+  } frames_e;
+
+  // Whether a reference of the candidates selects a different hit in the two frames
+  function automatic frames_e compare_frames(int e, int low, int references[$], int band[$],
+                                             output string detail);
+    frames_e verdict = FRAMES_AGREE;
+    detail = "";
+    foreach (references[r])
+    for (int c = 0; c < CHANNELS; c++) begin
+      int rf = references[r];
+      int places[2];
+      int ref_layer = ((rf / 1024) % MAX_LINKS) / 2;
+      for (int b = 0; b < 2; b++) places[b] = stream_place(e, low + b, c, rf);
+      if (places[0] < 0 && places[1] < 0) continue;
+      if (places[0] < 0 || places[1] < 0) begin
+        if (verdict == FRAMES_AGREE) verdict = FRAMES_OUTSIDE;
+        continue;
+      end
+      foreach (models[low].lanes[l]) begin
+        if (models[low].lanes[l] != ref_layer) continue;
+        for (int i = 0; i < LAYERS; i++) begin
+          int entries[2][$];
+          int hits[2];
+          bit known = 1;
+          if (i == ref_layer) continue;
+          for (int b = 0; b < 2; b++) hits[b] = window_hit(e, low + b, c, ref_layer, places[b], i, entries[b]);
+          if (hits[0] == hits[1]) continue;
+          for (int b = 0; b < 2; b++) foreach (entries[b][k]) if (!holds(band, entries[b][k])) known = 0;
+          if (!known) begin
+            if (verdict == FRAMES_AGREE) verdict = FRAMES_OUTSIDE;
+            continue;
+          end
+          verdict = FRAMES_DIFFER;
+          detail = $sformatf("%s reference %0d channel %0d layer %0d: hit %0d in sector %0d, %0d in sector %0d;",
+                             detail, rf, c, i, hits[0], low, hits[1], low + 1);
+        end
+      end
+    end
+    return verdict;
+  endfunction
+
+  // Candidates of both blocks that share a segment with the truth track, for the report
+  function automatic void show_candidates(int e, int low, int truth[$]);
+    $display("    truth segments %p", truth);
+    for (int s = low; s <= low + 1; s++) begin
+      tt_xchg_result x = blocks[s][e].result;
+      foreach (x.found[n]) begin
+        int keys[$];
+        bit sharing = 0;
+        for (int i = 0; i < LAYERS; i++)
+        if (x.found[n].mask[i]) keys.push_back(segment_origin(e, s, i, x.found[n].half[i], x.found[n].index[i]));
+        foreach (keys[k]) if (holds(truth, keys[k])) sharing = 1;
+        if (!sharing) continue;
+        $display("    sector %0d candidate %0d channel %0d lane %0d mask %02h position %0d survives %0d kept %0d segments %p",
+                 s, n, x.found[n].channel, x.found[n].lane, x.found[n].mask, x.positions[n], x.survives[n],
+                 x.kept[n], keys);
+      end
+    end
+  endfunction
+
   // Stored index of a case hit is its place among the words of its link
   function automatic bit in_band(int e, int s, int link, int index, int side);
     tt_tb_event ev = blocks[s][e].port;
@@ -1324,6 +1486,7 @@ module tb_ring;
     int flagged = 0;
     int off_band = 0;
     int model_limit = 0;
+    int unfound = 0;
     foreach (events[e]) begin
       ring_event item = events[e];
       if (item.case_index < 0) continue;
@@ -1342,7 +1505,7 @@ module tb_ring;
           truth.push_back(global_key(item.hits[h].sector, item.hits[h].link, item.hits[h].index));
         end
         // A track needs four layers, and the case has at most one hit per layer
-        if (high != low + 1 || truth.size() < SHARED_MIN) continue;
+        if (high != low + 1 || truth.size() < TRACK_LAYERS) continue;
         if (blocks[low][e].port.contrib[53] || blocks[high][e].port.contrib[53] ||
             blocks[low][e].port.contrib[CONTRIB_XCHG_ERROR] || blocks[high][e].port.contrib[CONTRIB_XCHG_ERROR]) begin
           flagged++;
@@ -1355,6 +1518,11 @@ module tb_ring;
             bands = 0;
         if (!bands) begin
           off_band++;
+          continue;
+        end
+        // A track that neither block finds is a loss of the track finding, not of the ownership
+        if (!reports(e, low, truth, 1, 1) && !reports(e, high, truth, 1, 1)) begin
+          unfound++;
           continue;
         end
         counted++;
@@ -1372,12 +1540,28 @@ module tb_ring;
           fail($sformatf("event %0d track %0d between sectors %0d and %0d: reported by %0d blocks, the models by %0d",
                          item.evnum, item.tids[t], low, high, dut_count, model_count));
         else if (dut_count != 1) begin
-          // The models decide a window differently in the two frames, the limit that section
-          // "Exactly once" states, so the track is outside the conditions.
+          // Only a window decided differently in the two frames, or a competitor outside the
+          // bands, puts the track outside the conditions of section "Exactly once".
+          int band[$];
+          int references[$];
+          string detail;
+          frames_e verdict;
+          bit in_bands;
+          band_keys(e, low, band);
+          in_bands = sharing_candidates(e, low, truth, band, references);
+          verdict = compare_frames(e, low, references, band, detail);
           model_limit++;
-          $display("  exactly once: event %0d track %0d pt %.3f between sectors %0d and %0d reported by%s, as the models decide it:%s,%s",
+          $display("  exactly once: event %0d track %0d pt %.3f between sectors %0d and %0d reported by%s:%s,%s",
                    item.evnum, item.tids[t], item.pts[t], low, high, dut_count == 0 ? " none" : owners,
                    fate(e, low, truth), fate(e, high, truth));
+          if (verdict == FRAMES_DIFFER) $display("    window decided differently in the two frames:%s", detail);
+          else if (!in_bands || verdict == FRAMES_OUTSIDE)
+            $display("    a candidate sharing its segments has a hit outside the bands or a saturated import");
+          else begin
+            fail($sformatf("event %0d track %0d between sectors %0d and %0d is reported by %0d blocks with the same windows in both frames",
+                           item.evnum, item.tids[t], low, high, dut_count));
+            show_candidates(e, low, truth);
+          end
         end
       end
     end
@@ -1386,8 +1570,8 @@ module tb_ring;
              blocks[0][e].port.contrib[CONTRIB_XCHG_ERROR], blocks[1][e].port.contrib[CONTRIB_XCHG_ERROR],
              blocks[2][e].port.contrib[CONTRIB_XCHG_ERROR], blocks[0][e].port.contrib[53],
              blocks[1][e].port.contrib[53], blocks[2][e].port.contrib[53]);
-    $display("EXACTLY ONCE counted=%0d once=%0d lost=%0d doubled=%0d window_limit=%0d flagged=%0d outside_bands=%0d",
-             counted, once, lost, doubled, model_limit, flagged, off_band);
+    $display("EXACTLY ONCE counted=%0d once=%0d lost=%0d doubled=%0d window_limit=%0d found_by_neither=%0d flagged=%0d outside_bands=%0d",
+             counted, once, lost, doubled, model_limit, unfound, flagged, off_band);
     if (counted == 0) fail("no boundary track met the exactly-once conditions");
   endfunction
 
@@ -1407,6 +1591,20 @@ module tb_ring;
     wait_cycles(LOCK_SLACK);
   endtask
 
+  // The schedule reached what it was built for in every block
+  function automatic void check_landings();
+    string names[3] = '{"on-time lander", "filler", "event after the late commit"};
+    bit processed[3] = '{1, 0, 1};
+    bit flagged[3] = '{0, 0, 1};
+    for (int s = 0; s < SECTORS; s++)
+    for (int k = 0; k < 3; k++) begin
+      logic [63:0] word = blocks[s][landing[k]].port.contrib;
+      if (word[31:24] != 8'(landing_id[k]) || word[53] == processed[k] || word[CONTRIB_XCHG_ERROR] != flagged[k])
+        fail($sformatf("%s, the %s: contribution %016h, expected CFG_ID %02h, processed %0d, xchg_error %0d",
+                       event_name(s, landing[k]), names[k], word, landing_id[k], processed[k], flagged[k]));
+    end
+  endfunction
+
   task automatic finish();
     for (int s = 0; s < SECTORS; s++) begin
       automatic int k = s;
@@ -1416,6 +1614,7 @@ module tb_ring;
     end
     wait fork;
     ring_latency();
+    check_landings();
     exactly_once();
     for (int s = 0; s < SECTORS; s++)
     $display("SUMMARY sector=%0d events=%0d contributions=%0d xchg_error=%0d ceded=%0d late_commits=%0d sent=%0d/%0d truncated=%0d/%0d after_deadline=%0d/%0d",
