@@ -305,9 +305,14 @@ Each figure names the target that measured it. Targets of the requirements are g
   merged, because they grow the sorters, finders, remover and record files and must be timed in
   the whole build first. Alone they meet 2,600 ps (`make synth-unit-tt_finder`: +158.1 ps report,
   +20 ps estimate; `make synth-unit-tt_dedup NUM_CORES=2`: +164.8 ps report, 0 ps estimate). The
-  ring test of three blocks, the dense-edge latency tests at 4, 6 and 8 layers, the exactly-once
-  and efficiency measurements on the RTL, and mutant rows for the exchange parts of `tt_cfg`,
-  `tt_event_seq`, `tt_link_input` and the top are owed.
+  dense-edge latency tests at 4, 6 and 8 layers, the efficiency measurement on the RTL, and mutant
+  rows for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input` and the top are owed.
+- The ring test of three blocks (`dv/ring`, `ring_xr1_exactly_once` and
+  `ring_xr1_exactly_once_plover`) checks exactly-once, the scheduled commits and the latency from
+  the last front-end word of the ring on the RTL at four layers, 16 segments per link and four
+  buffer slots. It runs in the second simulator only (`make sim-alt TEST_ARGS='--filter ring_xr1'`),
+  because the Verilator build stops at elaboration once two `tt_top` instances share one parameter
+  set, so CI lists both tests as known failures.
 - The top-level exchange tests run at the default build only, and keep imported segments away from
   every local segment, so their expected results do not depend on tracking with imports. The
   ceded-track counter is not checked at the top level.
