@@ -985,7 +985,7 @@ Ring of three blocks
 
 ``dv/ring/tb_ring.sv`` places three ``tt_top`` blocks of the build ``l4s16e4`` side by side as
 sectors 0, 1 and 2. ``xout_hi`` of each sector drives ``xin_lo`` of the next one, and ``xout_lo`` of
-the next one drives its ``xin_hi``. All three see the same pretriggers and L1 rejects, and each takes
+the next one drives its ``xin_hi``. All three see the same pretriggers and L1 and L2 accepts, and each takes
 its own link words from a ring case, ``dv/tests/cases/ring_heron.txt`` or ``ring_plover.txt``,
 which ``dv/gen/tt_ring.py`` writes with the options in ``dv/gen/physics.mk``. The case disables the lower input of sector 0 and the upper
 input of sector 2. Their neighbour models send a header and a marker with the ``disabled`` flag for
@@ -997,9 +997,9 @@ tracking model with imports, and the two bounds of the shadow lock used in ``dv/
 are computed from the words that the link tracker gives the event, and the receiver lanes of the
 model take the beats seen at the block's inputs, so each inner lane is checked at both of its ends.
 For every event and block the testbench checks the lane beats against their bounds, the
-contribution word (the late bit against the block's last input, lane closes included) and the
-merger packet with its records. At the end it reads every event, link and exchange counter. No
-event is accepted at L1, so a DAQ beat fails the test.
+contribution word (the late bit against the block's last input, lane closes included), the
+merger packet with its records and the DAQ packet with the side status in its trailer. At the end
+it reads every event, link and exchange counter.
 
 Three scheduled commits go to all three blocks:
 
@@ -1470,8 +1470,8 @@ Ring of three blocks
 ~~~~~~~~~~~~~~~~~~~~
 
 ``make sim-alt TEST_ARGS='--filter ring_xr1'`` passed both tests, in about 70 s each with the two
-running side by side, and about 6,200 cycles each. Every lane beat, contribution word, merger packet
-and counter of the three blocks matched their models.
+running side by side, and about 6,200 cycles each. Every lane beat, contribution word, merger and
+DAQ packet (13 of each per block) and counter of the three blocks matched their models.
 
 ===============================  =================================  =================================
 item                             ``ring_heron``                     ``ring_plover``
@@ -1494,8 +1494,9 @@ The flags come from truncation (event 3), words after the deadline (event 5), li
 deadline (event 7) and the late commit (event 12). Before the matching rule took three of four hits,
 track 90 of ``ring_heron`` counted as lost. Both blocks had formed the same candidate, which had
 taken another word on layer 2, and sector 1 kept it while sector 0 ceded it. With a header bit
-flipped in one expected beat, and with one ceded track added to the expected counter of sector 1,
-the test failed on exactly these two checks.
+flipped in one expected beat and one ceded track added to the expected counter of sector 1, the
+test failed on exactly these two checks, and with one status bit flipped in an expected DAQ trailer
+it failed on that packet.
 
 ``python3 dv/run_tests.py --filter ring`` reports both tests as known failures, because their
 Verilator build stops at elaboration, and passes the three ``xchg_model_ring`` tests. The latencies

@@ -14,6 +14,7 @@ module tb_ring;
   localparam int RING_BOUND = 192;
   localparam int SPACING = 400;
   localparam int L1_DELAY = 30;
+  localparam int L2_DELAY = 30;  // after the L1 accept
   localparam int HOLD_MARKER = 140;  // link markers of the lock holder, after the pretrigger
   localparam int FILLER_GAP = 4;  // filler pretrigger after the holder's
   localparam int BAND_STEP = 100;  // y steps each band narrows by in the first commit
@@ -223,6 +224,8 @@ module tb_ring;
   // trigger side
   int l1_queue[$];
   longint l1_due[$];
+  int l2_queue[$];
+  longint l2_due[$];
 
   // outer neighbour models
   tt_xchg_config outer_cfg;
@@ -256,6 +259,9 @@ module tb_ring;
   tt_tb_packet merger_current[SECTORS];
   tt_tb_packet merger_packets[SECTORS][$];
   int merger_next[SECTORS];
+  tt_tb_packet daq_current[SECTORS];
+  tt_tb_packet daq_packets[SECTORS][$];
+  int daq_next[SECTORS];
   int count_expected[SECTORS][EXCHANGE_EVENT_COUNTERS];
   int unsigned link_counts[SECTORS][MAX_LINKS][LINK_COUNTERS];
   int xchg_error_open;
@@ -704,6 +710,21 @@ module tb_ring;
     count_expected[s][14] += int'(word[CONTRIB_XCHG_ERROR]);
   endfunction
 
+  // DAQ CHECK
+  // Every event is accepted at both levels, so each one is read out in event order
+  function automatic void check_daq(int s);
+    while (daq_packets[s].size() > 0 && daq_next[s] < events.size() &&
+           blocks[s][daq_next[s]].result != null) begin
+      tt_tb_packet packet = daq_packets[s].pop_front();
+      ring_block_event b = blocks[s][daq_next[s]];
+      logic [63:0] suffix[$] = '{b.result.daq_trailer};
+      string problem = compare_packet(packet.beats, b.result.daq_prefix, b.result.records, suffix);
+      if (problem != "") fail($sformatf("%s: DAQ packet: %s", event_name(s, daq_next[s]), problem));
+      daq_next[s]++;
+      count_expected[s][10]++;
+    end
+  endfunction
+
   // MERGER CHECK
   function automatic void check_merger(int s);
     while (merger_packets[s].size() > 0 && merger_next[s] < events.size() &&
@@ -730,7 +751,7 @@ module tb_ring;
   function automatic void monitor_block(int s);
     busy_low_run[s] = busy[s] ? 0 : busy_low_run[s] + 1;
 
-    // pretrigger, then APB, then strobes
+    // pretrigger first, then APB
     if (pretrigger) begin
       int e = -1;
       foreach (events[n]) if (events[n].evnum == int'(pretrigger_evnum) && events[n].pretriggered) e = n;
@@ -792,7 +813,15 @@ module tb_ring;
 
     // outputs
     if (contrib_valid[s]) check_contribution(s, contrib_data[s]);
-    if (daq_tvalid[s]) fail($sformatf("sector %0d: DAQ beat %016h, no event was accepted", s, daq_tdata[s]));
+    if (daq_tvalid[s] && daq_tready) begin
+      if (daq_current[s] == null) daq_current[s] = new();
+      daq_current[s].beats.push_back(daq_tdata[s]);
+      if (daq_tlast[s]) begin
+        daq_packets[s].push_back(daq_current[s]);
+        daq_current[s] = null;
+      end
+    end
+    check_daq(s);
     if (merger_tvalid[s] && merger_tready) begin
       if (merger_current[s] == null) begin
         merger_current[s] = new();
@@ -859,10 +888,20 @@ module tb_ring;
     l2r = 0;
     l1_evnum = 24'($urandom);
     l2_evnum = 24'($urandom);
-    if (in_reset || l1_queue.size() == 0 || l1_due[0] > cycle + 1) return;
-    l1_evnum = events[l1_queue.pop_front()].evnum[23:0];
-    void'(l1_due.pop_front());
-    l1r = 1;
+    if (in_reset) return;
+    if (l1_queue.size() > 0 && l1_due[0] <= cycle + 1) begin
+      int e = l1_queue.pop_front();
+      void'(l1_due.pop_front());
+      l1_evnum = events[e].evnum[23:0];
+      l1a = 1;
+      l2_queue.push_back(e);
+      l2_due.push_back(cycle + 1 + L2_DELAY);
+    end
+    if (l2_queue.size() > 0 && l2_due[0] <= cycle + 1) begin
+      l2_evnum = events[l2_queue.pop_front()].evnum[23:0];
+      void'(l2_due.pop_front());
+      l2a = 1;
+    end
   endfunction
 
   // Beats of the outer neighbours, a little after the falling edge so that a beat planned at
@@ -1127,7 +1166,9 @@ module tb_ring;
     forever begin
       bit pending = 0;
       wait_cycles(100);
-      for (int s = 0; s < SECTORS; s++) if (contrib_next[s] < events.size() || merger_next[s] < events.size()) pending = 1;
+      for (int s = 0; s < SECTORS; s++)
+      if (contrib_next[s] < events.size() || merger_next[s] < events.size() || daq_next[s] < events.size())
+        pending = 1;
       for (int s = 0; s < SECTORS; s++)
       for (int j = 0; j < LINKS; j++) if (link_queue[s][j].size() > 0) pending = 1;
       if (!pending && cycle - start > 600) break;
@@ -1137,8 +1178,10 @@ module tb_ring;
       end
     end
     for (int s = 0; s < SECTORS; s++)
-    foreach (blocks[s][e])
-    if (!blocks[s][e].merger_checked) fail($sformatf("%s: no merger packet", event_name(s, e)));
+    foreach (blocks[s][e]) begin
+      if (!blocks[s][e].merger_checked) fail($sformatf("%s: no merger packet", event_name(s, e)));
+      if (e >= daq_next[s]) fail($sformatf("%s: no DAQ packet", event_name(s, e)));
+    end
   endtask
 
   task automatic check_counters(int s);
@@ -1629,8 +1672,8 @@ module tb_ring;
                lock_late[s].swap_at[k], lock_late[s].late_lock[k] || lock_late[s].late_write[k],
                request_cfg[s][k].cfg_id());
     end
-    $display("SUMMARY beats_compared=%0d records=%0d commits=%0d cycles=%0d", xout_compared,
-             records_checked, commit_lander.size(), cycle);
+    $display("SUMMARY beats_compared=%0d records=%0d daq_packets=%0d/%0d/%0d commits=%0d cycles=%0d", xout_compared,
+             records_checked, daq_next[0], daq_next[1], daq_next[2], commit_lander.size(), cycle);
     for (int s = 0; s < SECTORS; s++)
     if (late_expected[s] != 1) fail($sformatf("sector %0d: %0d late commits, the schedule has one", s, late_expected[s]));
     if (errors == 0) $display("TEST PASSED");
@@ -1670,6 +1713,7 @@ module tb_ring;
       busy_low_run[s] = 0;
       contrib_next[s] = 0;
       merger_next[s] = 0;
+      daq_next[s] = 0;
       xin_stepped[s] = -1;
       late_expected[s] = 0;
       models[s] = new(LAYERS, SEGS_PER_LINK);
