@@ -985,10 +985,11 @@ Ring of three blocks
 
 ``dv/ring/tb_ring.sv`` places three ``tt_top`` blocks of the build ``l4s16e4`` side by side as
 sectors 0, 1 and 2. ``xout_hi`` of each sector drives ``xin_lo`` of the next one, and ``xout_lo`` of
-the next one drives its ``xin_hi``. All three see the same pretriggers and L1 and L2 accepts, and each takes
-its own link words from a ring case, ``dv/tests/cases/ring_heron.txt`` or ``ring_plover.txt``,
-which ``dv/gen/tt_ring.py`` writes with the options in ``dv/gen/physics.mk``. The case disables the lower input of sector 0 and the upper
-input of sector 2. Their neighbour models send a header and a marker with the ``disabled`` flag for
+the next one drives its ``xin_hi``. All three see the same pretriggers and L1 and L2 accepts, and
+each takes its own link words from a ring case, ``dv/tests/cases/ring_heron.txt`` or
+``ring_plover.txt``, which ``dv/gen/tt_ring.py`` writes with the options in ``dv/gen/physics.mk``.
+The case disables the lower input of sector 0 and the upper input of sector 2. Their neighbour
+models send a header and a marker with the ``disabled`` flag for
 every event, which the blocks count as unawaited. Each block is configured over its own APB port
 from the case and committed before the first pretrigger.
 
@@ -1034,9 +1035,9 @@ latency from the last word or marker of the event on an enabled link of any of t
 and the run ends with the worst one. A latency above 192 cycles fails the test.
 
 Verilator stops at elaboration when two ``tt_top`` instances share one parameter set (``Can't find
-definition of 'g_other'`` in ``tt_finder_lane``), while one instance elaborates. The test therefore
-runs in the second simulator only (``make sim-alt TEST_ARGS='--filter ring_xr1'``), and
-``dv/known_failures.txt`` lists it for the Verilator runs.
+definition of 'g_other'`` in ``tt_finder_lane``), while one instance elaborates. The tests therefore
+run in the second simulator only (``make sim-alt TEST_ARGS='--filter ring_xr1'``), and
+``dv/known_failures.txt`` lists both for the Verilator runs.
 
 ============================  ============================================================  ==========
 test                          what it does                                                  review
