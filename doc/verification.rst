@@ -980,6 +980,74 @@ outfmt_ceded                          ceded bits on live and idle slots, events 
 The existing tests of the three testbenches give no result a ceded bit and draw their stimulus as
 before, so they also check that a block without imports keeps every track.
 
+Ring of three blocks
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/ring/tb_ring.sv`` places three ``tt_top`` blocks of the build ``l4s16e4`` side by side as
+sectors 0, 1 and 2. ``xout_hi`` of each sector drives ``xin_lo`` of the next one, and ``xout_lo`` of
+the next one drives its ``xin_hi``. All three see the same pretriggers and L1 and L2 accepts, and
+each takes its own link words from a ring case, ``dv/tests/cases/ring_heron.txt`` or
+``ring_plover.txt``, which ``dv/gen/tt_ring.py`` writes with the options in ``dv/gen/physics.mk``.
+The case disables the lower input of sector 0 and the upper input of sector 2. Their neighbour
+models send a header and a marker with the ``disabled`` flag for
+every event, which the blocks count as unawaited. Each block is configured over its own APB port
+from the case and committed before the first pretrigger.
+
+Every block has its own models: the exchange model for both outputs and all receiver lanes, the
+tracking model with imports, and the two bounds of the shadow lock used in ``dv/tb``. The outputs
+are computed from the words that the link tracker gives the event, and the receiver lanes of the
+model take the beats seen at the block's inputs, so each inner lane is checked at both of its ends.
+For every event and block the testbench checks the lane beats against their bounds, the
+contribution word (the late bit against the block's last input, lane closes included), the
+merger packet with its records and the DAQ packet with the side status in its trailer. At the end
+it reads every event, link and exchange counter.
+
+Three scheduled commits go to all three blocks:
+
+* Before event 9, a new ``CFG_ID``, bands 100 y steps narrower on every layer and a ``TILT`` table
+  of layer 1 changed by 3. It lands on time at event 9, which is processed.
+* Event 10 sends its link markers 140 cycles after its pretrigger in every sector, and a filler
+  event with markers only follows four cycles after it, so no block processes the filler. A commit
+  with another ``CFG_ID`` and the bands and tilts of the case lands on time at the filler.
+* ``COMMIT_AT`` of event 12 is written after the filler's pretrigger, and event 12 is pretriggered
+  as soon as ``busy_o`` is low in all three blocks. Event 10 still holds the old bank there, so the
+  commit is late on the lock, and event 12 is processed on the old bank with ``xchg_error``. This
+  commit cannot change a setting, because banked writes wait while the shadow is locked and the copy
+  then makes the shadow equal to the active bank.
+
+The test fails unless every block ends with one late commit, and unless events 9, 11 and 12 carry
+the expected ``CFG_ID``, processed state and ``xchg_error``.
+
+The exactly-once check takes every truth track with hits on four layers of two adjacent sectors, in
+an event that both blocks processed without ``xchg_error``, with every hit in the bands of the
+event's settings. A found track holds the truth track when it has three of its four hits and at
+most one other, because at four layers the rule of the physics check (four and one) would count a
+track that took one other word as lost. A truth track that no survivor of either model holds is
+counted as found by neither block and left out. For every other track the test counts the blocks
+whose merger packet matched the model and holds a kept track of it. That count must equal the count
+of the two models. A track that is not reported exactly once must, as in
+``xchg_model_xr7_window_limit``, have a window that the two frames decide differently, or a
+candidate sharing its segments with a hit outside the bands or a saturated import, or the test
+fails.
+
+Every decision is printed on a line ``RING LATENCY event=... sector=... latency=...`` with its
+latency from the last word or marker of the event on an enabled link of any of the three sectors,
+and the run ends with the worst one. A latency above 192 cycles fails the test.
+
+Verilator stops at elaboration when two ``tt_top`` instances share one parameter set (``Can't find
+definition of 'g_other'`` in ``tt_finder_lane``), while one instance elaborates. The tests therefore
+run in the second simulator only (``make sim-alt TEST_ARGS='--filter ring_xr1'``), and
+``dv/known_failures.txt`` lists both for the Verilator runs.
+
+============================  ============================================================  ==========
+test                          what it does                                                  review
+============================  ============================================================  ==========
+ring_xr1_exactly_once         ``ring_heron`` on three blocks with three scheduled commits,  XR-1
+                              one of them held by the lock, exactly-once, counters and
+                              ring latency
+ring_xr1_exactly_once_plover  the same on ``ring_plover``                                   XR-1
+============================  ============================================================  ==========
+
 Choices where the specification is open
 ---------------------------------------
 
@@ -1061,7 +1129,8 @@ Results
 -------
 
 Failing tests stay in ``dv/tests.txt``, and ``dv/known_failures.txt`` names those that wait for a
-design change.
+design change. A failed build of a testbench whose selected tests are all known failures is
+reported and does not fail the run.
 
 Release run
 ~~~~~~~~~~~
@@ -1397,3 +1466,39 @@ m09 proved again with the formatter's new input in its port wrapper.
 
 The other builds, the rest of the suite, coverage and synthesis were not run for this change. The
 top does not connect the import stores yet, so imported hits are tested in the unit testbenches only.
+
+Ring of three blocks
+~~~~~~~~~~~~~~~~~~~~
+
+``make sim-alt TEST_ARGS='--filter ring_xr1'`` passed both tests, in about 70 s each with the two
+running side by side, and about 6,200 cycles each. Every lane beat, contribution word, merger and
+DAQ packet (13 of each per block) and counter of the three blocks matched their models.
+
+===============================  =================================  =================================
+item                             ``ring_heron``                     ``ring_plover``
+===============================  =================================  =================================
+lane beats, track records        903, 52                            902, 50
+``xchg_error``                   events 3, 5, 7 and 12 in sectors   the same events
+                                 1 and 2, events 5, 7 and 12 in
+                                 sector 0
+scheduled commits                on time at events 9 and 11, late   the same
+                                 on the lock at event 12, in every
+                                 block
+exactly once                     15 counted, 15 reported once       12 counted, 12 reported once,
+                                                                    2 found by neither block
+not counted                      7 in events with ``xchg_error``    11 in events with ``xchg_error``
+                                                                    or not processed
+ring latency, worst              55 cycles                          55 cycles
+===============================  =================================  =================================
+
+The flags come from truncation (event 3), words after the deadline (event 5), links open at the
+deadline (event 7) and the late commit (event 12). Before the matching rule took three of four hits,
+track 90 of ``ring_heron`` counted as lost. Both blocks had formed the same candidate, which had
+taken another word on layer 2, and sector 1 kept it while sector 0 ceded it. With a header bit
+flipped in one expected beat and one ceded track added to the expected counter of sector 1, the
+test failed on exactly these two checks, and with one status bit flipped in an expected DAQ trailer
+it failed on that packet.
+
+``python3 dv/run_tests.py --filter ring`` reports both tests as known failures, because their
+Verilator build stops at elaboration, and passes the three ``xchg_model_ring`` tests. The latencies
+stay far below 192 cycles at this occupancy, so the full bands of XR-2 are not reached.
