@@ -663,16 +663,11 @@ def main():
                     bench.build_ok = False
         report_done(futures, report, wait=True)
 
-    # A testbench whose every selected test is a known failure does not fail the run by its build
-    broken = [bench for bench in benches if not bench.build_ok]
-    builds_failed = sum(1 for bench in broken
-                        if any(test.bench is bench and test.name not in known for test in tests))
+    builds_failed = sum(not bench.build_ok for bench in benches)
     if known_failed:
         print(f"{len(known_failed)} known failure(s), not counted: {' '.join(known_failed)}")
     if builds_failed:
         print(f"{builds_failed} testbench build(s) failed")
-    if len(broken) > builds_failed:
-        print(f"{len(broken) - builds_failed} testbench build(s) of known failures only failed, not counted")
     print(f"{passed} passed, {failed} failed in {time.monotonic() - started:.0f} s")
     status = 1 if failed or builds_failed or passed + len(known_failed) == 0 else 0
     if args.coverage and not args.sim_command:
