@@ -238,7 +238,7 @@ test that passes. Every other test there is owed and not yet built.
      - high
      - Track T has layers 0 to 2 in sector s and 3 to 5 in s+1. Sector s truncates its upper band at eight words, and the word of T on layer 2 is the ninth. Sector s sees three local hits and three upper imports and keeps T on the tie, while s+1 sees three local hits and two imports and keeps T as well. Receive errors, commits that land at different events and a competitor outside the band of s that beats T in s+1 only split T the same way.
      - An edge word that is not forwarded on an enabled output is left out of the sender's own tracking. A commit can name an event number, so every block swaps at the same event. Exactly-once is stated under conditions, and events that miss them carry ``xchg_error`` (sections "Sending", "Exactly once" and "Scheduled commit" of the interface specification).
-     - ring_xr1_exactly_once on three blocks of the four-layer build with scheduled commits on time and held by the lock (passes in the second simulator, as the Verilator build stops at elaboration with more than one block). Owed, not yet built: top_xr1_truncation (flag set and no second report).
+     - ring_xr1_exactly_once on three blocks of the four-layer build with scheduled commits on time and held by the lock. Owed, not yet built: top_xr1_truncation (flag set and no second report).
    * - XR-2
      - high
      - With one beat per cycle and side, the twelve links of a neighbour put 48 upper-edge words into their last four cycles. The marker arrives about 54 cycles later, and with the imports in the streams (E = 80) the decision leaves about 222 cycles after the last front-end word. At eight layers the budget fails even before forwarding.

@@ -1034,10 +1034,9 @@ Every decision is printed on a line ``RING LATENCY event=... sector=... latency=
 latency from the last word or marker of the event on an enabled link of any of the three sectors,
 and the run ends with the worst one. A latency above 192 cycles fails the test.
 
-Verilator stops at elaboration when two ``tt_top`` instances share one parameter set (``Can't find
-definition of 'g_other'`` in ``tt_finder_lane``), while one instance elaborates. The tests therefore
-run in the second simulator only (``make sim-alt TEST_ARGS='--filter ring_xr1'``), and
-``dv/known_failures.txt`` lists both for the Verilator runs.
+Verilator first stopped at elaboration with two ``tt_top`` instances of one parameter set,
+because the finder lane's assertions reached into another generate block by a hierarchical name.
+Those assertions now sit inside the layer's own block, and both simulators build the ring.
 
 ============================  ============================================================  ==========
 test                          what it does                                                  review
@@ -1499,6 +1498,6 @@ flipped in one expected beat and one ceded track added to the expected counter o
 test failed on exactly these two checks, and with one status bit flipped in an expected DAQ trailer
 it failed on that packet.
 
-``python3 dv/run_tests.py --filter ring`` reports both tests as known failures, because their
-Verilator build stops at elaboration, and passes the three ``xchg_model_ring`` tests. The latencies
+``python3 dv/run_tests.py --filter '^ring_'`` passes both tests in Verilator (build 285 s, about
+5 s each). The latencies
 stay far below 192 cycles at this occupancy, so the full bands of XR-2 are not reached.

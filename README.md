@@ -310,9 +310,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 - The ring test of three blocks (`dv/ring`, `ring_xr1_exactly_once` and
   `ring_xr1_exactly_once_plover`) checks exactly-once, the scheduled commits and the latency from
   the last front-end word of the ring on the RTL at four layers, 16 segments per link and four
-  buffer slots. It runs in the second simulator only (`make sim-alt TEST_ARGS='--filter ring_xr1'`),
-  because the Verilator build stops at elaboration once two `tt_top` instances share one parameter
-  set, so `dv/known_failures.txt` lists both tests for the Verilator runs.
+  buffer slots (`make test`).
 - The top-level exchange tests run at the default build only, and keep imported segments away from
   every local segment, so their expected results do not depend on tracking with imports. The
   ceded-track counter is not checked at the top level.
