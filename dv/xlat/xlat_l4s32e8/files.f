@@ -1,0 +1,1 @@
+-f dv/xlat/files.f
