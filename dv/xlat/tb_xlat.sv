@@ -356,6 +356,15 @@ module tb_xlat #(
       end
   endfunction
 
+  function automatic int last_plain_layer();
+    for (int i = LAYERS - 1; i > 0; i--) begin
+      bit reference = 0;
+      foreach (generator.lanes[l]) if (generator.lanes[l] == i) reference = 1;
+      if (!reference) return i;
+    end
+    return 0;
+  endfunction
+
   function automatic logic [31:0] import_word(int side, int layer, int y, int alpha);
     int raw_y = y - int'(cfg.xform_a(side, layer));
     int defl = alpha - int'(cfg.xform_c(side, layer));
@@ -373,12 +382,15 @@ module tb_xlat #(
   // The neighbours' last front-end words are placed relative to the block's own last input.
   // With most_kept, the lower band has clusters of local hits only and of imports only, and every
   // upper cluster ties with upper imports, which keeps the most tracks the pattern can give.
-  task automatic plan_event(int number, int pitch, int extra, bit most_kept, int delta_lower,
-                            int delta_upper);
+  // With turn, the middle entries of one layer that is not a reference layer all lie in the gap
+  // after the first middle cluster, so the finder steps over them while its reference holds.
+  task automatic plan_event(int number, int pitch, int extra, bit most_kept, bit turn,
+                            int delta_lower, int delta_upper);
     logic [31:0] local_words[MAX_LAYERS][$];
     logic [31:0] imports[2][MAX_LAYERS][$];
     int alphas[CLUSTERS];
     longint last_local = 0;
+    int turn_layer = last_plain_layer();
     foreach (alphas[k]) alphas[k] = int'(urange(0, 60)) - 30;
 
     for (int i = 0; i < LAYERS; i++) begin
@@ -407,7 +419,7 @@ module tb_xlat #(
         if (n < moved.size()) begin
           int k = n % 2 == 0 ? int'(urange(0, 2 * BAND - 2)) : int'(urange(CLUSTERS - 2 * BAND, CLUSTERS - 2));
           y = centre(k, pitch) + pitch / 2;
-        end
+        end else if (turn && i == turn_layer) y = centre(2 * BAND, pitch) + 20 + n % 50;
         local_words[i].push_back(make_segment(int'(urange(20, 200)), 0, alpha, y));
       end
       local_words[i].shuffle();
@@ -642,7 +654,7 @@ module tb_xlat #(
       @(posedge clk_i);
       #0.1;
       plan_event(200 + 3 * e, e % 3 == 2 ? TIGHT : SPACING, e % 2 == 1 ? int'(urange(1, 2)) : 0,
-                 e % 6 == 4, deltas[e%4][0], deltas[e%4][1]);
+                 e % 6 == 4, e % 6 == 1, deltas[e%4][0], deltas[e%4][1]);
       while (limit > 0 && !(contrib_seen && daq_done)) begin
         @(negedge clk_i);
         limit--;
