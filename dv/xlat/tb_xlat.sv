@@ -174,6 +174,8 @@ module tb_xlat #(
   int truncated;
   int unsigned receive_counts[2][XCHG_SIDE_COUNTERS];
   int unsigned send_counts[2][3];
+  int unsigned event_counts[EXCHANGE_EVENT_COUNTERS];
+  int dropped;
 
   // REPORTING
   function automatic void fail(string message);
@@ -575,6 +577,10 @@ module tb_xlat #(
     x = model.run_exchange(input_data, xev);
     candidates += x.candidates;
     tracks += x.survivors;
+    event_counts[7] += int'(contrib[49]);
+    event_counts[8] += int'(contrib[48]);
+    event_counts[12] += x.ceded;
+    event_counts[14] += int'(contrib[CONTRIB_XCHG_ERROR]);
     event_ceded = x.ceded;
     ceded += x.ceded;
 
@@ -604,6 +610,7 @@ module tb_xlat #(
       fail($sformatf("no merger packet without backpressure, the model has %0d tracks in a packet of %0d beats",
                      x.survivors, x.survivors + 3));
       merger_missing++;
+      dropped++;
     end else begin
       logic [63:0] header = merger_beats[0];
       if (int'(header[61:54]) != merger_missing)
@@ -629,6 +636,16 @@ module tb_xlat #(
   endtask
 
   task automatic check_counters();
+    event_counts[0] = checked;
+    event_counts[9] = dropped;
+    event_counts[10] = checked;
+    for (int n = 0; n < EXCHANGE_EVENT_COUNTERS; n++) begin
+      logic [31:0] value;
+      @(negedge clk_i);
+      apb_access(0, ADDR_EVENT_COUNTERS + 4 * n, 0, value);
+      if (value != event_counts[n])
+        fail($sformatf("event counter %0d reads %0d, expected %0d", n, value, event_counts[n]));
+    end
     for (int s = 0; s < 2; s++)
       for (int n = 0; n < XCHG_SIDE_COUNTERS; n++) begin
         logic [31:0] value;
@@ -710,6 +727,8 @@ module tb_xlat #(
     merger_missing = 0;
     foreach (receive_counts[s, n]) receive_counts[s][n] = 0;
     foreach (send_counts[s, n]) send_counts[s][n] = 0;
+    foreach (event_counts[n]) event_counts[n] = 0;
+    dropped = 0;
     cfg = new(LAYERS);
     model = new(LAYERS, SEGS_PER_LINK);
     generator = new(LAYERS, SEGS_PER_LINK);
