@@ -421,6 +421,9 @@ top_l4s32_*, top_l5_*,      smoke, random and dense-lanes tests of the builds
 top_l7_*                    ``l4s32e8``, ``l5s32e8`` and ``l7s32e8``
 top_l8_dr6_turn             the turn pattern at eight layers, 32 segments per link        DR-6
 top_l8_r2_dense_lanes       the dense-lanes pattern at eight layers, 320 candidates       R2-5
+top_xedge_latency_l4,       12 events with 32 words on every link, full edge bands and    XR-2
+top_xedge_latency,          imports at the forwarding bound from both neighbours, at 4,
+top_xedge_latency_l8        6 and 8 layers (section "Dense edge latency")
 ==========================  ============================================================  ===========
 
 R2-1 (claims of dropped candidates) has no directed test at the top level. The random and dense
@@ -463,6 +466,84 @@ is its deflection, so every distance in a pattern is exact.
   even rounds and in the cycle after it in odd rounds, whatever ``busy_o`` does by then. A round
   fails when the pretrigger or the access lands in another cycle, and the test fails unless every
   pinned event carried the old ID (access cycle) or the new ID (cycle after) and matched the model.
+
+Dense edge latency
+------------------
+
+The exchange adds a latency requirement of its own. The contribution word of a block must leave
+within 192 cycles of the last front-end word of the event in the block or in either neighbour, with
+32 segments per link and ``EDGE_SEGS`` edge words per layer and side (interface specification,
+section "Edge capacity"). ``dv/xlat/tb_xlat.sv`` is a testbench for this case alone. It drives
+``tt_top`` at its ports, plays both neighbours on the exchange inputs and checks every event
+against ``tt_track_xchg_model``, so imports take part in the expected tracking. It reuses the
+packages of ``dv/model`` and ``tt_tb_pkg`` for the configuration, and keeps none of the other
+top-level tests, which keeps its build small enough for the four- and eight-layer builds.
+
+==========================  ======  =============  ======  ===========
+folder                      LAYERS  SEGS_PER_LINK  EVENTS  EDGE_SEGS
+==========================  ======  =============  ======  ===========
+``dv/xlat/xlat_l4s32e8``    4       32             8       12
+``dv/xlat``                 6       64             16      7
+``dv/xlat/xlat_l8s32e8``    8       32             8       4
+==========================  ======  =============  ======  ===========
+
+The four-layer build has the parameters of the shipped ``l4s32e8`` build and the six-layer build is
+the default. The eight-layer build is a testbench build only. It takes 32 segments per link, which
+is all the requirement asks for, and needs less memory than the shipped ``large`` parameters.
+
+Events run one at a time, each after ``busy_o`` has been low for three cycles, and each is
+accepted at L1 and L2 and read out. The merger and the DAQ stream never stall. Each event has
+``64 + 2 * EDGE_SEGS`` clusters with one entry per layer, so every stream of channel 0 holds
+``E = 64 + 2 * EDGE_SEGS`` entries, the depth that the walk bound of the latency budget assumes.
+
+* The configuration is that of the directed patterns (pad row 0, zero projection constants) with
+  DY = DA = 10 on every layer, random fit tables, tilts and conditions, and both inputs and outputs
+  enabled. The transforms move the neighbours' bands onto this sector's own. Their multipliers are
+  powers of two, so the testbench can compute the neighbour word that lands on a chosen ``y'``.
+* The first and last ``2 * EDGE_SEGS`` clusters lie in the lower and upper edge band. On every
+  layer a random half of them takes its entry from the neighbour of that side and the other half
+  from a local link. Each layer then forwards exactly ``EDGE_SEGS`` words on each output and
+  imports ``EDGE_SEGS`` from each neighbour, and the candidates in the bands hold every mix of
+  local and imported hits, so some are kept and some ceded. The other clusters are local.
+* As in ``r2_dense_lanes``, the reference layers of lanes 0 to 2 sit at window corners, so every
+  lane finds a candidate in every cluster. Clusters are 90 y steps apart, and 7 in events 2, 5, 8
+  and 11, which puts several clusters into every window.
+* Every link sends its 32 words in random order on consecutive cycles, starting two to four cycles
+  after the pretrigger, and then its marker. In odd events one or two middle entries per layer and
+  side move into each band, so the outputs cut at ``EDGE_SEGS`` and the words after the cut leave
+  this block's tracking.
+* Events 1 and 7 of every twelve put the middle entries of the highest layer that is not a
+  reference layer into the gap after the first middle cluster, as in ``dr6_turn``.
+* Events 4 and 10 keep more tracks. In the lower band half of the clusters are local on every
+  layer and the other half imported on every layer, and every upper cluster has as many upper
+  imports as local entries. At four layers, where a candidate holds all four layers of its
+  cluster, the ownership rule keeps every upper track, which gives 76 tracks, more than the 64 of
+  the other events.
+
+Each neighbour model acts as a sector whose last front-end word is at cycle T and whose edge words
+were at its ports in the ``EDGE_SEGS`` cycles up to T. The header is sent zero to three cycles after
+the pretrigger, the data beats in the ``EDGE_SEGS`` cycles up to ``T + D_FWD`` and the marker in the
+next cycle, which is as late as the forwarding bound allows. T equals the last input on the
+block's own links in every fourth event. In the others one neighbour ends 7 cycles later, or both
+end 12 cycles earlier. The import order on a lane is random.
+
+The latency of an event is counted from the latest of the block's last link input and the T of
+both neighbours to the cycle of ``contrib_valid_o``, and it must be at most 192 cycles. Note that
+the marker of a neighbour whose last input is T may leave at ``T + D_FWD``, so the marker in the
+cycle after makes the test one cycle stricter than the specification. The testbench also checks:
+
+* The contribution word equals the model apart from ``late``, and ``late`` is set exactly when the
+  latency from the last link close or lane close exceeds ``BUDGET`` (192).
+* The merger packet and the DAQ packet equal the model, with the records as a multiset.
+* Every beat of both outputs equals ``send`` and leaves within its bound and after its word, and
+  every output lane carries ``EDGE_SEGS`` data beats.
+* The receiver lanes of the model import ``EDGE_SEGS`` words on every lane.
+* After the last event the fifteen event counters equal the testbench's counts, with the ceded
+  tracks of the model in counter 12, and the fifteen exchange counters of both sides equal the
+  model.
+
+Each event prints its candidates, tracks, ceded tracks and latency, and the run ends with the line
+``latency worst <n> cycles at <layers> layers``.
 
 Remover unit tests
 ------------------
@@ -1397,3 +1478,46 @@ m09 proved again with the formatter's new input in its port wrapper.
 
 The other builds, the rest of the suite, coverage and synthesis were not run for this change. The
 top does not connect the import stores yet, so imported hits are tested in the unit testbenches only.
+
+Dense edge latency
+~~~~~~~~~~~~~~~~~~
+
+The three ``top_xedge_latency*`` tests ran on the block with the import insertion in the top, one
+build at a time, with ``python3 dv/run_tests.py --filter ... -j 2 --build-dir build/xlat`` under
+``/usr/bin/time -v``. The peak memory is that of the largest process of the build and run, which
+is always a compile step. The seeds are those of ``dv/tests.txt``.
+
+=====================  ======  =====  ==========  =============  ========================  ===========
+test                   layers  worst  last close  tracks, ceded  build (verilate, compile)  peak memory
+=====================  ======  =====  ==========  =============  ========================  ===========
+top_xedge_latency_l4   4       146    129         505, 193       225 s (32 s, 193 s)        0.38 GB
+top_xedge_latency      6       132    121         552, 145       410 s (120 s, 290 s)       1.03 GB
+top_xedge_latency_l8   8       126    117         627, 77        564 s (128 s, 436 s)       1.34 GB
+=====================  ======  =====  ==========  =============  ========================  ===========
+
+The worst latency is in cycles from the last front-end word of the three sectors, against 192. The
+last close column gives the largest latency from the last link or lane close, which the late flag
+uses. Tracks and ceded tracks are summed over the 12 events. No build came near the 6 GB limit,
+against 5.4 GB for the process of ``dv/tb/l8s128e32``.
+
+The worst case at every layer count is an event with the neighbours' T at the block's own last
+input or one neighbour 7 cycles later. The marker of the last import then arrives ``D_FWD + 1``
+cycles after T (18, 13 and 10 cycles), and the block takes 128, 119 and 116 cycles from there. The
+margin to 192 cycles is 46 at four layers, 60 at six and 66 at eight. The sums of the latency
+budget in the microarchitecture (section "Segment exchange"), 192, 189 and 190 cycles, lie 46, 57
+and 64 cycles above the measured figures.
+
+``top_xedge_latency_l4`` fails and is listed in ``dv/known_failures.txt``. The merger packets of
+events 212 and 230, which keep 76 tracks (79 beats), were never sent although the merger took a
+beat in every cycle, and the next header counted them as dropped. The packets of up to 65 tracks
+(68 beats) in the other events were sent, and every contribution word, DAQ packet, output beat and
+counter matched. The merger queue holds ``LINKS * SEGS_PER_LINK / 4 + 4`` beats (68 at this
+build), the depth of the released block, while the microarchitecture's table of sizes for the
+exchange gives the slot pool plus 3. At six and eight layers the pattern keeps at most 68 tracks
+and the queue holds 196 and 132 beats, so the fault does not show there.
+
+In the second simulator (the runner's ``--sim-command`` with the command of ``make sim-alt``) the
+six- and eight-layer tests passed with a worst latency of 133 and 124 cycles, and the four-layer
+test failed on the same two events with a worst latency of 146 cycles. Its stimulus differs a
+little, because the random streams of the drivers follow another order there. The runs took 15,
+72 and 117 seconds with a peak of 0.70, 1.85 and 2.04 GB.

@@ -383,7 +383,7 @@ module tb_xlat #(
   // forwarding cuts at BAND words and the words after the cut leave this block's tracking.
   // The neighbours' last front-end words are placed relative to the block's own last input.
   // With most_kept, the lower band has clusters of local hits only and of imports only, and every
-  // upper cluster ties with upper imports, which keeps the most tracks the pattern can give.
+  // upper cluster has as many imports as local entries, which keeps more tracks at four layers.
   // With turn, the middle entries of one layer that is not a reference layer all lie in the gap
   // after the first middle cluster, so the finder steps over them while its reference holds.
   task automatic plan_event(int number, int pitch, int extra, bit most_kept, bit turn,
