@@ -791,10 +791,21 @@ event and the three counters.
 Exchange units
 ~~~~~~~~~~~~~~
 
-``tt_xchg_in`` and ``tt_xchg_out`` are tested alone at the default build, each side by its own
-instance on the same stimulus. Expected values come from the exchange model, and the testbenches
-never read the designs' internals. A test lists the cover points it must reach, such as a close with
-each receive error or a truncated word, and fails when one is missing.
+``tt_xchg_in`` and ``tt_xchg_out`` are tested alone, each side by its own instance on the same
+stimulus. Each testbench holds the unit at four, six and eight layers and runs one of them, chosen
+by ``+build=l4``, ``l6`` (the default) or ``l8``. The four-layer build is ``l4s32e8`` and the
+eight-layer build is ``large``, so ``EDGE_SEGS`` is 12, 7 and 4. At four layers the random events
+of the collector send up to 15 words per link, so that a lane can pass ``EDGE_SEGS``. At eight
+layers the receiver's random lanes draw fewer errors each, so that an event sees about as many as
+at six layers and some events still close clean. Expected values come from the exchange model, and
+the testbenches never read the designs' internals. A test lists the cover points it must reach, such
+as a close with each receive error or a truncated word, and fails when one is missing.
+
+Only the clean, full-band and random tests run at four and eight layers. The directed tests are
+written for six layers, and two of them do not fit the four-layer build. The backlog test opens 30
+not-processed events at once, more than the event queue of 16 entries at ``EVENTS = 8`` holds,
+which trips the collector's event-list assertion. The late markers of ``late_legal`` come at or
+after the shorter timeout of that build, so its events never close clean.
 
 The receiver testbench (``dv/unit/xchg_in``) steps one ``tt_xchg_lane`` per lane and side through
 the beats of a plan. It checks every import (source, index, pad row, yproj and alpha through the
@@ -842,6 +853,7 @@ xchg_in_reset_mid_traffic           reset in mid-event, a beat in the first cycl
 xchg_in_random_*                    24 events with every error at a low rate
 xchg_in_smoke                       one event with another outcome per lane, a marker in the timeout
                                     cycle and a saturating transform, against hand-worked values
+xchg_in_l4_*, xchg_in_l8_*          clean, full-band and random tests at four and eight layers
 xchg_out_clean                      edge words in both bands on every link
 xchg_out_full_bands                 both links of every layer past ``EDGE_SEGS`` in the same cycles        XR-1
 xchg_out_xm1_deadline_word          words before, in and after the deadline cycle, past ``EDGE_SEGS`` and  XM-1, XR-9
@@ -853,6 +865,7 @@ xchg_out_xr11_backlog               30 not-processed events between two processe
 xchg_out_reset_mid_traffic          reset in mid-event, ``ev_open`` in the first cycle after it
 xchg_out_xm2_cfg_id                 markers carry a ``CFG_ID`` other than zero                             XM-2
 xchg_out_random_*                   20 events with random enables, deadlines and disabled links
+xchg_out_l4_*, xchg_out_l8_*        clean, full-band and random tests at four and eight layers
 link_input_exchange*                band limits at ``EDGE_LO`` and ``EDGE_HI``, y of 0 and -1 with limits
                                     across zero, words, markers and timers in and before the deadline
                                     cycle, a zero deadline, collector replies, random events
