@@ -381,7 +381,11 @@ top_reconfig_commit_at      600 events and up to 60 rewrites, 60% of them by
                             ``COMMIT_AT`` at numbers from 3 below to 8 above the last
                             pretrigger, a quarter of those repeated at once one or two
                             numbers ahead. Rewrites stop when the traffic ends with a
-                            scheduled commit pending
+                            scheduled commit pending. Half of the rewrites also change
+                            the exchange enables, ``XCHG_DEADLINE`` and the band limits
+                            and transform coefficients of some layers, with the lanes
+                            checked against the exchange model and both neighbour
+                            models sending
 top_xsend_bands             four rounds of 15 events with tracks and noise in both edge   XR-1
                             bands, both outputs, each alone and none enabled, some
                             events not processed

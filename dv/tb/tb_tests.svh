@@ -55,6 +55,34 @@ task automatic write_random_changes();
   foreach (writes[n]) apb_write(writes[n].addr, writes[n].data);
 endtask
 
+// Writes a random subset of the exchange settings of the test's build: the output and input
+// enables, XCHG_DEADLINE, and the band limits and transform coefficients of some layers. Returns
+// the number of registers written.
+task automatic write_exchange_changes(output int written);
+  tt_apb_write_t writes[$];
+  if (chance(60)) generator.add(writes, ADDR_XCHG_ENABLE, urange(0, 15) | (chance(60) ? 4'hC : 4'h0));
+  if (chance(60)) generator.add(writes, ADDR_XCHG_DEADLINE, chance(40) ? urange(0, 24) : urange(25, 400));
+  for (int i = 0; i < LAYERS; i++) begin
+    if (chance(40)) begin
+      int lo = -4096 + int'(urange(0, 4 * XCHG_BAND));
+      int hi = 4096 - int'(urange(0, 4 * XCHG_BAND));
+      generator.add(writes, ADDR_EDGE + 4 * i, {2'b00, 14'(hi), 2'b00, 14'(lo)});
+    end
+    for (int side = 0; side < 2; side++)
+      if (chance(25)) begin
+        int k = int'(urange(0, 15));
+        int b = chance(80) ? (1 << (k < 12 ? k : 12)) + int'(urange(0, 16)) - 8 : int'(urange(0, 65535)) - 32768;
+        int a = int'(urange(0, 16383)) - 8192;
+        int c = int'(urange(0, 255)) - 128;
+        generator.add(writes, ADDR_XFORM_OFS + 64 * side + 8 * i, {8'd0, 8'(c), 2'b00, 14'(a)});
+        generator.add(writes, ADDR_XFORM_MUL + 64 * side + 8 * i, {12'd0, 4'(k), 16'(b)});
+      end
+  end
+  if (writes.size() == 0) generator.add(writes, ADDR_XCHG_ENABLE, urange(0, 15));
+  foreach (writes[n]) apb_write(writes[n].addr, writes[n].data);
+  written = writes.size();
+endtask
+
 // Commits with the next pretrigger pinned to the access cycle of the write (offset 0) or the
 // cycle after it (offset 1). A banked write must have completed since the last commit, so that the
 // shadow is unlocked and an event pretriggered after the access takes the new bank.
@@ -83,10 +111,16 @@ endfunction
 // number around the last pretrigger. The host then polls STATUS until the swap, because banked
 // writes are refused while it is pending. The test repeats a quarter of the commits at once, one or
 // two numbers ahead, so that the number comes up while the previous swap still holds the shadow.
-// swapped is clear when the traffic ended with the swap still pending.
-task automatic scheduled_rewrite(bit repeat_commit, output bit swapped);
+// swapped is clear when the traffic ended with the swap still pending. A share of the rewrites,
+// exchange_percent, also changes the exchange settings.
+task automatic scheduled_rewrite(bit repeat_commit, int exchange_percent, output bit swapped,
+                                 output int exchange_writes);
   logic [31:0] value;
-  if (!repeat_commit) write_random_changes();
+  exchange_writes = 0;
+  if (!repeat_commit) begin
+    write_random_changes();
+    if (exchange_percent > 0 && chance(exchange_percent)) write_exchange_changes(exchange_writes);
+  end
   apb_write(ADDR_COMMIT_AT, repeat_commit ? number_near_last(1, 2) : number_near_last(-3, 8));
   expect_last_evnum("after a scheduled rewrite");
   do begin
@@ -97,8 +131,10 @@ task automatic scheduled_rewrite(bit repeat_commit, output bit swapped);
   swapped = !value[STATUS_SCHEDULED];
 endtask
 
-task automatic rewrite(bit on_pretrigger);
+task automatic rewrite(bit on_pretrigger, int exchange_percent, output int exchange_writes);
+  exchange_writes = 0;
   write_random_changes();
+  if (exchange_percent > 0 && chance(exchange_percent)) write_exchange_changes(exchange_writes);
   if (on_pretrigger) begin
     do @(negedge clk_i); while (busy || cycle + 3 < next_pretrigger_cycle);
     pinned_commit(int'(urange(0, 1)));
@@ -137,7 +173,10 @@ endtask
 task automatic test_reconfig();
   int rewrites = plusarg_int("rewrites", 10);
   int scheduled_percent = exchange_map ? plusarg_int("commit_at", 0) : 0;
+  int exchange_percent = exchange_map ? plusarg_int("exchange_rewrites", 50) : 0;
   int scheduled = 0;
+  int exchange_rewrites = 0;
+  int exchange_writes = 0;
   knobs.events = plusarg_int("events", 300);
   knobs.max_segments = 16;
   knobs.tracks_max = 3;
@@ -146,6 +185,12 @@ task automatic test_reconfig();
   knobs.l2_accept_percent = 60;
   knobs.pretrigger_gap_min = 2;
   knobs.pretrigger_gap_max = 60;
+  // Rewritten exchange settings change the lanes and the words left out of tracking, so the
+  // lanes are checked and both neighbour models send, whatever the inputs' enables.
+  if (exchange_percent > 0) begin
+    xchg_checks  = 1;
+    neighbour_on = '{1, 1};
+  end
   generated_config();
   fork
     begin
@@ -154,15 +199,22 @@ task automatic test_reconfig();
     end
     for (int r = 0; r < rewrites; r++) begin
       bit swapped = 1;
+      int written;
       wait_cycles(int'(urange(50, 2 * 110 * knobs.events / rewrites)));
       if (chance(scheduled_percent)) begin
         scheduled++;
-        scheduled_rewrite(0, swapped);
+        scheduled_rewrite(0, exchange_percent, swapped, written);
+        exchange_rewrites += int'(written > 0);
+        exchange_writes += written;
         if (swapped && chance(25)) begin
           scheduled++;
-          scheduled_rewrite(1, swapped);
+          scheduled_rewrite(1, 0, swapped, written);
         end
-      end else rewrite(chance(knobs.commit_on_pretrigger_percent));
+      end else begin
+        rewrite(chance(knobs.commit_on_pretrigger_percent), exchange_percent, written);
+        exchange_rewrites += int'(written > 0);
+        exchange_writes += written;
+      end
       if (!swapped) break;
     end
   join
@@ -175,6 +227,15 @@ task automatic test_reconfig();
     expect_some(late_writes > 0, "a COMMIT_AT write naming a sampled number");
     expect_some(lock_early.late_commits(cycle) > late_writes, "a scheduled commit held by the lock");
     expect_some(flagged[6] > 0, "events with xchg_error");
+  end
+  if (exchange_percent > 0) begin
+    $display("exchange rewrites: %0d of %0d rewrites, %0d registers, data beats sent %0d/%0d, left out %0d past EDGE_SEGS and %0d after the deadline",
+             exchange_rewrites, rewrites, exchange_writes, xsend_counts[0][0], xsend_counts[1][0],
+             xsend_counts[0][1] + xsend_counts[1][1], xsend_counts[0][2] + xsend_counts[1][2]);
+    expect_some(exchange_rewrites > 0, "a rewrite of the exchange settings");
+    expect_some(xsend_counts[0][0] > 0 && xsend_counts[1][0] > 0, "data beats on both outputs");
+    expect_some(xsend_counts[0][1] + xsend_counts[1][1] > 0, "edge words left out past EDGE_SEGS");
+    expect_some(xsend_counts[0][2] + xsend_counts[1][2] > 0, "edge words left out after the deadline");
   end
 endtask
 
