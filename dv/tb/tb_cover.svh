@@ -128,7 +128,8 @@ function automatic int hit_halves(string hits);
     else if (c == ":") begin
       if (link >= 0) halves |= 1 << (link % 2);
       link = -1;
-    end else if (link >= 0) link = 10 * link + int'(c - "0");
+    end else if (link >= 0 && c >= "0" && c <= "9") link = 10 * link + int'(c - "0");
+    else link = -1;  // an imported hit, named lo or up
   end
   return halves;
 endfunction

@@ -6,6 +6,7 @@ module tb_top #(
 
   import tt_model_pkg::*;
   import tt_xchg_model_pkg::*;
+  import tt_track_xchg_model_pkg::*;
   import tt_tb_pkg::*;
 
   localparam int LINKS = 2 * LAYERS;
@@ -143,6 +144,7 @@ module tb_top #(
   tt_tb_knobs knobs;
   tt_tb_generator generator;
   tt_model model;
+  tt_track_xchg_model import_model;  // also in model, for the exchange tests
   tt_config shadow;
   tt_tb_commit commits[$];
   int next_cfg_id;
@@ -261,6 +263,8 @@ module tb_top #(
   longint xout_header_cycle[2][MAX_LAYERS];
   longint xout_previous_marker[2][MAX_LAYERS];
   tt_xchg_output xout_model[2][int];
+  tt_xchg_event xevents[int];  // by event index, the exchange side that tracking with imports takes
+  int ceded_expected;
   int unsigned xsend_counts[2][3];  // exchange counters 11 to 13
   int max_ring_latency;
   int ring_latency_checked;
@@ -509,8 +513,16 @@ module tb_top #(
       end
     end
     ev.ring_last = last_input;
-    if (xchg_checks) exchange_result(ev, cfg, word, input_data, last_input, near_timer);
-    ev.result = model.run(input_data);
+    // A forwarded reference ranks by its position and not by its stream key, so every exchange
+    // test takes the model of tracking with imports.
+    if (xchg_checks) begin
+      tt_xchg_result tracked;
+      exchange_result(ev, cfg, word, input_data, last_input, near_timer);
+      input_data.cfg = xchg_view(cfg);
+      tracked = import_model.run_exchange(input_data, xevents[ev.index]);
+      ceded_expected += tracked.ceded;
+      ev.result = tracked;
+    end else ev.result = model.run(input_data);
     if (xchg_checks) ring_latency(ev, cfg);
     if (ev.result.candidates > max_candidates) max_candidates = ev.result.candidates;
     contrib_cover.sample(word);
@@ -729,6 +741,8 @@ module tb_top #(
     foreach (count_expected[n]) count_expected[n] = 0;
     merger_drops = 0;
     readouts = 0;
+    ceded_expected = 0;
+    xevents.delete();
     last_processed_close = -1;
     model.reset();
     reset_configuration();
@@ -962,6 +976,7 @@ module tb_top #(
     bit processed = !word[53];
     tt_xchg_port_t port[$];
     tt_xchg_output out[2];
+    tt_xchg_event xev = new();
     longint closed = ev.pre_cycle;
 
     for (int j = 0; j < LINKS; j++) begin
@@ -974,6 +989,7 @@ module tb_top #(
     for (int s = 0; s < 2; s++) begin
       out[s] = send(view, SEGS_PER_LINK, s, ev.evnum, processed, ev.pre_cycle, closed, port);
       xout_model[s][ev.index] = out[s];
+      xev.out[s] = out[s];
       for (int i = 0; i < LAYERS; i++)
         foreach (out[s].lanes[i][b]) begin
           xout_expected[s][i].push_back(out[s].lanes[i][b]);
@@ -1011,15 +1027,28 @@ module tb_top #(
           end
           last = lane.closed[lane.closed.size()-1];
           closes.push_back(last);
+          take_imports(lane, ev.evnum, xev.imports[s][i]);
           xlane_status[s][i][ev.index] = last.status;
           xchg_close_cover.sample(last.status);
           if (last.cycle > last_input) last_input = last.cycle;
           if (last.status.timeout) near_timer = 1;
         end
       ev.xstatus[s] = side_status(view, s, processed, closes, out[s]);
+      xev.closes[s] = closes;
     end
+    xevents[ev.index] = xev;
     input_data.xchg_status = ev.xstatus;
     for (int j = 0; j < LINKS; j++) input_data.left_out[j] = ev.left_out[j];
+  endfunction
+
+  // Imports of one event leave the lane's list as the event takes them
+  function automatic void take_imports(tt_xchg_lane lane, int unsigned evnum,
+                                       ref tt_xchg_import_t taken[$]);
+    tt_xchg_import_t rest[$];
+    foreach (lane.imports[n])
+      if (lane.imports[n].evnum == evnum) taken.push_back(lane.imports[n]);
+      else rest.push_back(lane.imports[n]);
+    lane.imports = rest;
   endfunction
 
   // Latency from the last link word of the event here or in a neighbour model, with the beats
@@ -1747,14 +1776,12 @@ module tb_top #(
     count_expected[9]  = merger_drops;
     count_expected[10] = readouts;
     count_expected[11] = 0;
-    count_expected[12] = 0;
+    count_expected[12] = ceded_expected;
     count_expected[13] = late_least;
     for (int n = 0; n < counters; n++) begin
       logic [31:0] value;
       apb_read(ADDR_EVENT_COUNTERS + 4 * n, value);
       if (n == 13 && value >= late_least && value <= late_most) continue;
-      // The ceded tracks depend on tracking with imports, which the lane tests leave out
-      if (n == 12 && xchg_checks) continue;
       if (value != 32'(count_expected[n]))
         fail($sformatf("counter %s reads %0d, expected %0d (late commits %0d to %0d)", names[n], value,
                        count_expected[n], late_least, late_most));
@@ -1894,7 +1921,9 @@ module tb_top #(
     foreach (apb_classes[k, w]) apb_classes[k][w] = 0;
     knobs = new();
     generator = new(LAYERS, SEGS_PER_LINK);
-    model = new(LAYERS, SEGS_PER_LINK);
+    import_model = new(LAYERS, SEGS_PER_LINK);
+    model = import_model;
+    ceded_expected = 0;
     xchg_checks = 0;
     neighbour_on = '{0, 0};
     max_ring_latency = 0;
