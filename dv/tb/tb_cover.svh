@@ -97,6 +97,17 @@ covergroup xchg_send_cg with function sample (bit truncated, bit deadline);
   deadline_close: coverpoint deadline {bins seen = {1};}
 endgroup
 
+// Ownership of a survivor of the model with imported hits. A tie has as many local as imported
+// hits.
+covergroup ownership_cg with function sample (bit tie, bit ceded);
+  option.per_instance = 1;
+  ceded_track: coverpoint ceded {bins seen = {1};}
+  tie: coverpoint {tie, ceded} {
+    bins kept = {2'b10};
+    bins ceded = {2'b11};
+  }
+endgroup
+
 // Landing of a scheduled commit that was not cancelled, from the lock model
 covergroup schedule_cg with function sample (bit late);
   option.per_instance = 1;
@@ -110,6 +121,8 @@ corner_cg corner_cover = new();
 xchg_close_cg xchg_close_cover = new();
 xchg_send_cg xchg_send_cover = new();
 schedule_cg schedule_cover = new();
+ownership_cg ownership_cover = new();
+int ownership_seen[3];  // ceded, tie kept, tie ceded
 saturation_cg saturation_cover = new();
 contrib_cg contrib_cover = new();
 daq_cg daq_cover = new();
@@ -184,4 +197,21 @@ function automatic void sample_schedules();
   foreach (lock_late.requests[k])
     if (lock_late.scheduled[k] && !lock_late.cancelled[k] && lock_late.swap_at[k] < LOCK_NEVER)
       schedule_cover.sample(lock_late.late_write[k] || lock_late.late_lock[k]);
+endfunction
+
+function automatic void sample_ownership(tt_xchg_result x);
+  foreach (x.found[n]) begin
+    int local_hits = 0;
+    int imported = 0;
+    if (!x.survives[n]) continue;
+    for (int i = 0; i < LAYERS; i++)
+      if (x.found[n].mask[i]) begin
+        if (x.found[n].half[i] < SOURCE_LOWER) local_hits++;
+        else imported++;
+      end
+    if (imported == 0) continue;
+    ownership_cover.sample(local_hits == imported, !x.kept[n]);
+    if (!x.kept[n]) ownership_seen[0]++;
+    if (local_hits == imported) ownership_seen[x.kept[n] ? 1 : 2]++;
+  end
 endfunction

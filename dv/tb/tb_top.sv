@@ -521,6 +521,7 @@ module tb_top #(
       input_data.cfg = xchg_view(cfg);
       tracked = import_model.run_exchange(input_data, xevents[ev.index]);
       ceded_expected += tracked.ceded;
+      sample_ownership(tracked);
       ev.result = tracked;
     end else ev.result = model.run(input_data);
     if (xchg_checks) ring_latency(ev, cfg);
@@ -1899,6 +1900,7 @@ module tb_top #(
     last_commit_access = -10;
     max_candidates = 0;
     foreach (flagged[n]) flagged[n] = 0;
+    foreach (ownership_seen[n]) ownership_seen[n] = 0;
     foreach (count_expected[n]) count_expected[n] = 0;
     for (int j = 0; j < MAX_LINKS; j++) begin
       link_hold[j] = 0;
