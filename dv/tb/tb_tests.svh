@@ -2370,6 +2370,205 @@ task automatic test_xreset_traffic();
   xchg_config(4'hF, 400);
   traffic(20, 1);
 endtask
+
+// SECTOR REPLAY
+// Each sector of a three-sector case runs through the block in turn, with a reset in between. The
+// links replay the sector's words at their cycles from the pretrigger, and the inputs replay the
+// lanes that the case's neighbours send. With the exchange off, every sector is configured with
+// XCHG_ENABLE zero, and the neighbours send the disabled exchange events of the sending model.
+function automatic tt_tb_event ring_event(tt_ring_case ring, int e, int s, int mode);
+  tt_ring_event item = ring.items[e];
+  tt_tb_event ev = new(events.size(), item.evnum & 32'hFF_FFFF);
+  events.push_back(ev);
+  by_evnum[ev.evnum] = ev;
+  foreach (item.sectors[s].port[n]) begin
+    tt_xchg_port_t word = item.sectors[s].port[n];
+    tt_link_item_t it;
+    it.data = word.data;
+    it.parity = word.parity;
+    it.gap = 0;
+    it.event_index = ev.index;
+    it.pin = int'(word.cycle - item.pretrigger);
+    ev.plan[word.link].push_back(it);
+  end
+  for (int side = 0; side < 2; side++) begin
+    int neighbour = side == SIDE_LOWER ? s - 1 : s + 1;
+    tt_ring_sector sender;
+    tt_xchg_output off;
+    if (neighbour < 0 || neighbour >= RING_SECTORS) continue;
+    sender = item.sectors[neighbour];
+    ev.xplanned[side] = 1;
+    ev.neighbour_last[side] = int'(ring.last_word(e, neighbour) - item.pretrigger);
+    if (mode == MODE_OFF)
+      off = send(ring.cfg[MODE_OFF][neighbour], SEGS_PER_LINK, 1 - side, item.evnum, sender.processed,
+                 item.pretrigger, item.pretrigger, sender.port);
+    for (int i = 0; i < LAYERS; i++) begin
+      ev.xplan[side][i].delete();
+      if (mode == MODE_ON)
+        foreach (sender.beats[1-side][i][n]) begin
+          tt_lane_beat_t beat = sender.beats[1-side][i][n];
+          beat.cycle -= item.pretrigger;
+          ev.xplan[side][i].push_back(beat);
+        end
+      else
+        foreach (off.lanes[i][n])
+          ev.xplan[side][i].push_back(lane_beat(off.lanes[i][n].data, off.lanes[i][n].half, 2 + n));
+    end
+  end
+  return ev;
+endfunction
+
+// The block's lanes and imports against the case, where the block processed the event as the
+// case's sector did
+function automatic int ring_case_checks(tt_ring_case ring, int e, int s, tt_tb_event ev);
+  tt_ring_sector item = ring.items[e].sectors[s];
+  string where = $sformatf("%s sector %0d", event_name(ev), s);
+  if (item.processed == ev.contrib[53]) return 0;
+  for (int side = 0; side < 2; side++)
+    for (int i = 0; i < LAYERS; i++) begin
+      tt_lane_beat_t got[$] = ev.xsent[side][i];
+      tt_lane_beat_t want[$] = item.beats[side][i];
+      tt_ring_import_t expected[$];
+      tt_xchg_import_t taken[$];
+      if (got.size() != want.size())
+        fail($sformatf("%s: %s output lane %0d sent %0d beats, the case has %0d", where,
+                       side_name(side), i, got.size(), want.size()));
+      else
+        foreach (got[n])
+          if ({got[n].data, got[n].half, got[n].parity} !== {want[n].data, want[n].half, want[n].parity})
+            fail($sformatf("%s: %s output lane %0d beat %0d is %08h half %0d parity %0d, the case has %08h %0d %0d",
+                           where, side_name(side), i, n, got[n].data, got[n].half, got[n].parity,
+                           want[n].data, want[n].half, want[n].parity));
+      foreach (item.imports[n])
+        if (item.imports[n].side == side && item.imports[n].layer == i) expected.push_back(item.imports[n]);
+      if (xevents.exists(ev.index)) taken = xevents[ev.index].imports[side][i];
+      if (taken.size() != expected.size())
+        fail($sformatf("%s: the %s input lane %0d model imported %0d words, the case has %0d", where,
+                       side_name(side), i, taken.size(), expected.size()));
+      else
+        foreach (taken[n])
+          if (taken[n].index != expected[n].index || taken[n].data !== expected[n].data ||
+              taken[n].half !== expected[n].half || taken[n].y != expected[n].y ||
+              taken[n].defl != expected[n].defl || taken[n].saturated != expected[n].saturated)
+            fail($sformatf("%s: the %s input lane %0d model imported %08h at %0d, the case has %08h at %0d",
+                           where, side_name(side), i, taken[n].data, taken[n].index, expected[n].data,
+                           expected[n].index));
+    end
+  if (int'(ev.contrib[CONTRIB_XCHG_ERROR]) != item.status[2] || int'(ev.xstatus[0]) != item.status[0] ||
+      int'(ev.xstatus[1]) != item.status[1])
+    fail($sformatf("%s: xchg_error %0d and status %02h %02h, the case has %0d and %02h %02h", where,
+                   ev.contrib[CONTRIB_XCHG_ERROR], ev.xstatus[0], ev.xstatus[1], item.status[2],
+                   item.status[0], item.status[1]));
+  return 1;
+endfunction
+
+function automatic string mode_name(int mode);
+  if (mode == MODE_ON) return "on";
+  return "off";
+endfunction
+
+task automatic ring_sector(tt_ring_case ring, int s, int mode);
+  tt_apb_write_t writes[$];
+  tt_tb_event sent[$];
+  longint base;
+  logic [31:0] ceded;
+  int compared = 0;
+  ring.writes(s, mode, writes);
+  neighbour_on = '{s > 0, s < RING_SECTORS - 1};
+  configure(writes);
+  wait_cycles(20);
+  base = cycle;
+  foreach (ring.items[e]) begin
+    tt_tb_event ev = ring_event(ring, e, s, mode);
+    next_pretrigger_cycle = base + ring.items[e].pretrigger - ring.items[0].pretrigger;
+    send_event(ev, 0);
+    sent.push_back(ev);
+  end
+  foreach (sent[e]) wait_for_contribution(sent[e], 20000);
+  wait_settled();
+  drain(600);
+  check_counters();
+  check_exchange();
+  apb_read(ADDR_EVENT_COUNTERS + 4 * 12, ceded);
+  ring.ceded_read[mode][s] = int'(ceded);
+
+  foreach (sent[e]) begin
+    tt_ring_sector item = ring.items[e].sectors[s];
+    item.replayed[mode] = sent[e].contrib_seen;
+    item.contrib[mode] = sent[e].contrib;
+    item.records[mode] = sent[e].merger_records;
+    if (!$cast(item.tracked[mode], sent[e].result)) item.tracked[mode] = null;
+    ring.attribute(e, s, mode);
+    if (mode == MODE_ON && sent[e].contrib_seen) compared += ring_case_checks(ring, e, s, sent[e]);
+  end
+  $display("SUMMARY ring case=%s exchange=%s sector=%0d events=%0d case_compared=%0d ceded=%0d",
+           ring.name, mode_name(mode), s, sent.size(), compared, ring.ceded_read[mode][s]);
+  if (mode == MODE_ON && compared < sent.size())
+    $display("  %0d events of sector %0d were processed here and not in the case, or the other way round; their lanes and imports are checked against the models only",
+             sent.size() - compared, s);
+endtask
+
+task automatic test_xsector_ring();
+  tt_ring_case ring = new();
+  string path;
+  string modes;
+  int order[$];
+  tt_ring_efficiency_t figures[2];
+  tt_ring_once_t once;
+  if (!$value$plusargs("case=%s", path)) path = "dv/tests/cases/exchange_ring.txt";
+  if (!$value$plusargs("modes=%s", modes)) modes = "on";
+  if (!ring.load(path)) begin
+    fail($sformatf("case file %s not loaded", path));
+    return;
+  end
+  if (ring.layers != LAYERS || ring.segs_per_link != SEGS_PER_LINK || ring.events != EVENTS)
+    $fatal(1, "case file %s is for build %0d %0d %0d", path, ring.layers, ring.segs_per_link, ring.events);
+  case (modes)
+    "on": order = '{MODE_ON};
+    "off": order = '{MODE_OFF};
+    "both": order = '{MODE_OFF, MODE_ON};
+    default: $fatal(1, "modes must be on, off or both, not %s", modes);
+  endcase
+  xchg_checks = 1;
+  knobs.word_gap_percent = 0;
+
+  foreach (order[m])
+    for (int s = 0; s < RING_SECTORS; s++) begin
+      if (m > 0 || s > 0) begin
+        longint first;
+        pulse_reset(first);
+        wait_cycles(10);
+      end
+      ring_sector(ring, s, order[m]);
+    end
+
+  // Figures from the records of all three sectors
+  foreach (order[m]) figures[order[m]] = ring.efficiency(order[m]);
+  foreach (order[m]) begin
+    tt_ring_efficiency_t figure = figures[order[m]];
+    real value = ring.percent(figure.found, figure.eligible);
+    $display("SUMMARY ring case=%s exchange=%s efficiency=%.2f found=%0d eligible=%0d ceded=%0d unmatched_records=%0d",
+             ring.name, mode_name(order[m]), value, figure.found, figure.eligible,
+             figure.ceded, ring.unmatched[order[m]]);
+    if (figure.eligible > 0 && value < EFFICIENCY_TARGET)
+      $display("  the efficiency with the exchange %s is below the %.0f%% target, which this test reports and does not fail on",
+               mode_name(order[m]), EFFICIENCY_TARGET);
+  end
+  if (order.size() == 2)
+    $display("SUMMARY ring case=%s efficiency off %0d of %0d (%.2f%%), on %0d of %0d (%.2f%%)", ring.name,
+             figures[MODE_OFF].found, figures[MODE_OFF].eligible,
+             ring.percent(figures[MODE_OFF].found, figures[MODE_OFF].eligible), figures[MODE_ON].found,
+             figures[MODE_ON].eligible, ring.percent(figures[MODE_ON].found, figures[MODE_ON].eligible));
+  if (order[order.size()-1] == MODE_ON) begin
+    once = ring.exactly_once();
+    $display("SUMMARY ring case=%s exactly_once counted=%0d once=%0d lost=%0d doubled=%0d unfound=%0d flagged=%0d off_band=%0d explained=%0d outside=%0d unexplained=%0d",
+             ring.name, once.counted, once.once, once.lost, once.doubled, once.unfound, once.flagged,
+             once.off_band, once.explained, once.outside, once.unexplained);
+    foreach (ring.notes[n]) fail(ring.notes[n]);
+  end
+  $display("SUMMARY ring case=%s ownership ceded=%0d tie_kept=%0d tie_ceded=%0d", ring.name,
+           ownership_seen[0], ownership_seen[1], ownership_seen[2]);
+endtask
 `endif
 
 task automatic run_test();
@@ -2425,6 +2624,7 @@ task automatic run_test();
     "xrecv_neighbour_reset": test_xrecv_neighbour_reset();
     "xboth_traffic": test_xboth_traffic();
     "xreset_traffic": test_xreset_traffic();
+    "xsector_ring": test_xsector_ring();
 `endif
     default: $fatal(1, "unknown test %s", test_name);
   endcase

@@ -8,6 +8,7 @@ module tb_top #(
   import tt_xchg_model_pkg::*;
   import tt_track_xchg_model_pkg::*;
   import tt_tb_pkg::*;
+  import tt_tb_ring_pkg::*;
 
   localparam int LINKS = 2 * LAYERS;
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
@@ -624,6 +625,7 @@ module tb_top #(
              dropped_since_header
              ));
       dropped_since_header = 0;
+      for (int n = 1; n + 2 < packet.beats.size(); n++) ev.merger_records.push_back(packet.beats[n]);
       header[61:54] = '0;
       packet.beats[0] = header;
       prefix.push_back(ev.result.merger_header);
@@ -930,6 +932,7 @@ module tb_top #(
             fail($sformatf("%s: sent in cycle %0d, before its word of link %0d left the port in cycle %0d",
                            where, seen.cycle, want.link, ev.word_cycles[want.link][want.index]));
           xout_compared++;
+          ev.xsent[s][i].push_back(seen);
           if (want.link < 0 && !want.data[31]) xout_header_cycle[s][i] = seen.cycle;
           if (want.link < 0 && want.data[31]) begin
             xout_marker_cycle[s][i][ev.index] = seen.cycle;

@@ -93,6 +93,7 @@ package tt_tb_pkg;
     bit left_out[MAX_LINKS][int];
     bit [6:0] xstatus[2];
     longint ring_last;  // last link word of the event here or in a neighbour
+    tt_lane_beat_t xsent[2][MAX_LAYERS][$];  // beats of the outputs, as the monitor paired them
 
     bit contrib_seen;
     logic [63:0] contrib;
@@ -100,6 +101,7 @@ package tt_tb_pkg;
     int latency;
     tt_event_result result;
     bit merger_done;
+    logic [63:0] merger_records[$];
     bit daq_done;
 
     function new(int index, int unsigned evnum);
