@@ -414,6 +414,12 @@ top_xboth_traffic           150 events with both inputs and outputs enabled, cle
 top_xreset_traffic          three rounds of 40 events, each with a reset in the middle of
                             its traffic while the neighbours keep sending and transfers
                             from the first cycle after reset, then 20 events
+top_xsector_ring            the three sectors of ``exchange_ring`` replayed through the   XR-1, XR-6
+                            block in turn, with the neighbours' lanes from the case
+top_xsector_window          the same on ``exchange_ring_window``                          XR-7
+top_xsector_noise200        the same on ``exchange_ring_noise200``
+top_xsector_noise200_off    ``exchange_ring_noise200`` with the exchange off in every
+                            sector, then on, with both efficiencies
 top_case_*                  hand-written and generated case files
 top_l4_*, top_l8_*          smoke and random tests at LAYERS=4 SEGS_PER_LINK=16 EVENTS=4
                             and LAYERS=8 SEGS_PER_LINK=128 EVENTS=32
@@ -622,6 +628,11 @@ covergroup and coverpoint               where sampled and bins                  
                                         ``EDGE_SEGS``                                     top_xsend_full_band
 ``xchg_send_cg.deadline_close``         an output of the model closed its exchange event  top_xsend_deadline
                                         at the deadline
+``ownership_cg.ceded_track``            a survivor of the tracking model with imported    top_xsector_*
+                                        hits that is ceded
+``ownership_cg.tie``                    such a survivor with as many local as imported    top_xsector_*
+                                        hits, ``kept`` (every import from the upper
+                                        side) or ``ceded``
 ``schedule_cg.landing``                 end of run, every scheduled commit of the lock    top_commit_at_on_time,
                                         model that swapped, ``on_time`` or ``late``       top_commit_at_late_write
 ``strobe_cg.level_fate``                strobe ports, as the testbench's event queue      top_random_bp
@@ -759,6 +770,46 @@ xchg_model_ring_tracking     tracking with imports on ``exchange_ring``, with it
 xchg_model_xr7_window_limit  exactly-once counts on ``exchange_ring_window``                           XR-7
 xchg_model_ring_noise200     efficiency with the exchange off and on at 200 noise segments per sector
 ===========================  ========================================================================  ==========
+
+Sector replay
+~~~~~~~~~~~~~
+
+The test ``xsector_ring`` of ``dv/tb`` (``+case=<path>``) runs the three sectors of a ring case
+through one block, with a reset between sectors. Each sector gets the common settings, its own
+exchange settings and an immediate commit, which is safe here because no other block shares the
+events. Every link word and marker is pinned to its cycle after the pretrigger, and the
+pretriggers keep the case's spacing. The inputs carry the beats of the neighbours' output lanes as
+the case lists them, at their cycles after the pretrigger, so they are what the neighbours'
+collectors send under the case's own rules and never what the block sent. A sector without a
+neighbour on a side gets nothing on that input.
+
+The testbench checks the block as in the other exchange tests. Its lanes and exchange counters are
+compared with the exchange model, and its contribution words, merger records, DAQ packets and
+event counters, the ceded-track counter included, with ``tt_track_xchg_model``. Besides this, every
+output beat is compared with the case's beat of the same lane and event, and the model's imports,
+``xchg_error`` and side status with the case's. These comparisons are made only where the block
+processed the event as the case's sector did. Sector 0 leaves the fourth event of ``exchange_ring``
+unprocessed in the case because it was busy, which a block alone with 400 cycles between
+pretriggers never is, so the block processes it and that event of sector 0 is checked against the
+models only. Its neighbour still receives the ``not_processed`` markers of the case.
+
+Once all three sectors have run, the figures are computed from what the blocks sent. A merger
+record of a block is matched with the equal record of the model, whose candidate then gives the
+segments of the reported track. The efficiency and the exactly-once counts follow the rules of the
+unit test ``xchg_model_ring_tracking``, with the blocks' records in place of the models' kept tracks
+and the blocks' contribution words deciding which events carry ``xchg_error``. The survivors that are
+ceded, the window comparison of a lost or doubled track and the candidate named for a miss still
+come from the model. The test fails on a mismatch with either model and on a lost or doubled
+boundary track that the windows of the two frames do not explain. An efficiency below the 95%
+target is reported and does not fail the test. With ``+modes=off`` every sector runs with
+``XCHG_ENABLE`` zero, and the neighbours send the disabled exchange events that the sending model
+gives. ``+modes=both`` runs the exchange off and then on, and prints both efficiencies together.
+
+Every figure is also printed as a ``SUMMARY ring`` line with ``key=value`` fields, one per sector,
+one per efficiency, one for the exactly-once counts and one for the ownership cover points. The
+efficiency line reads::
+
+    SUMMARY ring case=NAME exchange=on efficiency=PERCENT found=N eligible=N ceded=N unmatched_records=N
 
 The collector ``tt_xchg_out`` is built as a unit and not yet instantiated by the top. Its directed
 test ``xchg_out_smoke`` (``dv/unit/xchg_out_smoke``) drives the sequencer and link side of one
@@ -1397,3 +1448,49 @@ m09 proved again with the formatter's new input in its port wrapper.
 
 The other builds, the rest of the suite, coverage and synthesis were not run for this change. The
 top does not connect the import stores yet, so imported hits are tested in the unit testbenches only.
+
+Sector replay
+~~~~~~~~~~~~~
+
+The four replay tests were run at the default build with ``python3 dv/run_tests.py --filter
+'^top_xsector' -j 2 --build-dir build/xdefault``. The build took 31 minutes on the shared machine
+(verilating 816 s, compiling 1,045 s). All four pass. Every lane beat, contribution word, merger
+record, DAQ packet and counter of the blocks matched the models, every record of a block had an
+equal record in the model, and every beat that the case lists for an output was sent.
+
+========================  ======  =================  =================  ============================================
+test                      time    efficiency off     efficiency on      exactly once
+========================  ======  =================  =================  ============================================
+top_xsector_ring          22 s                       48 of 51 (94.1%)   12 counted, 10 once, 2 found by neither, 29
+                                                                        in flagged events
+top_xsector_window        62 s                       298 of 341         266 counted, 208 once, 3 lost, 1 doubled, 54
+                                                     (87.4%)            found by neither, 20 in flagged events
+top_xsector_noise200      39 s                       529 of 568         none counted, 102 in flagged events
+                                                     (93.1%)
+top_xsector_noise200_off  100 s   521 of 568         529 of 568         as above
+                                  (91.7%)            (93.1%)
+========================  ======  =================  =================  ============================================
+
+We note the following:
+
+* The figures of the window and noise cases are those of the model tests in section "Tracking
+  with imports". The ring case reports 48 tracks where ``xchg_model_ring_tracking`` reports 47.
+  The only input that differs is the fourth event of sector 0, which the block processes here.
+  We have not traced which track it adds.
+* The four lost and doubled tracks of ``exchange_ring_window`` each have a window decision between
+  segments of the two sectors that the frames take differently, as in the model test, so the test
+  passes.
+* Every efficiency is below the 95% target. The tests report this and pass, because the blocks
+  agree with the model.
+* The ownership cover points were hit by all three cases with the exchange on: 39 ceded survivors
+  with 5 ties kept and 4 ceded in ``exchange_ring``, 277 with 44 and 41 in ``exchange_ring_window``
+  and 164 with 14 and 13 in ``exchange_ring_noise200``. These counts come from the test's own
+  tally, as the coverage database was not built.
+
+The existing exchange tests now take the model of tracking with imports. ``top_xchg_registers``,
+the three ``top_xsend_*`` tests, the seven ``top_xrecv_*`` tests, ``top_xboth_traffic`` and
+``top_xreset_traffic`` were run on the same build with their seeds from ``dv/tests.txt``, two at
+a time. All pass, with the ceded-track counter checked. No event of theirs tracks an import,
+because their imports are placed on pad row 15, which joins no z-channel. The other builds, coverage and the rest of the suite
+were not run for this change. ``top_l4_smoke`` and ``top_l4_xchg_registers`` pass on the
+``l4s16e4`` testbench, which compiles the replay package without the lane tests.
