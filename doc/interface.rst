@@ -426,7 +426,7 @@ read zero and ignore writes.
 
 ``BUILD`` reads ``[3:0]`` layers, ``[15:8]`` ``SEGS_PER_LINK - 1``, ``[21:16]`` ``EVENTS``.
 
-``VERSION`` holds the release of the register map and the block, 1.0.0 for this release. The major
+``VERSION`` holds the release of the register map and the block, 1.1.0 for this release. The major
 number changes when a register is moved, removed or given a new meaning, the minor number when
 registers or fields are added, and the patch number for fixes that leave the map as it is. Software
 must read ``VERSION`` before any other access apart from ``ID``, and must not configure the block
@@ -526,18 +526,6 @@ buffer write and readout on one SRAM bank                 the write goes first, 
 
 Segment exchange
 ----------------
-
-This part is specified and partly built. The block has the exchange ports and the registers and
-counters of section "Registers". It sends its edge words as section "Sending" describes, and it
-receives and checks the lanes of both neighbours as section "Receiving" describes. The status of
-each side sets ``xchg_error`` and is carried in the DAQ trailer (section "Event outputs"), and the
-scheduled commit works as specified.
-
-Imports are received, checked, counted and stored, but they are not yet inserted into the
-streams, so no candidate holds one. The fit takes imported hits and the ownership rule and the
-source field of the track record are built, but without imports every track is kept and the
-ceded-track counter reads zero. ``VERSION`` reads 1.0.0 until these parts are built. The sections
-above describe the block apart from these additions.
 
 The sectors of the tracker form a ring in azimuth. Each block sends the segments of its two edge
 bands to its neighbours and takes theirs in return, so that a track that crosses a sector boundary

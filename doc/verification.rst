@@ -1226,9 +1226,8 @@ The scheduled commit leaves these open. The testbench reads them as follows:
 * ``BUILD[27:24]`` is checked against ``EDGE_SEGS`` of 12, 9, 7, 5 and 4 at 4 to 8 layers, the
   table of section "Edge capacity".
 * A test of the released map acts as software of minor number 0, which a block of a higher minor
-  number must serve as well. It takes ``VERSION`` 1.0.0 or 1.1.0 and leaves ``BUILD[27:24]``
-  unchecked. The tests with ``+exchange`` require 1.0.0, which the block reads until the whole
-  exchange is built, and ``EDGE_SEGS``. The unmapped addresses of
+  number must serve as well, so it leaves ``BUILD[27:24]`` unchecked. Every test requires
+  ``VERSION`` 1.1.0, and the tests with ``+exchange`` require ``EDGE_SEGS`` as well. The unmapped addresses of
   ``top_apb_wait_states`` are unmapped in both maps.
 
 The exchange part leaves these open. The model and the generator read them the same way:

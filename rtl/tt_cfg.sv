@@ -64,7 +64,7 @@ module tt_cfg
     4'd0, 4'(EDGE_SEGS), 2'd0, 6'(BUILD.events), 8'(BUILD.segs_per_link - 1), 4'd0, 4'(BUILD.layers)
   };
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd0;
+  localparam logic [7:0] VERSION_MINOR = 8'd1;
   localparam logic [7:0] VERSION_PATCH = 8'd0;
   localparam logic [31:0] VERSION_VALUE = {8'd0, VERSION_MAJOR, VERSION_MINOR, VERSION_PATCH};
   localparam logic [MAX_LINKS-1:0] LINK_MASK = MAX_LINKS'((1 << LINKS) - 1);

@@ -36,7 +36,7 @@
 #define TT_VERSION_PATCH_SHIFT      0u
 #define TT_VERSION_PATCH_MASK       0x000000FFu
 #define TT_VERSION_MAJOR            1u
-#define TT_VERSION_MINOR            0u
+#define TT_VERSION_MINOR            1u
 #define TT_VERSION_PATCH            0u
 #define TT_VERSION_VALUE            0x00010000u
 

@@ -13,7 +13,7 @@ module tb_gls #(
   localparam logic [15:0] IdAddress = 16'h0000;
   localparam logic [15:0] BuildAddress = 16'h0004;
   localparam logic [15:0] VersionAddress = 16'h001C;
-  localparam logic [31:0] VersionValue = {8'd0, 8'd1, 8'd0, 8'd0};  // 1.0.0
+  localparam logic [31:0] VersionValue = {8'd0, 8'd1, 8'd1, 8'd0};  // 1.1.0
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;

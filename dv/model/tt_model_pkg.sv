@@ -41,9 +41,8 @@ package tt_model_pkg;
 
   // IDENTITY
   localparam logic [31:0] ID_VALUE = 32'h5454_5031;
-  localparam logic [31:0] VERSION_VALUE = {8'd0, 8'd1, 8'd0, 8'd0};  // 1.0.0
-  localparam logic [31:0] VERSION_EXCHANGE = {8'd0, 8'd1, 8'd1, 8'd0};  // 1.1.0
-
+  localparam logic [31:0] VERSION_VALUE = {8'd0, 8'd1, 8'd1, 8'd0};  // 1.1.0
+  
   // STATUS BITS
   localparam int STATUS_SCHEDULED = 4;
   localparam int STATUS_LATE = 5;

@@ -1623,7 +1623,7 @@ module tb_ring;
     logic [31:0] value[SECTORS];
     ring_read(ADDR_VERSION, value);
     for (int s = 0; s < SECTORS; s++)
-    if (value[s] != VERSION_VALUE && value[s] != VERSION_EXCHANGE)
+    if (value[s] != VERSION_VALUE)
       fail($sformatf("sector %0d: VERSION reads %08h", s, value[s]));
     for (int s = 0; s < SECTORS; s++) begin
       foreach (common_writes[n]) queued_writes[s].push_back(common_writes[n]);

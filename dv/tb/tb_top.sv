@@ -1793,14 +1793,12 @@ module tb_top #(
   endtask
 
   // A test of the released map is software of minor number 0, which the exchange release must
-  // serve as well. It takes VERSION 1.0.0 or 1.1.0 and leaves BUILD[27:24] unchecked. The block with
-  // the exchange registers reads 1.0.0 until the whole exchange is built (interface specification,
-  // section "Segment exchange"), so the exchange tests take 1.0.0 until then.
+  // serve as well, so it leaves BUILD[27:24] unchecked.
   function automatic bit identity_ok(int unsigned addr, logic [31:0] data, output logic [31:0] expected);
     logic [31:0] mask = '1;
     if (addr == ADDR_VERSION) begin
       expected = VERSION_VALUE;
-      return data == expected || (!exchange_map && data == VERSION_EXCHANGE);
+      return data == expected;
     end
     expected = build_word(LAYERS, SEGS_PER_LINK, EVENTS, exchange_map);
     if (!exchange_map) mask[27:24] = '0;

@@ -14,7 +14,7 @@ module tb_cfg;
   localparam logic [31:0] BUILD_VALUE = {
     4'd0, 4'(EDGE_SEGS), 2'd0, 6'(BUILD.events), 8'(BUILD.segs_per_link - 1), 4'd0, 4'(LAYERS)
   };
-  localparam logic [31:0] VERSION = {8'd0, 8'd1, 8'd0, 8'd0};  // 1.0.0
+  localparam logic [31:0] VERSION = {8'd0, 8'd1, 8'd1, 8'd0};  // 1.1.0
 
   logic clk;
   logic rst_n;
