@@ -1057,6 +1057,93 @@ The runner builds each testbench folder once and runs the lines of ``dv/tests.tx
 
 ``make test`` runs the whole list the same way, with coverage counters (``doc/coverage.rst``).
 
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line RTL faults, each with its old and new
+text and the unit tests that must catch it. ``dv/mutants/run.py`` applies a row to a copy of the tree
+under ``build/``, builds the named testbenches and runs their tests, and stops at the first failing
+test. A failing check, an assertion or the cycle watchdog of a testbench counts as a kill. A build
+error or a test stopped by the wall clock does not. A surviving row must be proved equivalent by an
+eqy job, which the runner repeats on every run, or carry a written waiver, and the table holds at
+most two waivers (m03 and m29).
+
+Exchange rows
+~~~~~~~~~~~~~
+
+We drew rows m41 to m56 with ``draw.py --add --total 52 --seed kestrel`` from the files of the
+receiver, the collector and the projection, and from the sorter, remover, sequencer, configuration,
+link input, fit and decision files that the exchange changed. The draw takes lines from the whole
+file, and of the eleven rows in the changed files only m54 (the import claims of the remover) sits on
+logic of the exchange. The exchange parts of the sequencer, the configuration, the link input, the
+sorter, the fit and the decision still have no row of their own. The draw script counts eight of
+the rows as control logic. Four of the rows it counts as data path (m44, m50, m54, m56) also drive
+control state: a sequence counter, the write block, a claim write enable and the opening of a queue
+entry.
+
+The draw named every test of the unit's own testbench. Row m54 now names the six import tests of
+the remover testbench only, because its line writes import claims, which no other remover test
+reaches. No row needs the top-level testbench. The table was committed before the run.
+
+We ran the rows with ``python3 dv/mutants/run.py --ids m41,...,m56 -j 1 --build-jobs 2``. The
+machine was shared with a whole-block synthesis at the time, so only one simulator build could run
+at once and the mutants ran one after the other. The run took 4,285 s: 2,825 s for the ten testbenches
+and the 108 baseline tests on the unchanged RTL, built from an empty cache, and 1,460 s for the 16
+mutants. Fourteen rows were killed and two survived.
+
+====  ==========  ========  ==========================================  ========  ==================================
+row   unit        kind      fault                                       result    killing test or proof
+====  ==========  ========  ==========================================  ========  ==================================
+m41   xchg_in     control   the marker of a matching event no longer    killed    ``xchg_in_clean`` (close status)
+                            closes the lane
+m42   fit         data      one stage of ``b2_q`` inverted              killed    ``fit_extreme``
+m43   zsel        control   word A first also when word B goes first    killed    ``zsel_l4_oak``
+m44   dedup       data      ``seq_q`` reset to all ones                 proved    ``dv/mutants/m44.eqy``
+m45   projection  control   ``sum_valid_q`` reset to one                killed    ``projection``
+m46   event_seq   data      back-end configuration bank inverted        killed    ``event_seq_xchg_basalt``
+m47   decision    control   request stage loaded when no request is     killed    ``decision_ceded_chalk``
+                            accepted
+m48   xchg_out    data      ``withhold_o`` reset to ones                killed    ``xchg_out_reset_mid_traffic``
+m49   link_input  control   ``in_valid_q`` reset to one                 killed    ``link_input`` (word counter)
+m50   cfg         data      writes blocked while the shadow is free     killed    ``cfg_commit`` (watchdog)
+m51   xchg_in     control   newer-header counter counts every cycle     killed    ``xchg_in_clean`` (counter 6)
+m52   fit         control   coefficients also loaded for term LAYERS    proved    ``dv/mutants/m52.eqy``
+m53   zsel        control   ``used_d`` defaults to the inverted flags   killed    ``zsel_l4_oak`` (fill mask assertion)
+m54   dedup       data      import claims written in every cycle        killed    ``dedup_l4_imports_exhaust``
+m55   projection  data      deflection inverted                         killed    ``projection``
+m56   event_seq   data      every entry opened on any open, or the      killed    ``event_seq_xchg_basalt`` (queue
+                            tail entry in every cycle                             count assertion)
+====  ==========  ========  ==========================================  ========  ==================================
+
+Two kills come from assertions in the RTL of the mutated unit itself, not from the testbench
+checks: the fill mask check of the sorter (m53) and the queue count check of the sequencer (m56).
+The testbench checks would also have to catch these faults if the assertions were removed, which
+we did not try.
+
+Neither survivor can be seen at the ports, so no testbench was changed:
+
+* m52 adds term ``LAYERS`` to the coefficient stage of the fit. The half products take a
+  coefficient only for terms below ``LAYERS``, and the extra write of the corrected position falls
+  outside its array. The eqy job proves the fit equal at the default build. At eight layers the
+  two conditions select the same terms.
+* m44 changes only the reset value of the remover's arrival count. Every processed ``ev_open``
+  clears the count of its bank, and a bank takes candidates only after its ``ev_open``
+  (microarchitecture, sections "Event tags and banks" and "Compact rank"). The eqy job wraps the
+  remover in a harness that offers candidates of a bank only once the bank has opened since reset
+  and compares the count of each opened bank as an extra output. It runs at a reduced build of four
+  layers, two segments per link and one import per layer and side, because the partitioning of the
+  default build had not finished after 24 minutes.
+
+The m44 job needs two measures that the other jobs do not. The count, the position and the rank
+formed from it are left unmatched, and the intake stage that stores the rank is kept in one
+partition with the open flags, the clear, the accept and the candidate inputs. Split at these
+signals, the partition would take the accept as free of the open flags. The compare of the drop
+vector held the SAT solver for over ten minutes, so SAT gets two minutes per partition and SMT
+(yices) proves what is left. The proof took 616 s of process time.
+
+The rows were then rerun one at a time with their proofs (``run.py --ids m52``, then
+``run.py --ids m44 -j 2 --build-jobs 2``). m52 passed its four fit tests and was proved in 148 s.
+
 Results
 -------
 

@@ -94,7 +94,7 @@ The coverage step reads the counters of the test step and fails when the RTL's l
 below 90%, when a cover point is not hit, when an exclusion has no reason or matches no point, and
 when the data is missing or stale (CI passes `COVERAGE_ARGS=--no-rerun`, so the suite never runs
 twice). The mutant step fails on a mutant that is neither killed, proved equivalent nor one of at
-most two waivers, and on a table that does not hold 36 rows.
+most two waivers, and on a table that does not hold 52 rows.
 
 | target | what it does |
 |---|---|
@@ -103,7 +103,7 @@ most two waivers, and on a table that does not hold 36 rows.
 | `make coverage` | line and branch coverage of the RTL | 100.0% of lines and 99.8% of branches (97.6% and 95.2% counted per instance), 8 points excluded with reasons, 31 of 31 cover points; the two branches not hit are in `tt_xchg_in` and `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
 | `make elab` | synthesis lint with the chip rules (no latch, loop, undriven or multiply driven net) |
 | `make formal` | SymbiYosys proofs of `formal/` at small sizes |
-| `make mutants` | the 36 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests |
+| `make mutants` | the 52 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests |
 | `make sim-alt` | the tests in the second simulator (outside CI) |
 | `make physics` | the two physics cases and their accuracy and efficiency checks alone |
 | `make model` | the Murphi models of the event lifecycle, the commit pipeline, the exchange lane and the exchange receiver pipeline (outside CI) |
@@ -236,7 +236,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL, before the allocator, APB and strobe-match changes (not yet measured on the current RTL) | 100.0% of lines and 99.8% of branches (99.0% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points; the two branches not hit are in `tt_xchg_in` and `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
 | formal proofs | 18 jobs pass: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, the remover's slot bookkeeping and final flag (unbounded, with the slot allocator replaced by its proved contract), the remover's claims and survivor set (bounded, depth 9, not enough), configuration lock (bounded, depth 10), the slot allocator itself (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces; 331 s of wall time in a clean-clone `.ci/run` | | `make formal` (`formal/README.rst`) |
-| mutants | 36 rows, 18 of them in control logic: 32 killed, m09 and m35 proved equivalent by eqy, m03 and m29 waived; 30 rows drawn at release 1.0 and 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`; no rows drawn yet for the exchange parts of `tt_cfg`, `tt_event_seq` and `tt_link_input` | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`) |
+| mutants | 52 rows, 26 of them in control logic: 46 killed, m09, m35, m44 and m52 proved equivalent by eqy (m44 at a reduced build), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, and 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic; no rows yet for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision`; the whole table has not been run together since the 16 rows were added | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`) for m01 to m40, `python3 dv/mutants/run.py --ids m41,...,m56` for the rest (Timmins-TTP verification, section "Mutants") |
 | synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate; `tt_dedup` +85 ps (estimate +5 ps) with the allocator of registered prefix sums, before the delayed generation raise; `tt_cfg` +159 ps (estimate +88 ps) and `tt_event_seq` +244 ps (estimate +145 ps) with the exchange registers and the scheduled commit; `tt_fit` +237 ps (estimate +427 ps) with the half products; `tt_zsel` +468 ps (estimate +187 ps) with the wider stream entry; `tt_fit_tables` at nine ports +83 ps; others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`tt_dedup`: `make synth-unit-tt_dedup NUM_CORES=2`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +437 ps (estimate +574 ps) with the edge path of the exchange; `tt_finder` +271 ps (estimate +11 ps) with the view formed for both step outcomes and the stream rows in registers | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
 | synthesis of the whole default build at the slow corner, commit `e55bfc5` (before the exchange registers and the edge path were merged) | 3,355,556 cells, 353,709 registers, 505,471 um2, no latch; -80.4 ps in the report, layout estimate met with 18 ps to spare; 63 failing endpoints in all, every one in the fit pipelines (half products of `yp_q`); the run before, on commit `4c65a29`, gave -116.9 ps, +16 ps and 190 failing endpoints (`syn/README.rst`) | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
