@@ -1143,6 +1143,9 @@ vector held the SAT solver for over ten minutes, so SAT gets two minutes per par
 
 The rows were then rerun one at a time with their proofs (``run.py --ids m52``, then
 ``run.py --ids m44 -j 2 --build-jobs 2``). m52 passed its four fit tests and was proved in 148 s.
+m44 passed its 39 remover tests and was proved in 1,283 s, of which the eqy job took 697 s of process
+time. With these two proofs every one of the 16 rows is killed or proved, and no waiver was added.
+The whole table of 52 rows has not been run together since the draw.
 
 Results
 -------
