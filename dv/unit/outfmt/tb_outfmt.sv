@@ -5,8 +5,13 @@ module tb_outfmt;
   localparam tt_build_t BUILD = TT_BUILD_DEFAULT;
   localparam int unsigned SLOTS = tt_cand_slots(BUILD);
   localparam int unsigned WatchdogCycles = 600_000;
-  // Merger queue of the microarchitecture: the largest packet and one beat of the packet before
-  localparam int unsigned MaxTracks = 2 * BUILD.layers * BUILD.segs_per_link / 4;
+  // Edge capacity of the interface specification, by layer count
+  localparam int unsigned EdgeSegs = BUILD.layers <= 4 ? 12 : BUILD.layers == 5 ? 9 :
+      BUILD.layers == 6 ? 7 : BUILD.layers == 7 ? 5 : 4;
+  // Merger queue of the microarchitecture: the largest packet and one beat of the packet before.
+  // Survivors share no segment, and the segments of an event include the imports of both sides.
+  localparam int unsigned MaxTracks =
+      (2 * BUILD.layers * BUILD.segs_per_link + 2 * BUILD.layers * EdgeSegs) / 4;
   localparam int unsigned MinCapacity = MaxTracks + 4;
 
   // SCENARIOS
@@ -124,7 +129,7 @@ module tb_outfmt;
   initial ceded = '0;
 
   always @(posedge clk) begin
-    rec_rd <= 32'(rec_rd_slot) < SLOTS ? bank_record[rec_rd_bank][8'(rec_rd_slot)] : '0;
+    rec_rd <= 32'(rec_rd_slot) < SLOTS ? bank_record[rec_rd_bank][$clog2(SLOTS)'(rec_rd_slot)] : '0;
   end
 
   function automatic tt_beat_t header_beat(tt_fmt_req_t request, int unsigned dropped);
