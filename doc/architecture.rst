@@ -117,7 +117,7 @@ track records                    2 banks x 276 x 64 bits                    one 
 segment rings                    12 x (16 slots x 64 words x 32 bits)       single-port SRAM, even and odd banks
 track ring                       16 slots x 276 x 64 bits                   single-port SRAM, even and odd banks
 fit tables                       2 banks x 64 masks x 14 coefficients x 16  flops
-merger queue                     196 x 64 bits, with the last flag          two-port register file, flag and head in flops
+merger queue                     217 x 64 bits, with the last flag          two-port register file, flag and head in flops
 ===============================  =========================================  ==============================================
 
 Merger queue
@@ -128,17 +128,26 @@ otherwise. Because merger backpressure never stalls the trigger path, the queue 
 stall of any length. It must hold the largest packet, so that no packet is dropped while the merger
 takes a beat in every cycle. The depth follows from three figures:
 
-* An event has at most ``LINKS * SEGS_PER_LINK / 4`` track records (192 at the default build),
-  because survivors share no segment and each covers at least four layers.
+* An event has at most as many track records as the live bound of section "Derived sizes" (213
+  at the default build), because every survivor is a live candidate. Survivors share no segment,
+  each covers at least four layers, and the segments of an event include the imports of both
+  sides.
 * Each record is one beat, and the header, contribution word and summary add three beats.
 * The room check of the next packet comes in the cycle after the summary beat is written. That beat
   still waits in the head stage and is counted.
 
-The depth is therefore ``LINKS * SEGS_PER_LINK / 4 + 4`` beats (``tt_merger_depth`` in ``tt_pkg``),
-which gives 196 beats at the default build, 36 at the small build and 516 at the large build. A
-deeper queue would only absorb merger stalls, which the specification answers by dropping whole
-packets. At the small build the queue holds 2,304 bits, under the flop limit of the RAM wrapper,
-and is built from flops.
+The depth is therefore the live bound plus 4 beats (``tt_merger_depth`` in ``tt_pkg``), which gives
+217 beats at the default build, 60 at the small build and 532 at the large build. A deeper queue
+would only absorb merger stalls, which the specification answers by dropping whole packets. At the
+small build the queue holds 3,840 bits, under the flop limit of the RAM wrapper, and is built from
+flops. At the default build the data still takes two register files of 128 entries, and the last
+flag 217 flops.
+
+The depth was first taken from ``LINKS * SEGS_PER_LINK / 4`` records, which leaves out the imports
+(196 beats at the default build). The room check then refused every packet of more than 193
+records, even into an empty queue, so an event with that many survivors never reached the merger.
+``tt_max_tracks`` now returns the live bound with the imports, and ``outfmt_largest`` sends packets
+of the full live bound back to back.
 
 Duplicate remover
 -----------------
@@ -913,12 +922,13 @@ compact rank           hits 4, channel 2, lane 3, position                      
 claim                  compact rank, slot, generation                            37 bits (35)
 record files           2 banks x slot pool, one register file per port           2 x 276 x 64 bits
 track ring slot        slot pool rounded up to even                              276 records (256)
-merger queue           slot pool plus 3, at least 200                            279 beats
+merger queue           live bound plus 4                                         217 beats (196)
 import stores          2 sides x 2 banks x ``LAYERS * EDGE_SEGS`` x 26 bits      2 x 2 x 42 entries
 =====================  ========================================================  =========================
 
 Figures in parentheses are those of the released build. The generation counts past ``P`` times the
-stream depth and stays at 11 bits at the default build.
+stream depth and stays at 11 bits at the default build. The merger queue follows the live bound and
+not the slot pool, because only survivors reach it (section "Merger queue").
 
 Latency budget
 ~~~~~~~~~~~~~~

@@ -102,9 +102,9 @@ package tt_pkg;
     return tt_slot_pool(build, tt_edge_segs(build));
   endfunction
 
-  // Survivors share no segment and each covers at least min_layers layers.
+  // Survivors are live candidates, so the live bound with the imports of both sides holds them.
   function automatic int unsigned tt_max_tracks(tt_build_t build);
-    return tt_links(build) * build.segs_per_link / build.min_layers;
+    return tt_live_bound(build, tt_edge_segs(build));
   endfunction
 
   // Merger queue: the largest packet (records, header, contribution and summary) and the summary
