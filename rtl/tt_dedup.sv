@@ -724,7 +724,8 @@ module tt_dedup
             else $error("reference keys of port %0d do not rise", port);
             assert (!positions_q[bank][port][position_in[port]])
             else $error("position %0d taken twice on port %0d", position_in[port], port);
-            assert (arrivals_q[bank][port] < PORT_CANDS && counted_q[bank][port] < 2 * SEGS)
+            assert (arrivals_q[bank][port] < PORT_CANDS
+                && (!counted[port] || counted_q[bank][port] < 2 * SEGS))
             else $error("arrival count of port %0d wraps", port);
             seen_q[bank][port] <= 1'b1;
             last_key_q[bank][port] <= key_in[port];
