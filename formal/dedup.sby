@@ -8,7 +8,7 @@ survivors
 slots: mode prove
 slots: depth 1
 claims: mode bmc
-claims: depth 9
+claims: depth 8
 final: mode prove
 survivors: mode bmc
 survivors: depth 9

@@ -28,16 +28,19 @@ module tt_dedup_formal
     input logic      [MAX_CHANNELS-1:0]             event_done_bank_i
 );
 
-  // One import per layer and side keeps the import claims and the pool small. The inputs carry
-  // local words only, so the live bound counts the local words.
+  // One import per layer and side keeps the import claims and the pool small.
   localparam int unsigned EDGE_SEGS = 1;
   localparam int unsigned SLOTS = tt_slot_pool(BUILD, EDGE_SEGS);
-  localparam int unsigned LIVE_BOUND = tt_links(BUILD) * SEGS / 4;
-  localparam int unsigned DEPTH = 2 * SEGS;  // candidates of one port and event
+  localparam int unsigned LIVE_BOUND = (tt_links(BUILD) * SEGS + 2 * LAYERS * EDGE_SEGS) / 4;
+  localparam int unsigned LOCALS = 2 * SEGS;  // local references of one port and event
+  localparam int unsigned IMPORTS = 2 * EDGE_SEGS;  // import references of one port and event
+  localparam int unsigned DEPTH = LOCALS + IMPORTS;  // candidates of one port and event
   localparam int unsigned LANES = tt_lanes(BUILD);
+  localparam int unsigned REF_LAYER = tt_ref_layer(BUILD, 0);
   localparam int unsigned ENTRIES = PORTS * DEPTH;
   localparam int unsigned SEG_W = $clog2(SEGS);
   localparam int unsigned ARRIVAL_W = $clog2(DEPTH + 1);
+  localparam int unsigned LOCAL_W = $clog2(LOCALS + 1);
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned AGE_W = 3;
@@ -47,7 +50,25 @@ module tt_dedup_formal
   // The flag reads the channel ends from a register, one cycle after their pulses.
   localparam int unsigned DONE_BOUND = 2;
 
-  typedef logic [LAYERS-1:0][SEG_W:0] segs_t;  // half and index per layer
+  // Rank position of the interface specification, without forwarded words
+  localparam int unsigned POS_W = $clog2(2 * SEGS + 4 * EDGE_SEGS);
+  localparam int unsigned LOCAL_BASE = 2 * EDGE_SEGS;
+  localparam int unsigned UPPER_BASE = 3 * EDGE_SEGS + 2 * SEGS;
+  localparam int unsigned RANK_W = 4 + CHANNEL_W + LANE_W + POS_W;
+
+  typedef logic [POS_W-1:0] position_t;
+  typedef logic [RANK_W-1:0] rank_t;
+  typedef logic [SEG_W+1:0] value_t;  // source and index of a segment
+  typedef value_t [LAYERS-1:0] segs_t;
+
+  // Imports are indexed below EDGE_SEGS and local words below SEGS
+  function automatic logic segid_ok(tt_segid_t segid);
+    return segid.source[1] ? int'(segid.index) < EDGE_SEGS : int'(segid.index) < SEGS;
+  endfunction
+
+  function automatic rank_t rank_of(int unsigned port, position_t position);
+    return {4'(LAYERS), ~CHANNEL_W'(port / LANES), ~LANE_W'(port % LANES), ~position};
+  endfunction
 
   function automatic logic shares(segs_t left, segs_t right);
     logic found;
@@ -61,7 +82,7 @@ module tt_dedup_formal
   function automatic segs_t segs_of(tt_segid_t [LAYERS-1:0] segid);
     segs_t segs;
     for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-      segs[layer] = {segid[layer].source[0], segid[layer].index[SEG_W-1:0]};
+      segs[layer] = {segid[layer].source, segid[layer].index[SEG_W-1:0]};
     end
     return segs;
   endfunction
@@ -97,11 +118,14 @@ module tt_dedup_formal
   );
 
   // EVENT GHOST STATE
-  // Per bank: an event is open, the channels that have ended it, the arrivals of every port and
-  // the cycles since the last intake and since the last channel end.
+  // Per bank: an event is open, the channels that have ended it, the arrivals of every port, the
+  // local references and the import references it has taken, and the cycles since the last intake
+  // and since the last channel end.
   logic [      1:0]                                  open_q;
   logic [      1:0][MAX_CHANNELS-1:0]                ended_q;
   logic [      1:0][       PORTS-1:0][ARRIVAL_W-1:0] arrivals_q;
+  logic [      1:0][       PORTS-1:0][  LOCAL_W-1:0] locals_q;
+  logic [      1:0][       PORTS-1:0][  IMPORTS-1:0] ref_used_q;
   logic [      1:0][       AGE_W-1:0]                intake_age_q;
   logic [      1:0][       AGE_W-1:0]                ended_age_q;
   logic [      1:0]                                  clear;
@@ -115,6 +139,30 @@ module tt_dedup_formal
     end
     for (int unsigned port = 0; port < PORTS; port++) begin
       accept[port] = cand_valid[port] && cand_ready[port];
+    end
+  end
+
+  // A port's reference is on the reference layer of its lane. An import reference takes its place
+  // in ring order, and a local one the count of the local references before it, which rise in key
+  // order.
+  tt_segid_t reference[PORTS];
+  logic [PORTS-1:0][$clog2(IMPORTS)-1:0] import_number;
+  position_t position_in[PORTS];
+  rank_t rank_in[PORTS];
+
+  always_comb begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      reference[port] = cand_segid_i[port][REF_LAYER];
+      import_number[port] = $clog2(IMPORTS)'(int'(reference[port].source[0]) * EDGE_SEGS
+          + int'(reference[port].index) % EDGE_SEGS);
+      if (reference[port].source == SOURCE_LOWER) begin
+        position_in[port] = POS_W'(reference[port].index);
+      end else if (reference[port].source == SOURCE_UPPER) begin
+        position_in[port] = POS_W'(UPPER_BASE + int'(reference[port].index));
+      end else begin
+        position_in[port] = POS_W'(LOCAL_BASE + int'(locals_q[cand_bank_i[port]][port]));
+      end
+      rank_in[port] = rank_of(port, position_in[port]);
     end
   end
 
@@ -139,6 +187,8 @@ module tt_dedup_formal
       open_q       <= '0;
       ended_q      <= '0;
       arrivals_q   <= '0;
+      locals_q     <= '0;
+      ref_used_q   <= '0;
       intake_age_q <= '0;
       ended_age_q  <= '0;
     end else begin
@@ -147,6 +197,8 @@ module tt_dedup_formal
           open_q[bank]       <= 1'b1;
           ended_q[bank]      <= '0;
           arrivals_q[bank]   <= '0;
+          locals_q[bank]     <= '0;
+          ref_used_q[bank]   <= '0;
           intake_age_q[bank] <= AGE_W'(FINAL_BOUND);
           ended_age_q[bank]  <= '0;
         end else begin
@@ -162,6 +214,11 @@ module tt_dedup_formal
           for (int unsigned port = 0; port < PORTS; port++) begin
             if (accept[port] && cand_bank_i[port] == 1'(bank)) begin
               arrivals_q[bank][port] <= arrivals_q[bank][port] + 1'b1;
+              if (reference[port].source[1]) begin
+                ref_used_q[bank][port][import_number[port]] <= 1'b1;
+              end else begin
+                locals_q[bank][port] <= locals_q[bank][port] + 1'b1;
+              end
               intake_age_q[bank] <= '0;
             end
           end
@@ -172,12 +229,13 @@ module tt_dedup_formal
 
   // SURVIVOR MODEL
   // Every accepted candidate is an entry of its port and arrival. Within an event a lower port
-  // (lower channel) ranks higher, and within a port an earlier arrival (lower key) does. An entry
-  // is beaten once any higher-ranked entry shares a segment with it, beaten or not.
-  logic  [      1:0][ENTRIES-1:0] present_q;
-  logic  [      1:0][ENTRIES-1:0] beaten_q;
-  logic  [      1:0][ENTRIES-1:0] issued_q;
-  segs_t                          segs_q      [    2] [ENTRIES];
+  // (lower channel) ranks higher, and within a port a lower position does. An entry is beaten once
+  // any higher-ranked entry shares a segment with it, beaten or not.
+  logic      [      1:0][ENTRIES-1:0] present_q;
+  logic      [      1:0][ENTRIES-1:0] beaten_q;
+  logic      [      1:0][ENTRIES-1:0] issued_q;
+  segs_t                              segs_q      [    2] [ENTRIES];
+  position_t                          position_q  [    2] [ENTRIES];
   logic  [      1:0][ENTRIES-1:0] beaten_next;
   segs_t                          segs_in     [PORTS];
   logic  [PORTS-1:0][ENTRY_W-1:0] entry_in;
@@ -194,7 +252,7 @@ module tt_dedup_formal
           if (present_q[cand_bank_i[port]][entry] && shares(
                   segs_in[port], segs_q[cand_bank_i[port]][entry]
               )) begin
-            if (entry / DEPTH <= port) begin
+            if (rank_of(entry / DEPTH, position_q[cand_bank_i[port]][entry]) > rank_in[port]) begin
               beaten_next[cand_bank_i[port]][entry_in[port]] = 1'b1;
             end else begin
               beaten_next[cand_bank_i[port]][entry] = 1'b1;
@@ -235,7 +293,10 @@ module tt_dedup_formal
 
   always_ff @(posedge clk_i) begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      if (accept[port]) segs_q[cand_bank_i[port]][entry_in[port]] <= segs_in[port];
+      if (accept[port]) begin
+        segs_q[cand_bank_i[port]][entry_in[port]] <= segs_in[port];
+        position_q[cand_bank_i[port]][entry_in[port]] <= position_in[port];
+      end
     end
   end
 
@@ -340,8 +401,8 @@ module tt_dedup_formal
 
   // A bank takes a new event once the last one is final. A port sends candidates of an open event
   // that its channel has not ended, at most one per reference entry, not in the clear cycle of the
-  // bank or the clear mark cycle after it, and holds a waiting one. A channel ends an event once,
-  // after the last intake of its lanes.
+  // bank or the clear mark cycle after it, and holds a waiting one. Any segment may be a local word
+  // or an import of either side. A channel ends an event once, after the last intake of its lanes.
   always @(posedge clk_i) begin
     if (rst_ni) begin
       for (int unsigned bank = 0; bank < 2; bank++) begin
@@ -349,14 +410,18 @@ module tt_dedup_formal
       end
       for (int unsigned port = 0; port < PORTS; port++) begin
         for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-          assume (int'(cand_segid_i[port][layer].index) < SEGS);
-          assume (!cand_segid_i[port][layer].source[1]);
+          assume (segid_ok(cand_segid_i[port][layer]));
         end
         if (cand_valid_i[port]) begin
           assume (open_q[cand_bank_i[port]] && !clear[cand_bank_i[port]]);
           assume (!clear_q[cand_bank_i[port]]);
           assume (!ended_q[cand_bank_i[port]][port/LANES]);
           assume (int'(arrivals_q[cand_bank_i[port]][port]) < DEPTH);
+          if (reference[port].source[1]) begin
+            assume (!ref_used_q[cand_bank_i[port]][port][import_number[port]]);
+          end else begin
+            assume (int'(locals_q[cand_bank_i[port]][port]) < LOCALS);
+          end
         end
         if (waiting_q[port]) begin
           assume (cand_valid_i[port]);
@@ -587,11 +652,47 @@ module tt_dedup_formal
   assign check_slot_lemmas = CHECK == 0 || CHECK >= 4;
   assign check_lemmas = CHECK == 0 || CHECK == 4 || CHECK == 7;
 
-  typedef logic [$clog2(4 * SEGS)-1:0] address_t;
+  // CLAIM VIEW
+  // The remover keeps the claims of local words and of imports in two arrays. The lemmas read both
+  // through one view by bank, layer and segment value, in which the values past EDGE_SEGS imports
+  // are never valid.
+  localparam int unsigned VALUES = 4 * SEGS;  // segment values per layer and bank
+  localparam int unsigned EDGE_W = EDGE_SEGS > 1 ? $clog2(EDGE_SEGS) : 1;
+  localparam int unsigned HGEN_W = $clog2(PORTS * DEPTH + 1) > GEN_W ? $clog2(PORTS * DEPTH + 1)
+                                                                     : GEN_W;
 
-  function automatic address_t claim_address(logic bank, logic [SEG_W:0] seg);
-    return {bank, seg};
-  endfunction
+  logic  [           1:0][LAYERS-1:0][VALUES-1:0] view_valid;
+  rank_t                                          view_rank  [2][LAYERS][VALUES];
+  logic  [SLOT_IDX_W-1:0]                         view_slot  [2][LAYERS][VALUES];
+  logic  [    HGEN_W-1:0]                         view_gen   [2][LAYERS][VALUES];
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+        for (int unsigned value = 0; value < VALUES; value++) begin
+          automatic int unsigned side = (value / SEGS) % 2;
+          automatic int unsigned index = value % SEGS;
+          view_valid[bank][layer][value] = 1'b0;
+          view_rank[bank][layer][value]  = '0;
+          view_slot[bank][layer][value]  = '0;
+          view_gen[bank][layer][value]   = '0;
+          if (value < 2 * SEGS) begin
+            automatic int unsigned address = (2 * bank + side) * SEGS + index;
+            view_valid[bank][layer][value] = u_dedup.claim_valid[layer][address];
+            view_rank[bank][layer][value]  = u_dedup.claim[layer][address].rank;
+            view_slot[bank][layer][value]  = u_dedup.claim[layer][address].slot;
+            view_gen[bank][layer][value]   = u_dedup.claim[layer][address].gen;
+          end else if (index < EDGE_SEGS) begin
+            automatic int unsigned address = ((2 * bank + side) << EDGE_W) + index;
+            view_valid[bank][layer][value] = u_dedup.import_claim_valid[layer][address];
+            view_rank[bank][layer][value]  = u_dedup.import_claim[layer][address].rank;
+            view_slot[bank][layer][value]  = u_dedup.import_claim[layer][address].slot;
+            view_gen[bank][layer][value]   = u_dedup.import_claim[layer][address].gen;
+          end
+        end
+      end
+    end
+  end
 
   // Slots that a candidate holds between its reservation and the end of S2, per bank
   logic [1:0][SLOTS-1:0] busy;
@@ -679,14 +780,10 @@ module tt_dedup_formal
             assert (int'(holder[bank][slot]) < ENTRIES);
             assert (present_q[bank][holder[bank][slot]]);
             for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-              automatic
-              address_t
-              address = claim_address(
-                  1'(bank), segs_q[bank][holder[bank][slot]][layer]
-              );
-              assert (u_dedup.claim_valid[layer][address]);
-              assert (int'(u_dedup.claim[layer][address].slot) == slot);
-              assert (u_dedup.claim[layer][address].gen == u_dedup.gen_q[bank][slot]);
+              automatic value_t value = segs_q[bank][holder[bank][slot]][layer];
+              assert (view_valid[bank][layer][value]);
+              assert (int'(view_slot[bank][layer][value]) == slot);
+              assert (view_gen[bank][layer][value] == u_dedup.gen_q[bank][slot]);
             end
           end
         end
@@ -704,7 +801,7 @@ module tt_dedup_formal
           assert (!issued_q[u_dedup.s1_q[port].cand.be_bank][s1_entry[port]]);
           assert (u_dedup.s1_q[port].cand.mask == MAX_LAYERS'((1 << LAYERS) - 1));
           for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-            assert (int'(u_dedup.s1_q[port].cand.segid[layer].index) < SEGS);
+            assert (segid_ok(u_dedup.s1_q[port].cand.segid[layer]));
           end
           assert (segs_of(
               u_dedup.s1_q[port].cand.segid[LAYERS-1:0]
@@ -719,7 +816,7 @@ module tt_dedup_formal
           assert (!issued_q[u_dedup.s2_q[port].cand.be_bank][s2_entry[port]]);
           assert (u_dedup.s2_q[port].cand.mask == MAX_LAYERS'((1 << LAYERS) - 1));
           for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-            assert (int'(u_dedup.s2_q[port].cand.segid[layer].index) < SEGS);
+            assert (segid_ok(u_dedup.s2_q[port].cand.segid[layer]));
           end
           assert (segs_of(
               u_dedup.s2_q[port].cand.segid[LAYERS-1:0]
@@ -767,10 +864,10 @@ module tt_dedup_formal
         for (int unsigned slot = 0; slot < SLOTS; slot++) begin
           if (u_dedup.live_q[bank][slot]) begin
             for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-              automatic address_t address = claim_address(1'(bank), slot_segs[bank][slot][layer]);
-              assert (u_dedup.claim_valid[layer][address]);
-              assert (int'(u_dedup.claim[layer][address].slot) == slot);
-              assert (u_dedup.claim[layer][address].gen == u_dedup.gen_q[bank][slot]);
+              automatic value_t value = slot_segs[bank][slot][layer];
+              assert (view_valid[bank][layer][value]);
+              assert (int'(view_slot[bank][layer][value]) == slot);
+              assert (view_gen[bank][layer][value] == u_dedup.gen_q[bank][slot]);
             end
           end
         end
@@ -779,29 +876,27 @@ module tt_dedup_formal
         if (u_dedup.s1_valid_q[port]) begin
           assert (u_dedup.s1_q[port].cand.mask == MAX_LAYERS'((1 << LAYERS) - 1));
           for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-            assert (int'(u_dedup.s1_q[port].cand.segid[layer].index) < SEGS);
-            assert (!u_dedup.s1_q[port].cand.segid[layer].source[1]);
+            assert (segid_ok(u_dedup.s1_q[port].cand.segid[layer]));
           end
         end
         if (u_dedup.s2_valid_q[port]) begin
           assert (u_dedup.s2_q[port].cand.mask == MAX_LAYERS'((1 << LAYERS) - 1));
           for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-            assert (int'(u_dedup.s2_q[port].cand.segid[layer].index) < SEGS);
-            assert (!u_dedup.s2_q[port].cand.segid[layer].source[1]);
+            assert (segid_ok(u_dedup.s2_q[port].cand.segid[layer]));
           end
         end
         if (u_dedup.s2_valid_q[port]) begin
           for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-            automatic address_t address = claim_address(
-                u_dedup.s2_q[port].cand.be_bank,
-                {
-                  u_dedup.s2_q[port].cand.segid[layer].source[0],
-                  u_dedup.s2_q[port].cand.segid[layer].index[SEG_W-1:0]
-                }
-            );
-            assert (u_dedup.s2_claim_valid_q[port][layer] == u_dedup.claim_valid[layer][address]);
+            automatic logic bank = u_dedup.s2_q[port].cand.be_bank;
+            automatic value_t value = {
+              u_dedup.s2_q[port].cand.segid[layer].source,
+              u_dedup.s2_q[port].cand.segid[layer].index[SEG_W-1:0]
+            };
+            assert (u_dedup.s2_claim_valid_q[port][layer] == view_valid[bank][layer][value]);
             if (u_dedup.s2_claim_valid_q[port][layer]) begin
-              assert (u_dedup.s2_claim_q[port][layer] == u_dedup.claim[layer][address]);
+              assert (u_dedup.s2_claim_q[port][layer].rank == view_rank[bank][layer][value]);
+              assert (u_dedup.s2_claim_q[port][layer].slot == view_slot[bank][layer][value]);
+              assert (u_dedup.s2_claim_q[port][layer].gen == view_gen[bank][layer][value]);
             end
           end
           for (int unsigned other = 0; other < PORTS; other++) begin
@@ -821,22 +916,22 @@ module tt_dedup_formal
   end
 
   // CLAIM LEMMAS
-  // A settled entry has left S2. Every claim holds the highest-ranked settled entry of its segment
-  // (the lowest entry number), and a settled entry is live exactly when it holds every claim of its
-  // segments. A claim that still names a live slot with its generation names that entry's slot.
-  localparam int unsigned VALUES = 2 * SEGS;  // segment values per layer and bank
-  localparam int unsigned POS_W = $clog2(2 * SEGS + 4 * EDGE_SEGS);
-
+  // A settled entry has left S2. Every claim holds the highest-ranked settled entry of its segment,
+  // and a settled entry is live exactly when it holds every claim of its segments. A claim that
+  // still names a live slot with its generation names that entry's slot.
   logic check_claim_lemmas;
 
   assign check_claim_lemmas = CHECK == 0 || CHECK == 7;
 
-  // A local word that was not forwarded takes the position 2 * EDGE_SEGS + seq.
-  function automatic logic [4+CHANNEL_W+LANE_W+POS_W-1:0] rank_of(int unsigned entry);
-    int unsigned port;
-    port = entry / DEPTH;
-    return {4'(LAYERS), ~CHANNEL_W'(port / LANES), ~LANE_W'(port % LANES), ~POS_W'(2 * EDGE_SEGS + entry % DEPTH)};
-  endfunction
+  rank_t entry_rank[2][ENTRIES];
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        entry_rank[bank][entry] = rank_of(entry / DEPTH, position_q[bank][entry]);
+      end
+    end
+  end
 
   logic [1:0][ENTRIES-1:0] in_flight_entry;
   logic [1:0][ENTRIES-1:0] settled;
@@ -861,13 +956,19 @@ module tt_dedup_formal
       end
     end
     settled = present_q & ~in_flight_entry;
+  end
+
+  // The blocks are split to stay within the loop unrolling limit of the proof front end.
+  always_comb begin
     for (int unsigned bank = 0; bank < 2; bank++) begin
       for (int unsigned layer = 0; layer < LAYERS; layer++) begin
         for (int unsigned value = 0; value < VALUES; value++) begin
           used[bank][layer][value] = 1'b0;
           top[bank][layer][value] = '0;
-          for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-            if (settled[bank][entry] && int'(segs_q[bank][entry][layer]) == value) begin
+          for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+            if (settled[bank][entry] && int'(segs_q[bank][entry][layer]) == value
+                && (!used[bank][layer][value]
+                || entry_rank[bank][entry] > entry_rank[bank][top[bank][layer][value]])) begin
               used[bank][layer][value] = 1'b1;
               top[bank][layer][value] = ENTRY_W'(entry);
             end
@@ -881,9 +982,17 @@ module tt_dedup_formal
             on_top[bank][entry] = 1'b0;
           end
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         beaten_rule[bank][entry] = 1'b0;
-        for (int unsigned other = 0; other < entry; other++) begin
-          if (present_q[bank][other] && shares(segs_q[bank][other], segs_q[bank][entry])) begin
+        for (int unsigned other = 0; other < ENTRIES; other++) begin
+          if (present_q[bank][other] && entry_rank[bank][other] > entry_rank[bank][entry]
+              && shares(segs_q[bank][other], segs_q[bank][entry])) begin
             beaten_rule[bank][entry] = 1'b1;
           end
         end
@@ -904,17 +1013,18 @@ module tt_dedup_formal
           if (u_dedup.live_q[bank][slot]) assert (issued_now[bank][holder[bank][slot]]);
         end
         for (int unsigned port = 0; port < PORTS; port++) begin
-          assert (int'(u_dedup.seq_q[bank][port]) == int'(arrivals_q[bank][port]) % DEPTH);
+          assert (int'(u_dedup.seq_q[bank][port]) == int'(locals_q[bank][port]) % LOCALS);
+          assert (int'(arrivals_q[bank][port]) == int'(locals_q[bank][port])
+              + $countones(ref_used_q[bank][port]));
         end
         for (int unsigned layer = 0; layer < LAYERS; layer++) begin
           for (int unsigned value = 0; value < VALUES; value++) begin
-            automatic address_t address = claim_address(1'(bank), (SEG_W + 1)'(value));
-            automatic int unsigned slot = int'(u_dedup.claim[layer][address].slot);
-            assert (u_dedup.claim_valid[layer][address] == used[bank][layer][value]);
+            automatic int unsigned slot = int'(view_slot[bank][layer][value]);
+            assert (view_valid[bank][layer][value] == used[bank][layer][value]);
             if (used[bank][layer][value]) begin
-              assert (u_dedup.claim[layer][address].rank == rank_of(int'(top[bank][layer][value])));
+              assert (view_rank[bank][layer][value] == entry_rank[bank][top[bank][layer][value]]);
               if (slot < SLOTS && u_dedup.live_q[bank][slot]
-                  && u_dedup.gen_q[bank][slot] == u_dedup.claim[layer][address].gen) begin
+                  && u_dedup.gen_q[bank][slot] == view_gen[bank][layer][value]) begin
                 assert (holder[bank][slot] == top[bank][layer][value]);
               end
             end
@@ -927,10 +1037,10 @@ module tt_dedup_formal
       end
       for (int unsigned port = 0; port < PORTS; port++) begin
         if (u_dedup.s1_valid_q[port]) begin
-          assert (u_dedup.s1_q[port].rank == rank_of(int'(s1_entry[port])));
+          assert (u_dedup.s1_q[port].rank == entry_rank[u_dedup.s1_q[port].cand.be_bank][s1_entry[port]]);
         end
         if (u_dedup.s2_valid_q[port]) begin
-          assert (u_dedup.s2_q[port].rank == rank_of(int'(s2_entry[port])));
+          assert (u_dedup.s2_q[port].rank == entry_rank[u_dedup.s2_q[port].cand.be_bank][s2_entry[port]]);
         end
       end
     end

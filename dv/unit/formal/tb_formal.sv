@@ -408,8 +408,8 @@ module tb_formal;
   end
 
   // DUPLICATE REMOVER
-  // Two sizes: the proof's two segments per link and four, which gives eight candidates per port
-  // and event.
+  // Two sizes: the proof's two segments per link and four, which gives ten candidates per port and
+  // event with the import of each side.
   localparam int unsigned DEDUP_PORTS = 3;
   localparam int unsigned DEDUP_LAYERS = 4;
 
@@ -423,7 +423,16 @@ module tb_formal;
 
   for (genvar size = 0; size < 2; size++) begin : g_dedup
     localparam int unsigned SEGS = 2 << size;
-    localparam int unsigned DEPTH = 2 * SEGS;
+    localparam int unsigned LOCALS = 2 * SEGS;
+    localparam int unsigned DEPTH = LOCALS + 2;  // one import per layer and side
+    localparam tt_build_t BUILD = '{
+        layers: DEDUP_LAYERS,
+        channels: 3,
+        segs_per_link: SEGS,
+        events: 4,
+        min_layers: 4
+    };
+    localparam int unsigned REF_LAYER = tt_ref_layer(BUILD, 0);
 
     tt_dedup_formal #(
         .SEGS(SEGS)
@@ -439,17 +448,31 @@ module tb_formal;
         .event_done_bank_i(dedup_done_bank[size])
     );
 
-    // Finals, survivors and drops, so a run that reaches none fails
+    // Finals, survivors, drops and issues with an import reference of each side, so a run that
+    // reaches none fails
     int unsigned finals;
     int unsigned survivors;
     int unsigned drops;
+    int unsigned lower_refs;
+    int unsigned upper_refs;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        finals    <= 0;
-        survivors <= 0;
-        drops     <= 0;
+        finals     <= 0;
+        survivors  <= 0;
+        drops      <= 0;
+        lower_refs <= 0;
+        upper_refs <= 0;
       end else begin
+        for (int port = 0; port < int'(DEDUP_PORTS); port++) begin
+          if (u_dedup.fit_valid[port]) begin
+            case (u_dedup.fit_req[port].cand.segid[REF_LAYER].source)
+              SOURCE_LOWER: lower_refs <= lower_refs + 1;
+              SOURCE_UPPER: upper_refs <= upper_refs + 1;
+              default: ;
+            endcase
+          end
+        end
         for (int bank = 0; bank < 2; bank++) begin
           if (u_dedup.final_flag[bank] && !u_dedup.final_q[bank]) begin
             finals <= finals + 1;
@@ -464,12 +487,15 @@ module tb_formal;
 
     // Model state that the drivers read
     localparam int unsigned ARRIVAL_W = $clog2(DEPTH + 1);
+    localparam int unsigned LOCAL_W = $clog2(LOCALS + 1);
 
     logic [1:0] open;
     logic [1:0] final_flag;
     logic [DEDUP_PORTS-1:0] waiting;
     logic [1:0][MAX_CHANNELS-1:0] ended;
     logic [1:0][DEDUP_PORTS-1:0][ARRIVAL_W-1:0] arrivals;
+    logic [1:0][DEDUP_PORTS-1:0][LOCAL_W-1:0] locals;
+    logic [1:0][DEDUP_PORTS-1:0][1:0] ref_used;
 
     logic [1:0] cleared;
 
@@ -479,14 +505,26 @@ module tb_formal;
     assign waiting    = u_dedup.waiting_q;
     assign ended      = u_dedup.ended_q;
     assign arrivals   = u_dedup.arrivals_q;
+    assign locals     = u_dedup.locals_q;
+    assign ref_used   = u_dedup.ref_used_q;
 
     // Both sizes take the same event opens, each bank once its last event is final
     function automatic logic may_open(logic bank);
       return !open[bank] || final_flag[bank];
     endfunction
 
+    function automatic tt_segid_t local_segid();
+      return '{
+          source: $urandom_range(0, 1) == 1 ? SOURCE_HALF1 : SOURCE_HALF0,
+          index: INDEX_W'($urandom_range(SEGS - 1))
+      };
+    endfunction
+
+    // A quarter of the segments are imports. A port takes one candidate per reference entry, so a
+    // reference already taken is replaced by one that is still free.
     task automatic drive(int unsigned percent);
       logic bank;
+      tt_segid_t reference;
 
       for (int port = 0; port < int'(DEDUP_PORTS); port++) begin
         if (!waiting[port]) begin
@@ -495,11 +533,20 @@ module tb_formal;
           dedup_valid[size][port] = open[bank] && !dedup_open && !cleared[bank]
               && !ended[bank][port] && int'(arrivals[bank][port]) < DEPTH && chance(percent);
           for (int layer = 0; layer < int'(DEDUP_LAYERS); layer++) begin
-            dedup_segid[size][port][layer] = '{
-                source: $urandom_range(0, 1) == 1 ? SOURCE_HALF1 : SOURCE_HALF0,
-                index: INDEX_W'($urandom_range(SEGS - 1))
-            };
+            case ($urandom_range(0, 7))
+              0: dedup_segid[size][port][layer] = '{source: SOURCE_LOWER, index: '0};
+              1: dedup_segid[size][port][layer] = '{source: SOURCE_UPPER, index: '0};
+              default: dedup_segid[size][port][layer] = local_segid();
+            endcase
           end
+          reference = dedup_segid[size][port][REF_LAYER];
+          if (reference.source[1] && ref_used[bank][port][reference.source[0]]) begin
+            reference = local_segid();
+          end
+          if (!reference.source[1] && int'(locals[bank][port]) == LOCALS) begin
+            reference = '{source: ref_used[bank][port][0] ? SOURCE_UPPER : SOURCE_LOWER, index: '0};
+          end
+          dedup_segid[size][port][REF_LAYER] = reference;
         end
       end
       for (int channel = 0; channel < MAX_CHANNELS; channel++) begin
@@ -733,14 +780,20 @@ module tb_formal;
     end
     if (test == "dedup") begin
       for (int size = 0; size < 2; size++) begin
-        $display("dedup size %0d: %0d finals, %0d survivors, %0d drops", size,
-                 size == 0 ? g_dedup[0].finals : g_dedup[1].finals,
+        $display("dedup size %0d: %0d finals, %0d survivors, %0d drops, %0d and %0d issues with a lower and an upper import reference",
+                 size, size == 0 ? g_dedup[0].finals : g_dedup[1].finals,
                  size == 0 ? g_dedup[0].survivors : g_dedup[1].survivors,
-                 size == 0 ? g_dedup[0].drops : g_dedup[1].drops);
+                 size == 0 ? g_dedup[0].drops : g_dedup[1].drops,
+                 size == 0 ? g_dedup[0].lower_refs : g_dedup[1].lower_refs,
+                 size == 0 ? g_dedup[0].upper_refs : g_dedup[1].upper_refs);
       end
       if (g_dedup[0].finals == 0 || g_dedup[1].finals == 0 || g_dedup[0].drops == 0
           || g_dedup[1].drops == 0) begin
         $fatal(1, "dedup: no final or no dropped candidate");
+      end
+      if (g_dedup[0].lower_refs == 0 || g_dedup[0].upper_refs == 0
+          || g_dedup[1].lower_refs == 0 || g_dedup[1].upper_refs == 0) begin
+        $fatal(1, "dedup: no issue with an import reference of one side");
       end
     end
     $display("TEST PASSED");
