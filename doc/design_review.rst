@@ -253,7 +253,7 @@ test that passes. Every other test there is owed and not yet built.
      - medium
      - With full edge bands the live candidates reach (768 + 96) / 4 = 216, above the 192 that the 237-slot pool holds besides its margin of 5P. The reference stream holds 144 entries, past the 7-bit arrival count, so candidate 129 of a lane outranks the first one of that lane.
      - Every size that follows from the segment count includes the imports, which are the slot pool, the claim store, the arrival count, the record files, the track ring slot and the merger queue (section "Segment exchange" of the microarchitecture).
-     - Owed, not yet built: dedup_xr4_full_bands at four, six and eight layers, top_xr4_full_bands (a dense top-level event with full bands).
+     - outfmt_largest sends packets of the live bound with the imports (213 records at the default build) back to back, and every one reaches the merger (passes). Owed, not yet built: dedup_xr4_full_bands at four, six and eight layers, top_xr4_full_bands (a dense top-level event with full bands).
    * - XR-5
      - medium
      - The links of a neighbour start late but legally. Its marker leaves after the receiver's timer, which used the link settings, so a healthy event loses its imports. A timer set past the event limit instead lets one babbling link of a neighbour hold the front ends of three sectors for thousands of cycles.
