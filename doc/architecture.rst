@@ -141,7 +141,8 @@ The depth is therefore the live bound plus 4 beats (``tt_merger_depth`` in ``tt_
 would only absorb merger stalls, which the specification answers by dropping whole packets. At the
 small build the queue holds 3,840 bits, under the flop limit of the RAM wrapper, and is built from
 flops. At the default build the data still takes two register files of 128 entries, and the last
-flag 217 flops.
+flag 217 flops. At ``l7s32e8`` the queue grows from 116 to 133 beats and takes a second register
+file.
 
 The depth was first taken from ``LINKS * SEGS_PER_LINK / 4`` records, which leaves out the imports
 (196 beats at the default build). The room check then refused every packet of more than 193

@@ -1397,3 +1397,18 @@ m09 proved again with the formatter's new input in its port wrapper.
 
 The other builds, the rest of the suite, coverage and synthesis were not run for this change. The
 top does not connect the import stores yet, so imported hits are tested in the unit testbenches only.
+
+Merger queue with imports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``outfmt_largest`` now sends packets of the live bound with the imports, 213 records at the default
+build, where it sent 192 before. Its limit comes from the edge capacity table of the interface
+specification, not from the package. On the formatter with the old merger queue of 196 beats, all
+300 of its packets were dropped with the merger always ready, and the test failed. With the queue
+sized from the live bound (217 beats) it passes. The testbench also read the record of a slot above
+255 from the wrong slot, because its record model took an 8-bit slot index, and it now takes the
+full index.
+
+We ran the formatter, decision and remover unit tests on the change with ``python3
+dv/run_tests.py`` and a filter, and they passed 6 of 6, 8 of 8 and 39 of 39. The other builds, the
+top-level tests and synthesis were not run for this change.
