@@ -1711,7 +1711,7 @@ Ring of three blocks
 running side by side, and about 6,200 cycles each. Every lane beat, contribution word, merger and
 DAQ packet (13 of each per block) and counter of the three blocks matched their models.
 
-===============================  =================================  ===================
+===============================  =================================  ============
 item                             ``ring_heron``                     ``ring_plover``
 ===============================  =================================  =================================
 lane beats, track records        903, 52                            902, 50
@@ -1828,3 +1828,18 @@ a time. All pass, with the ceded-track counter checked. No event of theirs track
 because their imports are placed on pad row 15, which joins no z-channel. The other builds, coverage and the rest of the suite
 were not run for this change. ``top_l4_smoke`` and ``top_l4_xchg_registers`` pass on the
 ``l4s16e4`` testbench, which compiles the replay package without the lane tests.
+=======
+Merger queue with imports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``outfmt_largest`` now sends packets of the live bound with the imports, 213 records at the default
+build, where it sent 192 before. Its limit comes from the edge capacity table of the interface
+specification, not from the package. On the formatter with the old merger queue of 196 beats, all
+300 of its packets were dropped with the merger always ready, and the test failed. With the queue
+sized from the live bound (217 beats) it passes. The testbench also read the record of a slot above
+255 from the wrong slot, because its record model took an 8-bit slot index, and it now takes the
+full index.
+
+We ran the formatter, decision and remover unit tests on the change with ``python3
+dv/run_tests.py`` and a filter, and they passed 6 of 6, 8 of 8 and 39 of 39. The other builds, the
+top-level tests and synthesis were not run for this change.
