@@ -375,8 +375,8 @@ top_commit_at_locked        three scheduled commits whose number comes up while 
                             of the old bank keeps a disabled link open
 top_commit_at_access_cycle  a pretrigger in the access cycle of ``COMMIT_AT``, on the
                             number (late) and one below it
-top_commit_at_interplay     the rows of ``COMMIT`` and ``COMMIT_AT`` meeting in the table
-                            of the specification, twice
+top_commit_at_interplay     the rows of ``COMMIT`` and ``COMMIT_AT`` meeting in the
+                            table of the specification, twice
 top_reconfig_commit_at      600 events and up to 60 rewrites, 60% of them by
                             ``COMMIT_AT`` at numbers from 3 below to 8 above the last
                             pretrigger, a quarter of those repeated at once one or two
@@ -415,9 +415,9 @@ top_xrecv_neighbour_reset   the neighbour stops after two data beats and then se
 top_xboth_traffic           150 events with both inputs and outputs enabled, clean        XR-2
                             neighbours and backpressure, latency from the last link word
                             here or in a neighbour within 192 cycles
-top_xreset_traffic          three rounds of 40 events, each with a reset in the middle of
-                            its traffic while the neighbours keep sending and transfers
-                            from the first cycle after reset, then 20 events
+top_xreset_traffic          three rounds of 40 events, each with a reset in the middle
+                            of its traffic while the neighbours keep sending and
+                            transfers from the first cycle after reset, then 20 events
 top_xsector_ring            the three sectors of ``exchange_ring`` replayed through the   XR-1, XR-6
                             block in turn, with the neighbours' lanes from the case
 top_xsector_window          the same on ``exchange_ring_window``                          XR-7

@@ -20,11 +20,12 @@ ASAP7 at 384 MHz.
  APB ──> register file (active and shadow banks) ──> table bus ──> fit tables
 ```
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0 of the block. The read-only `VERSION` register at `0x001C` reads 1.0.0, and
+This is release 1.1 of the block. The read-only `VERSION` register at `0x001C` reads 1.1.0, and
 software checks its major number before it configures the block (`doc/interface.rst`, register
-map). The release has:
+map). Release 1.1 adds the segment exchange with the two neighbour sectors (see Features), the
+first item of the requirements' later work. Release 1.0 had:
 
 - Two links per layer (twelve at the default six layers), tracks rebuilt in three z-channels per
   layer, q/pt from a table-driven fit without a divider, and one contribution word per event from
@@ -67,17 +68,32 @@ target that measured it. The known issues list what is not met or not yet run.
   setup phase, so every transfer has one wait state or more (three for table entries), as
   `doc/interface.rst` ("Access timing") gives.
 
-The segment exchange with the neighbour sectors, the first item of the later work, is in progress.
-The block has the exchange ports (`xout_lo`, `xout_hi`, `xin_lo`, `xin_hi`, one lane per layer).
-It sends the words of its edge bands to both neighbours and leaves the words it does not forward
-out of its own tracking. It receives and checks both neighbours' lanes, matches their exchange
-events by event number, transforms and stores the imports and counts every error. The input of an
-event closes only after the enabled receivers, each side's status sets `xchg_error` and is carried
-in the DAQ trailer, and `COMMIT_AT` schedules a commit by event number. The fit reads imported hits
-from the receivers' stores, and the decision and the formatter apply the ownership rule. The
-z-channel sorters do not take the imports yet, so no candidate holds one and the block still tracks
-with its own segments only (see Known issues). `VERSION` reads 1.0.0 until the whole exchange is
-in.
+Segment exchange with the neighbour sectors (release 1.1, `doc/interface.rst` section "Segment
+exchange"):
+
+- Four exchange ports, `xout_lo`, `xout_hi`, `xin_lo` and `xin_hi`, with one lane per layer, each
+  a 32-bit word with valid, half-chamber bit and odd parity, a header beat with the event number
+  and a marker beat with the beat count. No backpressure.
+- Banked edge bands per layer (`EDGE_LO`, `EDGE_HI`). A collector per side (`tt_xchg_out`) sends at
+  most `EDGE_SEGS` words per layer and side, one exchange event per opened event in event order,
+  and closes at `XCHG_DEADLINE`. Edge words that are not forwarded on an enabled output are kept
+  out of tracking.
+- A receiver per side (`tt_xchg_in`) checks parity, header, marker and count, matches exchange
+  events by event number against the event in the front end, drops and counts what does not
+  match, closes at its timeout, transforms each import into this sector's frame and projects it
+  with the same `tt_projection` as the links. It keeps an import store that the fit pipelines read.
+- Imports enter the z-channel streams in y order through an import queue per layer, which drains
+  at two per cycle once the links have closed. Streams hold `2 * SEGS_PER_LINK + 2 * EDGE_SEGS`
+  entries.
+- Segment identity with a source field (link half, lower import, upper import) through the claims,
+  the fit's hit reads and the track records, with the remover's rank by a position that both
+  neighbours give alike.
+- Ownership after the remover: a track is kept when it has more local than imported layers, or as
+  many and every import from the upper neighbour. Otherwise it is ceded: not counted, not sent,
+  not written to the track ring, and counted in event counter 12.
+- The input of a processed event closes only after the enabled receivers. Each side's status sets
+  `xchg_error` (bit 54 of the contribution word) and goes into the DAQ trailer, and `COMMIT_AT`
+  schedules a commit by event number, with a late-commit flag and counter.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the review
 of the plan `doc/design_review.rst`, the lifecycle models `doc/lifecycle_model.rst` and the test
