@@ -1711,7 +1711,7 @@ Ring of three blocks
 running side by side, and about 6,200 cycles each. Every lane beat, contribution word, merger and
 DAQ packet (13 of each per block) and counter of the three blocks matched their models.
 
-===============================  =================================  ============
+===============================  =================================  =================================
 item                             ``ring_heron``                     ``ring_plover``
 ===============================  =================================  =================================
 lane beats, track records        903, 52                            902, 50
@@ -1748,13 +1748,13 @@ build at a time, with ``python3 dv/run_tests.py --filter ... -j 2 --build-dir bu
 ``/usr/bin/time -v``. The peak memory is that of the largest process of the build and run, which
 is always a compile step. The seeds are those of ``dv/tests.txt``.
 
-=====================  ======  =====  ==========  =============  ========================  ===========
-test                   layers  worst  last close  tracks, ceded  build (verilate, compile)  peak memory
-=====================  ======  =====  ==========  =============  ========================  ===========
-top_xedge_latency_l4   4       146    129         505, 193       225 s (32 s, 193 s)        0.38 GB
-top_xedge_latency      6       132    121         552, 145       410 s (120 s, 290 s)       1.03 GB
-top_xedge_latency_l8   8       126    117         627, 77        564 s (128 s, 436 s)       1.34 GB
-=====================  ======  =====  ==========  =============  ========================  ===========
+=====================  ======  =====  ==========  =============  =========================  ===========
+test                   layers  worst  last close  tracks, ceded  build (verilate, compile)   peak memory
+=====================  ======  =====  ==========  =============  =========================  ===========
+top_xedge_latency_l4   4       146    129         505, 193       225 s (32 s, 193 s)         0.38 GB
+top_xedge_latency      6       132    121         552, 145       410 s (120 s, 290 s)        1.03 GB
+top_xedge_latency_l8   8       126    117         627, 77        564 s (128 s, 436 s)        1.34 GB
+=====================  ======  =====  ==========  =============  =========================  ===========
 
 The worst latency is in cycles from the last front-end word of the three sectors, against 192. The
 last close column gives the largest latency from the last link or lane close, which the late flag
