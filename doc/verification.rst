@@ -1768,14 +1768,12 @@ margin to 192 cycles is 46 at four layers, 60 at six and 66 at eight. The sums o
 budget in the microarchitecture (section "Segment exchange"), 192, 189 and 190 cycles, lie 46, 57
 and 64 cycles above the measured figures.
 
-``top_xedge_latency_l4`` fails and is listed in ``dv/known_failures.txt``. The merger packets of
-events 212 and 230, which keep 76 tracks (79 beats), were never sent although the merger took a
-beat in every cycle, and the next header counted them as dropped. The packets of up to 65 tracks
-(68 beats) in the other events were sent, and every contribution word, DAQ packet, output beat and
-counter matched. The merger queue holds ``LINKS * SEGS_PER_LINK / 4 + 4`` beats (68 at this
-build), the depth of the released block, while the microarchitecture's table of sizes for the
-exchange gives the slot pool plus 3. At six and eight layers the pattern keeps at most 68 tracks
-and the queue holds 196 and 132 beats, so the fault does not show there.
+``top_xedge_latency_l4`` first failed. The merger packets of events 212 and 230, which keep 76
+tracks (79 beats), were never sent although the merger took a beat in every cycle, and the next
+header counted them as dropped. The merger queue then held ``LINKS * SEGS_PER_LINK / 4 + 4`` beats
+(68 at this build), the depth of the released block, below the largest packet with imports. With
+the queue sized from the live bound with imports (92 beats at this build, 217 at the default) the
+test passes with the same worst latency of 146 cycles (event 200).
 
 In the second simulator (the runner's ``--sim-command`` with the command of ``make sim-alt``) the
 six- and eight-layer tests passed with a worst latency of 133 and 124 cycles, and the four-layer
