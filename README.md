@@ -251,49 +251,47 @@ Each figure names the target that measured it. Targets of the requirements are g
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL, before the allocator, APB and strobe-match changes (not yet measured on the current RTL) | 100.0% of lines and 99.8% of branches (99.0% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points; the two branches not hit are in `tt_xchg_in` and `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
-| formal proofs | 18 jobs pass: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, the remover's slot bookkeeping and final flag (unbounded, with the slot allocator replaced by its proved contract), the remover's claims and survivor set (bounded, depth 9, not enough), configuration lock (bounded, depth 10), the slot allocator itself (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces; 331 s of wall time in a clean-clone `.ci/run` | | `make formal` (`formal/README.rst`) |
+| formal proofs | 18 jobs pass: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, the remover's slot bookkeeping and final flag (unbounded, with the slot allocator replaced by its proved contract) and its claims and survivor set (bounded, depth 8 and 9), all with imports of both sides among the candidates, configuration lock (bounded, depth 10), the slot allocator itself (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces; `dedup_slots` takes 762 s alone | | `make formal` (`formal/README.rst`) |
 | mutants | 52 rows, 26 of them in control logic: 46 killed, m09, m35, m44 and m52 proved equivalent by eqy (m44 at a reduced build), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, and 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic; no rows yet for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision`; the whole table has not been run together since the 16 rows were added | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`) for m01 to m40, `python3 dv/mutants/run.py --ids m41,...,m56` for the rest (Timmins-TTP verification, section "Mutants") |
-| synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate; `tt_dedup` +85 ps (estimate +5 ps) with the allocator of registered prefix sums, before the delayed generation raise; `tt_cfg` +159 ps (estimate +88 ps) and `tt_event_seq` +244 ps (estimate +145 ps) with the exchange registers and the scheduled commit; `tt_fit` +237 ps (estimate +427 ps) with the half products; `tt_zsel` +468 ps (estimate +187 ps) with the wider stream entry; `tt_fit_tables` at nine ports +83 ps; others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`tt_dedup`: `make synth-unit-tt_dedup NUM_CORES=2`) |
-| synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +104 ps (estimate +37 ps) with its track records in 36 register files, 134,314 cells against 346,883 in flops; `tt_link_input` +437 ps (estimate +574 ps) with the edge path of the exchange; `tt_finder` +271 ps (estimate +11 ps) with the view formed for both step outcomes and the stream rows in registers | 2,600 ps | `make synth-unit-tt_decision`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
+| synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate except `tt_decision` (next row); `tt_dedup` +165 ps (estimate 0 ps) with the import claims and a pool of 276 slots; `tt_zsel` +262 ps (estimate +122 ps) with the import queue and streams of 142 entries; `tt_cfg` +159 ps (estimate +88 ps); `tt_event_seq` +265 ps (estimate +211 ps) with the close rule; `tt_fit` +293 ps (estimate +447 ps) with the imported hits; `tt_xchg_out` +649 ps, `tt_xchg_in` +96 ps; others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`NUM_CORES=2` for `tt_dedup`, `tt_zsel`, `tt_cfg`, `tt_event_seq`, `tt_fit`, `tt_xchg_out`, `tt_xchg_in`) |
+| synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` -68.1 ps in the report (18 endpoints from the port `rec_rd_slot_i` into the read enables of its record files), estimate met by 17 ps, with its track records in 45 register files; `tt_link_input` +437 ps (estimate +574 ps) with the edge path of the exchange; `tt_finder` +158 ps (estimate +20 ps) with the padded stream of imports | 2,600 ps | `make synth-unit-tt_decision NUM_CORES=2`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
 | synthesis of the whole default build at the slow corner, commit `e55bfc5` (before the exchange registers and the edge path were merged) | 3,355,556 cells, 353,709 registers, 505,471 um2, no latch; -80.4 ps in the report, layout estimate met with 18 ps to spare; 63 failing endpoints in all, every one in the fit pipelines (half products of `yp_q`); the run before, on commit `4c65a29`, gave -116.9 ps, +16 ps and 190 failing endpoints (`syn/README.rst`) | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build) and `tt_zsel` (small build), RTL before the allocator, APB and strobe-match changes; `tt_dedup` (small build) on the current remover | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_dedup_small` with the allocator of registered prefix sums and the delayed generation raise at +823.0 ps setup and +32.1 ps hold slack at the slow corner and +907.0 ps and +17.5 ps at the fast one; `tt_cfg` and `tt_event_seq` not yet laid out again | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_zsel_small`, `tt_dedup_small` with `NUM_CORES=2`), then `make equiv` (`PNR_TOP=tt_dedup_small`) |
-| layout of the exchange units `tt_xchg_out` and `tt_xchg_in` (default build, not yet in the top) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; synthesis +649 ps and +96 ps in the report | routed, no DRC violation, setup and hold met at both corners; 2,600 ps | `make synth-unit-tt_xchg_out`, `make synth-unit-tt_xchg_in`, `make pnr PNR_TOP=tt_xchg_out`, `make pnr PNR_TOP=tt_xchg_in` (`syn/README.rst`) |
-| exchange at the top level, neighbour models on both inputs, default build | 13 tests pass (`top_xsend_*`, `top_xrecv_*`, `top_xboth_traffic`, `top_xreset_traffic`); latency at most 75 cycles over 138 processed events with both sides enabled, counted from the last link word of the block or of a neighbour model | 192 | `make test` |
-| three-sector efficiency on the reference model, pt >= 3 GeV/c, five or more layers, 200 noise segments per sector | 93.1% with the exchange on (529 of 568), 91.7% off (521 of 568), misses printed; the RTL does not track with imports yet | 95% with the exchange on | `make test` (`xchg_model_ring_noise200`) |
-| exchange units against the exchange reference model | 10 collector and 22 receiver tests pass, plus the designers' own smoke and random tests and the model's check against the three-sector generator | | `make test` (`xchg_out_*`, `xchg_in_*`, `xchg_model_ring`) |
+| layout of the exchange units `tt_xchg_out` and `tt_xchg_in` (default build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; synthesis +649 ps and +96 ps in the report | routed, no DRC violation, setup and hold met at both corners; 2,600 ps | `make synth-unit-tt_xchg_out`, `make synth-unit-tt_xchg_in`, `make pnr PNR_TOP=tt_xchg_out`, `make pnr PNR_TOP=tt_xchg_in` (`syn/README.rst`) |
+| exchange at the top level, neighbour models on both inputs, default build | 13 lane tests pass (`top_xsend_*`, `top_xrecv_*`, `top_xboth_traffic`, `top_xreset_traffic`) against the model of tracking with imports, with the ceded-track counter checked; latency at most 75 cycles over 138 processed events with both sides enabled, counted from the last link word of the block or of a neighbour model | 192 | `make test` |
+| dense-edge latency, 32 segments per link, full edge bands both ways, neighbours' last edge word at the forwarding bound | 146 cycles at 4 layers, 132 at 6 and 126 at 8, from the last front-end word of the block and its two neighbours, every event checked against the model | 192 | `make test` (`top_xedge_latency_l4`, `top_xedge_latency`, `top_xedge_latency_l8`) |
+| ring of three blocks, `small` build, scheduled commits on time and held by the lock | exactly once: 15 of 15 and 12 of 12 counted boundary tracks reported by one sector (2 more found by neither), `xchg_error` on every event outside the conditions, every lane beat, packet and counter of the three blocks equal to their models; worst latency from the last front-end word of the ring 55 cycles | exactly once, 192 | `make test` (`ring_xr1_exactly_once`, `ring_xr1_exactly_once_plover`) |
+| exactly once on the block, three sectors replayed with the neighbours' lanes from the case | `exchange_ring`: 12 counted, 10 once, 2 found by neither; `exchange_ring_window`: 266 counted, 208 once, 3 lost and 1 doubled (each a window test that the two frames decide differently), 54 found by neither | exactly once inside the conditions | `make test` (`top_xsector_ring`, `top_xsector_window`) |
+| three-sector efficiency, pt >= 3 GeV/c, five or more layers, 200 noise segments per sector, on the block's records | 93.1% with the exchange on (529 of 568), 91.7% off (521 of 568), misses printed; the reference model gives the same figures | 95% with the exchange on | `make test` (`top_xsector_noise200`, `top_xsector_noise200_off`, `xchg_model_ring_noise200`) |
+| exchange units against the exchange reference model | collector and receiver tests pass at 6 layers, and their clean, full-band and random tests at 4 and 8 layers as well, plus the designers' own smoke and random tests and the model's check against the three-sector generator | | `make test` (`xchg_out_*`, `xchg_in_*`, `xchg_model_ring`) |
 | layout of `tt_fit`, `tt_link_input` (default build, nine read ports), `tt_fit_tables` and `tt_finder` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_fit`, `tt_link_input_default`, `tt_fit_tables_small` and `tt_finder_small`, then `make equiv` |
 | layout of `tt_decision` (small build, three register files) | routed, no DRC violation, setup and hold met at both corners (third run, register files placed by a script), equivalent to RTL; the first two runs left 319 and 655 router DRC violations | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_decision_small`, `make equiv PNR_TOP=tt_decision_small` |
-| gate-level run of the synthesized small build | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified); the small build meets 2,600 ps in synthesis (+139.0 ps report, +42 ps estimate, 526,499 cells) | | `make gls NUM_CORES=2` (`syn/README.rst`) |
+| gate-level run of the synthesized small build | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified, commit `6a05807`, before `VERSION` read 1.1.0); the small build misses 2,600 ps in the synthesis report by 247.1 ps in the receivers' transform product, with the estimate met by 3 ps (771,781 cells) | 2,600 ps | `make gls` (`syn/README.rst`) |
 | whole suite in the four-state simulator, on the release RTL | 130 of 130 tests passed (2,123 s at two jobs), every test but `top_reconfig_pinned` and `top_commit_at_pretrigger`, which were added after the run (`top_commit_at_pretrigger` passed there alone later) | | `make sim-alt TEST_ARGS="-j 2"` |
 
 ## Known issues
 
-- The whole default build misses 2,600 ps in the synthesis report by 80.4 ps, while the layout
-  estimate meets it with 18 ps to spare (`make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel
-  tt_finder tt_fit"` on commit `e55bfc5`, `syn/README.rst`). All 63 failing endpoints are in the fit
-  pipelines (`tt_fit`), on the half products of the tilt-corrected position `yp_q` with the low
-  byte of the coefficients `A` and `B`, which the report times with a ripple-carry final add. This
-  was the second of two runs on the current design. The first (commit `4c65a29`) missed by 116.9 ps
-  with 190 failing endpoints in the finder lanes, the fit tables' bank select and the remover's
-  generations, which the second run no longer shows. The next step is to end the product stage of
-  the fit in carry-save form, or to split the low byte into two nibbles.
-- The whole build has not been synthesized with the exchange registers, the scheduled commit, the
-  edge path of the link inputs, the collectors and receivers in the top (36 multipliers in the
-  receivers' lanes), the sequencer's close rule and the fit's reads of imported hits, which were
-  merged after that run, and the gate-level run has not been repeated. Their units meet the clock
-  alone (`make synth-unit-tt_cfg` +159 ps, `make synth-unit-tt_event_seq NUM_CORES=2` +265 ps with
-  the close rule, the link input +437 ps, `make synth-unit-tt_xchg_out` +649 ps,
-  `make synth-unit-tt_xchg_in` +96 ps, `make synth-unit-tt_fit NUM_CORES=2` +293 ps with the
-  imported hits, estimate +447 ps). The `small` build, synthesized for the gate-level run before the late-commit counter
-  was registered, missed by 55.2 ps on the path from `pretrigger_i` into that counter.
-- The remover's proofs of the claims and of the survivor set at final (`dedup_claims`,
-  `dedup_survivors`) are bounded at depth 9, which reaches one event per bank and no slot reused
+- WHOLE_BUILD_PLACEHOLDER
+- The `small` build misses 2,600 ps in the synthesis report by 247.1 ps (11 failing endpoints), while
+  the layout estimate meets it with 3 ps to spare (`make gls`, `syn/README.rst`). Every failing end
+  is the transform product of a receiver lane (`product_q` of `tt_xchg_in`), which the report times
+  as about ten gates of beat select and then the 16 x 13 product with a ripple-carry final add. The
+  receiver alone at the default build meets the clock by 96 ps. The next step is the carry-save end
+  of the product stage named for the fit.
+- `tt_decision` alone misses the clock by 68.1 ps in the report (18 endpoints), with its estimate
+  met by 17 ps (`make synth-unit-tt_decision NUM_CORES=2`). The record files grew to five register
+  files of 128 entries per port with the imports, and the failing paths run from the port
+  `rec_rd_slot_i`, which drives 56 loads straight from the port budget, into their read enables.
+  In the block that net starts at a register of the formatter.
+- The remover's proofs of the claims and of the survivor set at final are bounded, `dedup_claims` at
+  depth 8 (9 before its harness sent imports of both sides, where depth 9 did not finish in 11
+  minutes) and `dedup_survivors` at depth 9, which reaches one event per bank and no slot reused
   across events. The slot bookkeeping (`dedup_slots`) and the final flag are proved by induction
   with the slot allocator replaced by its proved contract. Slot reuse for the claims and survivors
-  is checked in simulation only.
-- The allocator's prefix sums have nine bits at builds of the test sweep with more than 255 slots
-  (eight layers at 64 segments per link) and ten at the `large` build (617 slots), against eight at
-  the default build. With the imports of the exchange the default pool would pass 255 as well.
+  is checked in simulation only, and no harness candidate has a forwarded reference, so the rank
+  positions of forwarded words rest on the remover's unit tests.
+- The allocator's prefix sums have nine bits at the default build, whose pool of 276 slots counts
+  the imports, and ten at the `large` build.
 - The bounded configuration-lock proof (`cfg_lock`, depth 10) reaches fewer APB transfers than
   before, because every transfer now takes at least three cycles.
 - Event queue entries are freed in event order. An event held at L2 keeps `busy_o` high once
@@ -301,43 +299,40 @@ Each figure names the target that measured it. Targets of the requirements are g
   later one that marks it lost) arrives.
 - q/pt itself cannot reach saturation with tables built from the detector geometry. Saturation is
   exercised on the intermediate values of the fit (`top_case_saturation`, `top_pt_saturation`).
-- The later-work items of the requirements (neighbour-sector exchange, charge-based PID, displaced
-  tracks, SECDED and triplicated configuration, deflection-offset histograms) are not built. The
-  exchange is in progress. Its specification (section "Segment exchange" of the interface
-  specification and of the microarchitecture) has had two reviews and a model check (rows XR-1 to
-  XR-12 and XM-1 to XM-5 of the design review). Built and tested so far:
-  - the collectors and receivers in the top, with the edge path of the link inputs, the close rule
-    of the sequencer, the side status in `xchg_error` and the DAQ trailer, the registers, the
-    counters and the scheduled commit (unit tests, and the top-level tests `top_xsend_*`,
-    `top_xrecv_*`, `top_xboth_traffic`, `top_xreset_traffic`, `top_xchg_registers` and
-    `top_commit_at_*` against the reference model with neighbour models on both inputs);
-  - the fit's reads of imported hits from the receivers' stores, the ownership rule, the ceded-track
-    counter and the record kind of an imported reference (unit tests `fit_imports`,
-    `decision_ceded*` and `outfmt_ceded`).
-- The z-channel sorters do not take the imports yet, so no candidate holds one, every track is kept
-  and the block does not yet find tracks across a sector boundary. The insertion of imports, the
-  deeper streams of `2 * SEGS_PER_LINK + 2 * EDGE_SEGS` entries, the remover's claims and rank
-  position for imports and the larger slot pool are built and unit-tested on a branch and not yet
-  merged, because they grow the sorters, finders, remover and record files and must be timed in
-  the whole build first. Alone they meet 2,600 ps (`make synth-unit-tt_finder`: +158.1 ps report,
-  +20 ps estimate; `make synth-unit-tt_dedup NUM_CORES=2`: +164.8 ps report, 0 ps estimate). The
-  dense-edge latency tests at 4, 6 and 8 layers, the efficiency measurement on the RTL, and mutant
-  rows for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input` and the top are owed.
-- The ring test of three blocks (`dv/ring`, `ring_xr1_exactly_once` and
-  `ring_xr1_exactly_once_plover`) checks exactly-once, the scheduled commits and the latency from
-  the last front-end word of the ring on the RTL at four layers, 16 segments per link and four
-  buffer slots (`make test`).
-- The top-level exchange tests run at the default build only, and keep imported segments away from
-  every local segment, so their expected results do not depend on tracking with imports. The
-  ceded-track counter is not checked at the top level.
-- The three-sector efficiency on the reference model is below the target of 95%: 93.1% with the
-  exchange on and 91.7% with it off for tracks with pt >= 3 GeV/c on five or more layers at 200
-  noise segments per sector (`xchg_model_ring_noise200`, `make test`). At that occupancy the
-  800-step bands hold more than `EDGE_SEGS` (7) words on some layer in 68 of 72 sector events, so
-  nearly every event carries `xchg_error` and no boundary track falls under the exactly-once
-  conditions, and the words left out are lost to both sectors. On the window case
-  (`xchg_model_xr7_window_limit`) 4 of 266 counted boundary tracks were lost or doubled, each with
-  a window test that the two frames decide differently, as the specification states as a limit.
+- The later-work items of the requirements after the exchange (charge-based PID, displaced tracks,
+  SECDED and triplicated configuration, deflection-offset histograms) are not built.
+- The three-sector efficiency is below the target of 95%: 93.1% (529 of 568) with the exchange on
+  and 91.7% (521 of 568) with it off for tracks with pt >= 3 GeV/c on five or more layers at 200
+  noise segments per sector, measured on the block's own records (`top_xsector_noise200`,
+  `top_xsector_noise200_off`, `make test`) and equal to the reference model's figures. At that
+  occupancy the 800-step bands hold more than `EDGE_SEGS` (7) words on some layer in 68 of 72 sector
+  events, so nearly every event carries `xchg_error`, no boundary track falls under the
+  exactly-once conditions, and the words left out are lost to both sectors. This is the specified
+  capacity, which follows from the latency budget (`doc/architecture.rst`, "Latency budget").
+- Exactly-once holds on every event inside the specification's conditions in the ring and replay
+  tests, but the window case (`top_xsector_window`) loses 3 and doubles 1 of 266 counted boundary
+  tracks. Each of the four has a window test that the two frames decide differently, which the
+  specification states as a limit. 54 further tracks are found by neither sector there.
+- The ring test of three blocks runs at the `small` build, on two cases with light load (worst
+  latency 55 cycles), and with the outer inputs of the ring disabled, so no real import arrives at
+  its outer edges. Full edge bands are tested on one block with neighbour models
+  (`top_xedge_latency*`), one event at a time, so the longer bound of a queued lane is not reached
+  there. Those tests count from the neighbour's last front-end word T while its marker arrives at
+  T plus the forwarding bound plus one, one cycle stricter than the specification.
+- In `exchange_ring` sector 0 skips its fourth event as busy, which a block replayed alone does not,
+  so the replay test checks sector 0's beats of that event against the models only.
+- Mutant rows are drawn from whole files, so of the 16 rows added for the exchange only those in
+  `tt_xchg_in`, `tt_xchg_out`, `tt_projection` and m54 in the remover fall on exchange logic. The
+  exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision`
+  have no rows. m44 is proved equivalent at a reduced build (4 layers, 2 segments per link, 1
+  import), because the proof at the default build did not finish splitting the design in 24
+  minutes, and m53 and m56 are killed by assertions inside the RTL rather than by a testbench check.
+- Two directed tests of the exchange units do not fit the four-layer build and run at six layers
+  only: the backlog test opens more not-processed events than the 16-entry event list of
+  `l4s32e8` holds, and the late markers of `late_legal` arrive after the shorter timeout of that
+  build.
+- The top-level forwarding bound is relaxed for an event pretriggered against busy, which the
+  specification's bound does not cover.
 - The exchange reference model and the three-sector generator come from one reading of the
   specification, so their agreement is weaker evidence than two independent implementations
   would give. The generated cases do not exercise the rank position (a model that ranked by stream
