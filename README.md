@@ -255,7 +255,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | mutants | 52 rows, 26 of them in control logic: 46 killed, m09, m35, m44 and m52 proved equivalent by eqy (m44 at a reduced build), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, and 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic; no rows yet for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision`; the whole table has not been run together since the 16 rows were added | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`) for m01 to m40, `python3 dv/mutants/run.py --ids m41,...,m56` for the rest (Timmins-TTP verification, section "Mutants") |
 | synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate except `tt_decision` (next row); `tt_dedup` +165 ps (estimate 0 ps) with the import claims and a pool of 276 slots; `tt_zsel` +262 ps (estimate +122 ps) with the import queue and streams of 142 entries; `tt_cfg` +159 ps (estimate +88 ps); `tt_event_seq` +265 ps (estimate +211 ps) with the close rule; `tt_fit` +293 ps (estimate +447 ps) with the imported hits; `tt_xchg_out` +649 ps, `tt_xchg_in` +96 ps; others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`NUM_CORES=2` for `tt_dedup`, `tt_zsel`, `tt_cfg`, `tt_event_seq`, `tt_fit`, `tt_xchg_out`, `tt_xchg_in`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` -68.1 ps in the report (18 endpoints from the port `rec_rd_slot_i` into the read enables of its record files), estimate met by 17 ps, with its track records in 45 register files; `tt_link_input` +437 ps (estimate +574 ps) with the edge path of the exchange; `tt_finder` +158 ps (estimate +20 ps) with the padded stream of imports | 2,600 ps | `make synth-unit-tt_decision NUM_CORES=2`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
-| synthesis of the whole default build at the slow corner, commit `e55bfc5` (before the exchange registers and the edge path were merged) | 3,355,556 cells, 353,709 registers, 505,471 um2, no latch; -80.4 ps in the report, layout estimate met with 18 ps to spare; 63 failing endpoints in all, every one in the fit pipelines (half products of `yp_q`); the run before, on commit `4c65a29`, gave -116.9 ps, +16 ps and 190 failing endpoints (`syn/README.rst`) | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit"` |
+| synthesis of the whole default build at the slow corner, release 1.1 (commit `603bd53`) | 3,799,248 cells, 408,815 registers, 570,771 um2, no latch; -756.9 ps in the report with 574 failing endpoints (81 from the formatter into the decision's record files across a kept boundary, 358 from the sequencer into the selectors' import queues, 24 into the receivers, 90 in the fit's products, 20 in the receivers' products, 1 in the register file), layout estimate met with 26 ps to spare; release 1.0 gave -80.4 ps and +18 ps (`syn/README.rst`) | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables tt_decision tt_xchg_in tt_xchg_out"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build) and `tt_zsel` (small build), RTL before the allocator, APB and strobe-match changes; `tt_dedup` (small build) on the current remover | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_dedup_small` with the allocator of registered prefix sums and the delayed generation raise at +823.0 ps setup and +32.1 ps hold slack at the slow corner and +907.0 ps and +17.5 ps at the fast one; `tt_cfg` and `tt_event_seq` not yet laid out again | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_zsel_small`, `tt_dedup_small` with `NUM_CORES=2`), then `make equiv` (`PNR_TOP=tt_dedup_small`) |
 | layout of the exchange units `tt_xchg_out` and `tt_xchg_in` (default build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; synthesis +649 ps and +96 ps in the report | routed, no DRC violation, setup and hold met at both corners; 2,600 ps | `make synth-unit-tt_xchg_out`, `make synth-unit-tt_xchg_in`, `make pnr PNR_TOP=tt_xchg_out`, `make pnr PNR_TOP=tt_xchg_in` (`syn/README.rst`) |
 | exchange at the top level, neighbour models on both inputs, default build | 13 lane tests pass (`top_xsend_*`, `top_xrecv_*`, `top_xboth_traffic`, `top_xreset_traffic`) against the model of tracking with imports, with the ceded-track counter checked; latency at most 75 cycles over 138 processed events with both sides enabled, counted from the last link word of the block or of a neighbour model | 192 | `make test` |
@@ -271,7 +271,19 @@ Each figure names the target that measured it. Targets of the requirements are g
 
 ## Known issues
 
-- WHOLE_BUILD_PLACEHOLDER
+- The whole default build of release 1.1 misses 2,600 ps in the synthesis report by 756.9 ps with
+  574 failing endpoints, while the layout estimate meets it with 26 ps to spare (`make synth
+  NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables
+  tt_decision tt_xchg_in tt_xchg_out"`, `syn/README.rst`, section "Exchange in the top"). The
+  worst 81 ends are the record files of the decision, reached from one register of the formatter
+  that drives all nine ports across the kept boundary. 358 ends run from the sequencer's front-end
+  bank into the import queues of the selectors, 24 from its event count into the receivers, and
+  the rest are the products of the fit (90, as in release 1.0, -72.2 ps) and of the receivers'
+  transform (20). This is the first run on this design, and no change has been made for it yet.
+  The next steps are copies of the sending registers per receiving unit, a link-enable flag per
+  layer registered at the front-end open, and the carry-save end of the products. Release 1.0
+  missed by 80.4 ps (commit `e55bfc5`). The whole build now needs about 18 GB of memory, so it runs
+  only on a machine without other large jobs; two runs beside the tests were stopped by the kernel.
 - The `small` build misses 2,600 ps in the synthesis report by 247.1 ps (11 failing endpoints), while
   the layout estimate meets it with 3 ps to spare (`make gls`, `syn/README.rst`). Every failing end
   is the transform product of a receiver lane (`product_q` of `tt_xchg_in`), which the report times
