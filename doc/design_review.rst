@@ -221,9 +221,8 @@ A second reading, with only the requirements, the exchange part of the specifica
 exchange section of the microarchitecture, added rows XR-6 to XR-12, and both documents were fixed
 again. The XM rows are the counterexamples of the Murphi models of the exchange, which were run on
 that specification before any RTL (section "Segment exchange models" of the event lifecycle model
-notes). Each was fixed in the specification. The exchange units are built and tested alone but
-not yet wired into the top, so the tests in the last column exist only where the row names a unit
-test that passes. Every other test there is owed and not yet built.
+notes). Each was fixed in the specification. The last column names the tests that exist and pass
+in ``make test``, and the directed tests of the plan that are still owed.
 
 .. list-table::
    :header-rows: 1
@@ -238,27 +237,27 @@ test that passes. Every other test there is owed and not yet built.
      - high
      - Track T has layers 0 to 2 in sector s and 3 to 5 in s+1. Sector s truncates its upper band at eight words, and the word of T on layer 2 is the ninth. Sector s sees three local hits and three upper imports and keeps T on the tie, while s+1 sees three local hits and two imports and keeps T as well. Receive errors, commits that land at different events and a competitor outside the band of s that beats T in s+1 only split T the same way.
      - An edge word that is not forwarded on an enabled output is left out of the sender's own tracking. A commit can name an event number, so every block swaps at the same event. Exactly-once is stated under conditions, and events that miss them carry ``xchg_error`` (sections "Sending", "Exactly once" and "Scheduled commit" of the interface specification).
-     - ring_xr1_exactly_once on three blocks of the four-layer build with scheduled commits on time and held by the lock. Owed, not yet built: top_xr1_truncation (flag set and no second report).
+     - ring_xr1_exactly_once and ring_xr1_exactly_once_plover on three blocks of the four-layer build with scheduled commits on time and held by the lock, truncation in event 3 flagged; top_xsend_full_band (the XR-1 pair truncated, records against the model that leaves the truncated words out); top_xsector_ring on the block with the neighbours' lanes from the case.
    * - XR-2
      - high
      - With one beat per cycle and side, the twelve links of a neighbour put 48 upper-edge words into their last four cycles. The marker arrives about 54 cycles later, and with the imports in the streams (E = 80) the decision leaves about 222 cycles after the last front-end word. At eight layers the budget fails even before forwarding.
      - One lane per layer and side, a forwarding bound of ``5 + EDGE_SEGS`` cycles, and ``EDGE_SEGS`` set per layer count to the largest value whose budget meets 192 cycles from the last front-end word of the block or of either neighbour (section "Segment exchange" of the microarchitecture). It was ``20 - 2 * LAYERS`` with a fit of 14 cycles and is 12, 9, 7, 5 and 4 at four to eight layers with the fit of 18.
-     - Owed, not yet built: top_l4_xr2_edge_latency, top_xr2_edge_latency and top_l8_xr2_edge_latency (full edge bands, latency from the last front-end word of three sectors), top_xr2_forward_delay (the bound measured at the ports).
+     - top_xedge_latency_l4, top_xedge_latency and top_xedge_latency_l8 (full edge bands both ways, neighbours' last edge word at the forwarding bound, 146, 132 and 126 cycles from the last front-end word of three sectors); top_xboth_traffic. Owed: top_xr2_forward_delay (the bound measured at the ports on its own).
    * - XR-3
      - high
      - Sector s drops pretrigger 41 on a full event queue while s+1 opens it and forwards its edge words. Matched by position, the imports of 41 land in event 42 of s without a flag. A neighbour reset in mid-event shifts the imports of every later event by one.
      - Every exchange event starts with a header that holds the 24-bit event number. The receiver matches by number, drops and counts stale, newer and unawaited exchange events before the sorters, and closes a missing one at a newer header or at the timeout with ``xchg_error``.
-     - Owed, not yet built: top_xr3_stale_event, top_xr3_newer_event, top_xr3_missing_event and top_xr3_neighbour_reset, each against the model.
+     - top_xrecv_order (stale and newer headers, a missing event closed by a newer header and by the timeout, unawaited events) and top_xrecv_neighbour_reset, each against the model.
    * - XR-4
      - medium
      - With full edge bands the live candidates reach (768 + 96) / 4 = 216, above the 192 that the 237-slot pool holds besides its margin of 5P. The reference stream holds 144 entries, past the 7-bit arrival count, so candidate 129 of a lane outranks the first one of that lane.
      - Every size that follows from the segment count includes the imports, which are the slot pool, the claim store, the arrival count, the record files, the track ring slot and the merger queue (section "Segment exchange" of the microarchitecture).
-     - outfmt_largest sends packets of the live bound with the imports (213 records at the default build) back to back, and every one reaches the merger (passes). Owed, not yet built: dedup_xr4_full_bands at four, six and eight layers, top_xr4_full_bands (a dense top-level event with full bands).
+     - outfmt_largest sends packets of the live bound with the imports (213 records at the default build) back to back, and every one reaches the merger (passes). dedup_imports, dedup_imports_exhaust and their four- and eight-layer rows (full bands of imports, live bound filled); top_xedge_latency_l4 (packets of 76 tracks, which the old merger queue dropped), top_xedge_latency and top_xedge_latency_l8.
    * - XR-5
      - medium
      - The links of a neighbour start late but legally. Its marker leaves after the receiver's timer, which used the link settings, so a healthy event loses its imports. A timer set past the event limit instead lets one babbling link of a neighbour hold the front ends of three sectors for thousands of cycles.
      - The sender closes its exchange event when its links close or at ``XCHG_DEADLINE`` after the pretrigger, and leaves later edge words out of its own tracking. The receiver times out at the deadline plus the forwarding bound ``D_MAX``.
-     - Owed, not yet built: top_xr5_late_neighbour, top_xr5_babbling_neighbour and top_xr5_dead_neighbour, each against the model.
+     - top_xrecv_late_legal (late but legal neighbour), top_xsend_deadline (a babbling link against the deadline), top_xrecv_order (a missing event closed by the timeout), xchg_in_babbling; each against the model. Owed: a dead neighbour over many events at the top level.
    * - XR-6
      - high
      - Six layers, upper transform of s with A = 8000, B = 1, K = 0 and C = 1, its exact inverse on the lower side of s+1, and YPROJ_C[2] = 32. Candidates X and Y share layers 0, 1, 3 and 4 and differ in the layer-2 reference, R_X of s and R_Y of s+1, whose yproj tie at 4000 in s and at -4000 in s+1. The stream key puts the local reference first in each block, so s keeps X (three local hits) and s+1 keeps Y, and the track is reported twice with no flag. A one-unit rounding difference in yproj reverses the order the same way, and the compact rank inherits it through ``seq``.
@@ -268,7 +267,7 @@ test that passes. Every other test there is owed and not yet built.
      - medium
      - With the transforms of XR-6 and DY[2] = DY[3] = 10, R on layer 2 of s+1 (y = -3990) and E on layer 3 of s (y = 4000) are 10 apart in s+1 and 11 apart in s, because the transform rounds. Sector s+1 finds the four-layer candidate with two local and two lower imports and cedes it, and s finds none, so the track is lost and nothing is flagged.
      - Not fixed, stated as a limit. The window tests of a candidate with hits of both sectors run in each block's own frame. The exactly-once conditions now require every such test to have the same outcome in both frames, competing window entries to come in the same order and no transform to saturate, which holds only away from the window and alpha limits (section "Exactly once" of the interface specification).
-     - xchg_model_xr7_window_limit on the models of three blocks (4 of 266 counted boundary tracks lost or doubled, each with a window decided differently in the two frames; passes). Owed, not yet built: ring_xr7_window_limit, which counts the lost and doubled boundary tracks of events without ``xchg_error``, fails on any that no window test or window order decided differently in the two frames explains, and records the rest as the measured rate.
+     - xchg_model_xr7_window_limit on the models of three blocks (4 of 266 counted boundary tracks lost or doubled, each with a window decided differently in the two frames; passes). top_xsector_window on the block (266 counted, 3 lost and 1 doubled, each explained by a window decided differently in the two frames). Owed: ring_xr7_window_limit, which counts the lost and doubled boundary tracks of events without ``xchg_error``, fails on any that no window test or window order decided differently in the two frames explains, and records the rest as the measured rate.
    * - XR-8
      - medium
      - The host writes ``COMMIT_AT`` = 1000 to block A at cycle 10,000 and to block B at 10,040, and pretrigger 1000 arrives at 10,020. A swaps for event 1000, B has nothing pending then and swaps at 1001 as for a past number. Event 1000 runs on different settings in the two blocks with ``STATUS[5]`` clear, no late commit counted and no ``xchg_error``, and the host cannot read which event B last sampled.
@@ -278,12 +277,12 @@ test that passes. Every other test there is owed and not yet built.
      - medium
      - ``XCHG_DEADLINE`` = 300, and a layer-4 link sends an upper-edge word at 350 and its marker at 401, while the other links closed by 200. The marker leaves at the deadline with nothing left out yet, so it has no ``deadline`` flag and ``xout_done`` reports a clean output. The word at 350 is withheld and counted, but the receiver has seen a clean marker and the sender's status has already gone to the decision, so neither block flags the event.
      - The ``deadline`` flag now means that the marker left at the deadline while an enabled link was open, which is known when the marker is sent. ``xout_done`` follows the later of the marker and the close of every enabled link, so the output status counts every word left out (sections "Sending" and "Event outputs" of the interface specification, section "Collector" of the microarchitecture).
-     - Owed, not yet built: top_xr9_open_at_deadline (this case, a link open at the deadline that sends no further edge word, and a last marker in the deadline cycle, which sets no flag).
+     - top_xsend_deadline (a link open at the deadline with no later word, a last marker in the deadline cycle).
    * - XR-10
      - low
      - A header with bad parity opens a dropped exchange event, its data and marker are dropped with it, and the lane waits for its timeout (``XCHG_DEADLINE`` + ``D_MAX`` after the pretrigger, past cycle 1,100 at the reset settings) with ``busy_o`` high. A flipped bit 12 in a header or a marker ends the same way, through stray or misnumbered beats.
      - While a lane awaits an event, the first parity error or stray beat outside a dropped exchange event closes the awaited event on the lane with that error, and the rest of that exchange event is dropped (section "Receiving" of the interface specification).
-     - Owed, not yet built: top_xr10_bit_error (bad header parity, bit 12 flipped in a header and in a marker, and a parity error inside a stale exchange event, which closes nothing).
+     - top_xrecv_parity (bad parity on a data beat, a header and a marker, bit 12 flipped in a header and in a marker). Owed: top_xr10_bit_error (bad header parity, bit 12 flipped in a header and in a marker, and a parity error inside a stale exchange event, which closes nothing).
    * - XR-11
      - low
      - ``EVENTS`` = 16, and 30 not-processed pretriggers arrive during processed event k. The links of k close at c and its marker leaves by c+13, while the 30 header and marker pairs take until about c+73. Pretrigger k+31 at c+26 is processed, and its edge words reach the collector from about c+29 while 23 older entries still wait, against the stated rule that only the oldest entry has data. Had the data of k itself still waited behind older control beats, the FIFO of ``EDGE_SEGS + 2`` beats would have held two events and overflowed, and a beat of the later event would have waited past ``D_MAX``.

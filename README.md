@@ -116,7 +116,7 @@ most two waivers, and on a table that does not hold 52 rows.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the six shipped builds (4 to 8 layers) |
 | `make test` | generator self-check, every unit and top-level test of `dv/tests.txt` in one run with coverage counters, then the accuracy and efficiency checks |
-| `make coverage` | line and branch coverage of the RTL | 100.0% of lines and 99.8% of branches (97.6% and 95.2% counted per instance), 8 points excluded with reasons, 31 of 31 cover points; the two branches not hit are in `tt_xchg_in` and `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
+| `make coverage` | line and branch coverage of the RTL |
 | `make elab` | synthesis lint with the chip rules (no latch, loop, undriven or multiply driven net) |
 | `make formal` | SymbiYosys proofs of `formal/` at small sizes |
 | `make mutants` | the 52 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests |
@@ -196,46 +196,26 @@ on the unchanged RTL, then rebuilds one testbench per mutant through `ccache`, o
 The runner follows a row's line through the history of the RTL when it has moved, and falls back
 to the row's text when the history is shallow.
 
-We ran `.ci/run` in clean clones with an empty HOME while other jobs shared the machine. The run
-on commit `6df63b6` gave the table below. Its test step failed only on `top_reconfig_commit_at`,
-whose seed does not reach its own target of a scheduled commit held by the lock, and its coverage
-step on that test and on three exclusions whose lines had moved or which the exchange registers
-now reach. Both are settled in the tree (`dv/known_failures.txt`, `dv/coverage_exclusions.txt`),
-and the run on the final commit is recorded below the table.
+We ran `.ci/run` in a clean clone with an empty HOME on commit `08b1e22` (release 1.1, with the
+exchange complete). Later commits change documents only. A whole-build synthesis ran beside its
+test step until the kernel stopped it for want of memory, so the machine was shared.
 
 | step | result | time | measured by |
 |---|---|---|---|
-| lint, six builds and the exchange units | passed | 255 s | `.ci/run` |
-| test, with coverage counters | 203 of 204 tests passed, `top_reconfig_commit_at` failed on its own target | 1,999 s | `.ci/run` |
-| coverage | 99.9% of lines and 99.5% of branches, 31 of 31 cover points; failed on the test above and three stale exclusions | 10 s | `.ci/run` |
-| elab | passed | 9 s | `.ci/run` |
-| formal, 18 jobs | passed | 329 s | `.ci/run` |
-| mutants, 36 rows | 32 killed, 2 proved, 2 waived | 605 s | `.ci/run` |
-| all | | 3,207 s | `.ci/run` |
+| lint, six builds and the exchange units | passed | 233 s | `.ci/run` |
+| test, with coverage counters | 257 tests passed, `top_reconfig_commit_at` counted as a known failure, with the generator self-check and the physics checks | 2,805 s | `.ci/run` |
+| coverage | 100.0% of lines and 99.9% of branches (97.4% and 93.1% counted per instance), 8 points excluded with reasons, 50 of 50 cover points; the one branch not hit is `rtl/tt_xchg_out.sv:64` | 13 s | `.ci/run` |
+| elab | passed | 12 s | `.ci/run` |
+| formal, 18 jobs | passed, `dedup_slots` the longest at 844 s | 844 s | `.ci/run` |
+| mutants, 52 rows | 46 killed, 4 proved (m09, m35, m44, m52), 2 waived (m03, m29) | 1,326 s | `.ci/run` |
+| all | | 5,234 s | `.ci/run` |
 
-The run on the final commit (`fe70ded`, the same RTL) passed lint (285 s), the test step (203
-tests passed, `top_reconfig_commit_at` counted as a known failure, 2,123 s, with the physics checks),
-coverage (100.0% of lines, 99.8% of branches, 31 of 31 cover points, 9 s), elab (11 s), formal
-(18 jobs, 337 s) and mutants (32 killed, 2 proved, 2 waived, 488 s), 3,254 s in all while the
-machine was shared.
-
-The run on commit `d6de287`, with the exchange in the top and its lane tests, passed lint (310 s),
-elab and formal (18 jobs, 272 s), but the test step failed: the compiler building `dv/tb` was
-killed when the machine ran out of memory, so the 55 tests of that testbench did not run and the
-coverage step had no data for them. The other 171 tests passed. The lane tests had grown the
-initial process of the top-level testbench, into which every test task is inlined, from a C++ file
-of about 20 MB to one of 67 MB, in all six top-level builds, and their verilation took 700 to
-850 s each instead of about 200 s. The other builds never run the lane tests, so their testbenches
-now leave them out (`+define+TB_NO_LANE_TESTS` in their file lists), and only `dv/tb` carries
-them. In a build of `dv/tb`, `dv/tb/l4s16e4` and `dv/tb/l8s128e32` with coverage at eight jobs after
-the change, `dv/tb/l4s16e4` verilated in 170 s again and the largest single compile, the initial
-process of `dv/tb/l8s128e32`, took 5.4 GB. The whole clean-clone run was not repeated on the final
-tree.
+The release 1.0 run took 3,588 s in all and the last run before the exchange was complete
+3,254 s. The exchange added the ring, replay and dense-edge testbenches, the collector and
+receiver tests at three builds, 16 mutant rows, of which the remover's take longest, and the
+remover's proofs with imports.
 `make test` also deletes each model's C++ files and objects once it is linked (`--prune`), after a
 run in which the disk of the machine filled up, so a whole run keeps about 2 GB in `build/`.
-
-The test step dominates, and its builds dominate it (see above). The release run, before the
-larger C++ files, took 2,544 s for the test step of 130 tests and 3,588 s in all.
 
 ## Measured results
 
@@ -250,9 +230,9 @@ Each figure names the target that measured it. Targets of the requirements are g
 | efficiency, pt >= 3 GeV/c, five or more layers, 200 noise segments per event | 97.86% (504 of 515, misses printed) | 95% | `make test` (`physics_noise200`) |
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
-| line and branch coverage of the RTL, before the allocator, APB and strobe-match changes (not yet measured on the current RTL) | 100.0% of lines and 99.8% of branches (99.0% and 97.1% counted per instance), 9 points excluded with reasons, 31 of 31 cover points; the two branches not hit are in `tt_xchg_in` and `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
+| line and branch coverage of the RTL, release 1.1 | 100.0% of lines and 99.9% of branches (97.4% and 93.1% counted per instance), 8 points excluded with reasons, 50 of 50 cover points; the one branch not hit is in `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
 | formal proofs | 18 jobs pass: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, the remover's slot bookkeeping and final flag (unbounded, with the slot allocator replaced by its proved contract) and its claims and survivor set (bounded, depth 8 and 9), all with imports of both sides among the candidates, configuration lock (bounded, depth 10), the slot allocator itself (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces; `dedup_slots` takes 762 s alone | | `make formal` (`formal/README.rst`) |
-| mutants | 52 rows, 26 of them in control logic: 46 killed, m09, m35, m44 and m52 proved equivalent by eqy (m44 at a reduced build), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, and 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic; no rows yet for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision`; the whole table has not been run together since the 16 rows were added | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`) for m01 to m40, `python3 dv/mutants/run.py --ids m41,...,m56` for the rest (Timmins-TTP verification, section "Mutants") |
+| mutants | 52 rows, 26 of them in control logic: 46 killed, m09, m35, m44 and m52 proved equivalent by eqy (m44 at a reduced build), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, and 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic; no rows yet for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision` | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`, 1,326 s) |
 | synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate except `tt_decision` (next row); `tt_dedup` +165 ps (estimate 0 ps) with the import claims and a pool of 276 slots; `tt_zsel` +262 ps (estimate +122 ps) with the import queue and streams of 142 entries; `tt_cfg` +159 ps (estimate +88 ps); `tt_event_seq` +265 ps (estimate +211 ps) with the close rule; `tt_fit` +293 ps (estimate +447 ps) with the imported hits; `tt_xchg_out` +649 ps, `tt_xchg_in` +96 ps; others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`NUM_CORES=2` for `tt_dedup`, `tt_zsel`, `tt_cfg`, `tt_event_seq`, `tt_fit`, `tt_xchg_out`, `tt_xchg_in`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` -68.1 ps in the report (18 endpoints from the port `rec_rd_slot_i` into the read enables of its record files), estimate met by 17 ps, with its track records in 45 register files; `tt_link_input` +437 ps (estimate +574 ps) with the edge path of the exchange; `tt_finder` +158 ps (estimate +20 ps) with the padded stream of imports | 2,600 ps | `make synth-unit-tt_decision NUM_CORES=2`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
 | synthesis of the whole default build at the slow corner, release 1.1 (commit `603bd53`) | 3,799,248 cells, 408,815 registers, 570,771 um2, no latch; -756.9 ps in the report with 574 failing endpoints (81 from the formatter into the decision's record files across a kept boundary, 358 from the sequencer into the selectors' import queues, 24 into the receivers, 90 in the fit's products, 20 in the receivers' products, 1 in the register file), layout estimate met with 26 ps to spare; release 1.0 gave -80.4 ps and +18 ps (`syn/README.rst`) | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables tt_decision tt_xchg_in tt_xchg_out"` |
@@ -345,6 +325,9 @@ Each figure names the target that measured it. Targets of the requirements are g
   build.
 - The top-level forwarding bound is relaxed for an event pretriggered against busy, which the
   specification's bound does not cover.
+- A clean-clone `.ci/run` takes about 87 minutes (5,234 s), within the 120-minute limit of CI but
+  far above the half hour we aim at. The test step (2,805 s) is mostly builds, the mutant step
+  (1,326 s) and the remover's longest proof (844 s) follow.
 - The exchange reference model and the three-sector generator come from one reading of the
   specification, so their agreement is weaker evidence than two independent implementations
   would give. The generated cases do not exercise the rank position (a model that ranked by stream
