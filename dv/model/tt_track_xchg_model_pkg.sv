@@ -108,6 +108,8 @@ package tt_track_xchg_model_pkg;
     // STREAMS
     function void fill_streams(tt_xchg_config cfg, tt_xchg_event xev, tt_xchg_result x);
       segments.delete();
+      edge_limit   = cfg.edge_limit;
+      stream_limit = 2 * segs_per_link + 2 * edge_limit;
 
       // Local words used for tracking, less the edge words that an output left out
       for (int j = 0; j < links; j++)
@@ -167,7 +169,7 @@ package tt_track_xchg_model_pkg;
           end
           x.stream[c][layer][m].position = rank_position(
               layers, segs_per_link, source, x.stream[c][layer][m].forward_side,
-              x.stream[c][layer][m].number);
+              x.stream[c][layer][m].number, edge_limit);
         end
       end
     endfunction

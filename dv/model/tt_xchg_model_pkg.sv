@@ -8,6 +8,12 @@ package tt_xchg_model_pkg;
   localparam int SOURCE_UPPER = 3;
   localparam longint unsigned EVNUM_SPAN = 64'd1 << 24;
 
+  // COLLECTOR POLICIES
+  localparam int COLLECT_ARRIVAL = 0;  // first EDGE_SEGS words by arrival
+  localparam int COLLECT_ALL = 1;  // every band word, no capacity
+  localparam int COLLECT_NEAREST = 2;  // EDGE_SEGS words nearest the boundary
+  localparam int UNBOUNDED_EDGE = 1000;
+
   // EXCHANGE COUNTERS OF A SIDE
   localparam int XCNT_RECEIVED = 0;
   localparam int XCNT_PARITY = 1;
@@ -69,8 +75,17 @@ package tt_xchg_model_pkg;
   // CONFIGURATION WITH THE EXCHANGE REGISTERS
   // The register map, with the exchange registers and their reset values, is in tt_config.
   class tt_xchg_config extends tt_config;
+    int collector = COLLECT_ARRIVAL;
+    int edge_limit;
+
     function new(int layers);
       super.new(layers);
+      edge_limit = edge_segs(layers);
+    endfunction
+
+    function void set_collector(int policy);
+      collector  = policy;
+      edge_limit = policy == COLLECT_ALL ? UNBOUNDED_EDGE : edge_segs(layers);
     endfunction
 
     function bit input_enabled(int side);
@@ -177,6 +192,16 @@ package tt_xchg_model_pkg;
     bit deadline;  // left out at or after the deadline, else past EDGE_SEGS
   } tt_xchg_cut_t;
 
+  // Band word offered to the nearest-first collector, distance signed so that lower sorts nearer
+  typedef struct {
+    longint distance;
+    int half;
+    int arrival;
+    tt_xchg_port_t word;
+    int link;
+    int index;
+  } tt_xchg_nearest_t;
+
   class tt_xchg_output;
     tt_xchg_beat_t lanes[MAX_LAYERS][$];
     tt_xchg_cut_t cut[$];
@@ -200,7 +225,7 @@ package tt_xchg_model_pkg;
                                          int unsigned evnum, bit processed, longint pretrigger,
                                          longint closed, tt_xchg_port_t port[$]);
     tt_xchg_output out = new();
-    int limit = edge_segs(cfg.layers);
+    int limit = cfg.edge_limit;
     bit active = processed && cfg.output_enabled(side);
     longint deadline = pretrigger + cfg.deadline();
     longint marker_latest = (closed < deadline ? closed : deadline) + forward_bound(cfg.layers);
@@ -215,6 +240,7 @@ package tt_xchg_model_pkg;
       int forwarded = 0;
       tt_xchg_beat_t beat;
       bit left_truncated = 0;
+      tt_xchg_nearest_t offered[$];
 
       beat = '{header_word(evnum), 1'b0, 1'b0, pretrigger + 3, -1, -1};
       beat.parity = beat_parity(beat.data, beat.half);
@@ -243,6 +269,9 @@ package tt_xchg_model_pkg;
         if (word.cycle >= deadline) begin
           out.cut.push_back('{link, index, 1'b1});
           out.left_deadline++;
+        end else if (cfg.collector == COLLECT_NEAREST) begin
+          longint y = sext(word.data[12:0], 13);
+          offered.push_back('{side == SIDE_LOWER ? y : -y, half, offered.size(), word, link, index});
         end else if (forwarded >= limit) begin
           out.cut.push_back('{link, index, 1'b0});
           out.left_truncated++;
@@ -259,6 +288,27 @@ package tt_xchg_model_pkg;
           forwarded++;
           out.sent++;
         end
+      end
+
+      // Nearest the boundary first, then half-chamber 0, then arrival
+      offered.sort(item) with ({item.distance, 64'(item.half), 64'(item.arrival)});
+      foreach (offered[n]) begin
+        if (forwarded >= limit) begin
+          out.cut.push_back('{offered[n].link, offered[n].index, 1'b0});
+          out.left_truncated++;
+          left_truncated = 1;
+          continue;
+        end
+        beat.data = offered[n].word.data;
+        beat.data[12] = 1'b0;
+        beat.half = 1'(offered[n].half);
+        beat.parity = beat_parity(beat.data, beat.half);
+        beat.latest = marker_latest;
+        beat.link = offered[n].link;
+        beat.index = offered[n].index;
+        out.lanes[layer].push_back(beat);
+        forwarded++;
+        out.sent++;
       end
 
       if (active)
@@ -375,7 +425,7 @@ package tt_xchg_model_pkg;
       this.cfg = cfg;
       this.side = side;
       this.layer = layer;
-      this.limit = edge_segs(cfg.layers);
+      this.limit = cfg.edge_limit;
       awaiting = 0;
       open = XCHG_BETWEEN;
       numbered = 0;
@@ -589,8 +639,8 @@ package tt_xchg_model_pkg;
   // its forwarding side (-1 when it was not forwarded) and number, or its arrival count among the
   // references that were not forwarded.
   function automatic int rank_position(int layers, int segs_per_link, int source, int forward_side,
-                                       int number);
-    int limit = edge_segs(layers);
+                                       int number, int limit = 0);
+    if (limit == 0) limit = edge_segs(layers);
     if (source == SOURCE_LOWER) return number;
     if (source == SOURCE_UPPER) return 3 * limit + 2 * segs_per_link + number;
     if (forward_side == SIDE_LOWER) return limit + number;

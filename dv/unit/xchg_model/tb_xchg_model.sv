@@ -95,6 +95,8 @@ module tb_xchg_model;
   int unsigned expected_counters[Sectors][SIDES][XCHG_SIDE_COUNTERS];
   lane_case lanes[$];
 
+  int collector = COLLECT_ARRIVAL;
+  bit replay = 1;  // the collector of the case, so every output is compared with it
   int errors = 0;
   int compared_beats = 0;
   int compared_imports = 0;
@@ -360,6 +362,7 @@ module tb_xchg_model;
         foreach (out.cut[n])
         cut[$sformatf("%0d %0d %0d %s", side, out.cut[n].link, out.cut[n].index,
                       out.cut[n].deadline?"d" : "t")] = 1;
+        if (replay)
         for (int layer = 0; layer < layers; layer++) begin
           string where = $sformatf(
               "event %0d sector %0d side %0d layer %0d", events[e].evnum, s, side, layer
@@ -403,7 +406,7 @@ module tb_xchg_model;
         expected_counters[s][side][XCNT_LEFT_TRUNCATED] -= out.left_truncated;
         expected_counters[s][side][XCNT_LEFT_DEADLINE] -= out.left_deadline;
       end
-      if (cut != item.cut)
+      if (replay && cut != item.cut)
         mismatch($sformatf(
                  "event %0d sector %0d: %0d words left out, the case has %0d",
                  events[e].evnum,
@@ -431,9 +434,12 @@ module tb_xchg_model;
           ring_beat_t timed[$] = events[e].sectors[neighbour].beats[1-side][layer];
           if (events[e].sectors[s].processed && cfg[s].input_enabled(side))
             lane.await_event(events[e].evnum, events[e].pretrigger, build_events);
+          // Another collector sends its words after the deadline, well before the lane timeout
           foreach (sent[n]) begin
             beats.push_back(sent[n]);
-            cycles.push_back(n < timed.size() ? timed[n].cycle : cycles[cycles.size()-1] + 1);
+            if (replay) cycles.push_back(n < timed.size() ? timed[n].cycle : cycles[cycles.size()-1] + 1);
+            else if (n == 0) cycles.push_back(events[e].pretrigger + 3);
+            else cycles.push_back(events[e].pretrigger + cfg[neighbour].deadline() + n);
           end
         end
         lane.run(beats, cycles);
@@ -456,6 +462,9 @@ module tb_xchg_model;
           if (item.imports[n].side == side && item.imports[n].layer == layer)
             want.push_back(item.imports[n]);
           item.received[side][layer] = got;
+          foreach (lane.closed[n])
+          if (lane.closed[n].evnum == events[e].evnum) item.lane_closes[side].push_back(lane.closed[n]);
+          if (!replay) continue;
           if (got.size() != want.size())
             mismatch($sformatf("%s: %0d imports, the case has %0d", where, got.size(), want.size()
                      ));
@@ -485,7 +494,6 @@ module tb_xchg_model;
           foreach (item.closes[n])
           if (item.closes[n].side == side && item.closes[n].layer == layer)
             wanted.push_back(item.closes[n]);
-          foreach (closed[n]) item.lane_closes[side].push_back(closed[n]);
           if (closed.size() != wanted.size())
             mismatch($sformatf(
                      "%s: %0d closes, the case has %0d", where, closed.size(), wanted.size()));
@@ -507,6 +515,7 @@ module tb_xchg_model;
     end
 
     // Side status and the error flag of every event
+    if (!replay) return;
     foreach (events[e])
     foreach (events[e].sectors[s]) begin
       ring_sector item = events[e].sectors[s];
@@ -562,6 +571,7 @@ module tb_xchg_model;
   endfunction
 
   function automatic void check_ownership();
+    if (!replay) return;
     foreach (events[e]) begin
       ring_event item = events[e];
       string owners[int];
@@ -789,9 +799,9 @@ module tb_xchg_model;
       end
 
       // Flag and trailer status against the case, record kind and source against the reference
-      if (int'(item.tracked[ModeOn].contrib[CONTRIB_XCHG_ERROR]) != item.status[2] ||
-          int'(item.tracked[ModeOn].daq_trailer[54:48]) != item.status[0] ||
-          int'(item.tracked[ModeOn].daq_trailer[61:55]) != item.status[1])
+      if (replay && (int'(item.tracked[ModeOn].contrib[CONTRIB_XCHG_ERROR]) != item.status[2] ||
+                     int'(item.tracked[ModeOn].daq_trailer[54:48]) != item.status[0] ||
+                     int'(item.tracked[ModeOn].daq_trailer[61:55]) != item.status[1]))
         mismatch($sformatf(
                  "event %0d sector %0d: contribution %016h trailer %016h, the case has status %0d %0d %0d",
                  ev.evnum,
@@ -997,6 +1007,44 @@ module tb_xchg_model;
     return verdict;
   endfunction
 
+  // Every hit of a boundary track in the band that faces the other sector, as the case marks it
+  function automatic bit hits_in_bands(ring_event item, int tid, int low);
+    foreach (item.hits[h]) begin
+      int count = 0;
+      bit in_band = 0;
+      if (item.hits[h].tid != tid) continue;
+      foreach (item.sectors[item.hits[h].sector].port[n]) begin
+        tt_xchg_port_t word = item.sectors[item.hits[h].sector].port[n];
+        logic [1:0] marks;
+        if (word.link != item.hits[h].link || is_marker(word.data)) continue;
+        if (count == item.hits[h].index) begin
+          marks = edge_marks(cfg[item.hits[h].sector], word.link / 2, word.data);
+          in_band = marks[item.hits[h].sector == low ? SIDE_UPPER : SIDE_LOWER];
+        end
+        count++;
+      end
+      if (!in_band) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void flagged_events();
+    int processed = 0;
+    int flagged = 0;
+    int truncated = 0;
+    foreach (events[e])
+    foreach (events[e].sectors[s]) begin
+      ring_sector item = events[e].sectors[s];
+      if (!item.processed) continue;
+      processed++;
+      if (item.tracked[ModeOn].contrib[CONTRIB_XCHG_ERROR]) flagged++;
+      if (item.out[SIDE_LOWER].left_truncated > 0 || item.out[SIDE_UPPER].left_truncated > 0)
+        truncated++;
+    end
+    $display("flagged: %0d of %0d processed sector events carry xchg_error (%.1f%%), %0d left band words out",
+             flagged, processed, processed == 0 ? 0.0 : 100.0 * flagged / processed, truncated);
+  endfunction
+
   function automatic void exactly_once();
     int counted = 0;
     int once = 0;
@@ -1035,7 +1083,7 @@ module tb_xchg_model;
           flagged++;
           continue;
         end
-        if (!item.guaranteed[t]) begin
+        if (replay ? !item.guaranteed[t] : !hits_in_bands(item, item.tids[t], low)) begin
           off_band++;
           continue;
         end
@@ -1176,10 +1224,22 @@ module tb_xchg_model;
 
   initial begin
     string path;
+    string policy;
     if (!$value$plusargs("case=%s", path)) path = "dv/tests/cases/exchange_ring.txt";
     if (!load(path)) $fatal(1, "case file %s not loaded", path);
     if (events.size() == 0 || lanes.size() == 0 || layers == 0)
       $fatal(1, "case file %s holds no events or no lane cases", path);
+    if ($value$plusargs("collector=%s", policy)) begin
+      case (policy)
+        "arrival": collector = COLLECT_ARRIVAL;
+        "all": collector = COLLECT_ALL;
+        "nearest": collector = COLLECT_NEAREST;
+        default: $fatal(1, "unknown collector %s", policy);
+      endcase
+      replay = collector == COLLECT_ARRIVAL;
+      foreach (cfg[s]) cfg[s].set_collector(collector);
+      $display("collector %s, EDGE_SEGS %0d", policy, cfg[0].edge_limit);
+    end
 
     check_sending();
     check_receiving();
@@ -1190,6 +1250,7 @@ module tb_xchg_model;
       efficiency(ModeOff);
       efficiency(ModeOn);
       exactly_once();
+      flagged_events();
       $display("%0d records of kept tracks checked", compared_records);
     end
 
