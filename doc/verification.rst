@@ -1841,3 +1841,39 @@ full index.
 We ran the formatter, decision and remover unit tests on the change with ``python3
 dv/run_tests.py`` and a filter, and they passed 6 of 6, 8 of 8 and 39 of 39. The other builds, the
 top-level tests and synthesis were not run for this change.
+
+Collector policies
+~~~~~~~~~~~~~~~~~~
+
+The model testbench takes ``+collector=arrival``, ``all`` or ``nearest``, and without it runs the
+collector of the specification (``arrival``). With ``all`` every band word is forwarded and
+imported, with no capacity. With ``nearest`` each output keeps, per layer, the ``EDGE_SEGS`` words
+that lie nearest the boundary, ties broken by half-chamber 0 first and then by arrival, and sends
+them after the deadline cycle in that order. The other policies are not compared with the case,
+which holds the beats of the present collector, so only the tracking checks and the figures apply
+to them. The marker rule is unchanged, so a cut still flags the event under ``nearest``.
+
+All figures are from ``python3 dv/run_tests.py -j 2 --filter '^xchg_model'`` on
+``exchange_ring_noise200`` (24 events, 72 sector events, 568 truth tracks with pt of at least
+3 GeV/c on five or more layers, six layers). All eight tests pass.
+
+==============================  =================================  ===============  ==============  ===================================
+collector                       test                               efficiency       flagged events  boundary tracks of unflagged events
+==============================  =================================  ===============  ==============  ===================================
+exchange off                    ``xchg_model_ring_noise200``       521 (91.7%)      0 of 72         not analysed
+first ``EDGE_SEGS`` by arrival  ``xchg_model_ring_noise200``       529 (93.1%)      68 of 72        none counted, 102 in flagged events
+every band word                 ``xchg_model_noise200_all``        543 (95.6%)      0 of 72         102 counted, 93 once, 0 lost,
+                                                                                                    0 doubled, 9 found by neither
+nearest ``EDGE_SEGS``           ``xchg_model_noise200_nearest``    536 (94.4%)      68 of 72        none counted, 102 in flagged events
+==============================  =================================  ===============  ==============  ===================================
+
+With every band word forwarded the efficiency passes the 95% target, and no boundary track of the
+case is lost or doubled. Each of the 25 tracks that it still misses has its best candidate
+removed in every sector by a higher-ranked candidate with five or six layers that shares a
+segment with it, so the remaining losses come from the duplicate remover at this noise and not
+from the exchange. The nearest-first collector recovers 7 of the 14 tracks between the present
+collector and the unbounded band, but under the present marker rule it flags as many events.
+
+Not done: the band width that a boundary track needs from the geometry and the occupancy of such a
+band were not computed, the flag rule with the cut distance in the marker is not modelled, and
+no second seed of the noise case was generated.
