@@ -301,6 +301,11 @@ Each figure names the target that measured it. Targets of the requirements are g
   events, so nearly every event carries `xchg_error`, no boundary track falls under the
   exactly-once conditions, and the words left out are lost to both sectors. This is the specified
   capacity, which follows from the latency budget (`doc/architecture.rst`, "Latency budget").
+  On the reference model, forwarding every band word gives 95.6% (543 of 568) with no event
+  flagged and no boundary track lost or doubled, and keeping the `EDGE_SEGS` words nearest the
+  boundary gives 94.4% with 68 of 72 sector events still flagged under the present marker rule
+  (`xchg_model_noise200_all`, `xchg_model_noise200_nearest`, `make test`; `doc/verification.rst`,
+  "Collector policies"). The collector and its flag rule have not been redesigned yet.
 - Exactly-once holds on every event inside the specification's conditions in the ring and replay
   tests, but the window case (`top_xsector_window`) loses 3 and doubles 1 of 266 counted boundary
   tracks. Each of the four has a window test that the two frames decide differently, which the
