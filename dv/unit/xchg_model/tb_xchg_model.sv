@@ -463,7 +463,8 @@ module tb_xchg_model;
             want.push_back(item.imports[n]);
           item.received[side][layer] = got;
           foreach (lane.closed[n])
-          if (lane.closed[n].evnum == events[e].evnum) item.lane_closes[side].push_back(lane.closed[n]);
+          if (lane.closed[n].evnum == events[e].evnum) closed.push_back(lane.closed[n]);
+          foreach (closed[n]) item.lane_closes[side].push_back(closed[n]);
           if (!replay) continue;
           if (got.size() != want.size())
             mismatch($sformatf("%s: %0d imports, the case has %0d", where, got.size(), want.size()
@@ -489,8 +490,6 @@ module tb_xchg_model;
                          ));
             end
 
-          foreach (lane.closed[n])
-          if (lane.closed[n].evnum == events[e].evnum) closed.push_back(lane.closed[n]);
           foreach (item.closes[n])
           if (item.closes[n].side == side && item.closes[n].layer == layer)
             wanted.push_back(item.closes[n]);
