@@ -12,6 +12,7 @@ package tt_xchg_model_pkg;
   localparam int COLLECT_ARRIVAL = 0;  // first EDGE_SEGS words by arrival
   localparam int COLLECT_ALL = 1;  // every band word, no capacity
   localparam int COLLECT_NEAREST = 2;  // EDGE_SEGS words nearest the boundary
+  localparam int COLLECT_CUT = 3;  // nearest words, the band cut behind them for the event
   localparam int UNBOUNDED_EDGE = 1000;
 
   // EXCHANGE COUNTERS OF A SIDE
@@ -77,10 +78,12 @@ package tt_xchg_model_pkg;
   class tt_xchg_config extends tt_config;
     int collector = COLLECT_ARRIVAL;
     int edge_limit;
+    longint need_limit[MAX_LAYERS];  // |y| from which on the candidates need a band word
 
     function new(int layers);
       super.new(layers);
       edge_limit = edge_segs(layers);
+      foreach (need_limit[i]) need_limit[i] = 0;
     endfunction
 
     function void set_collector(int policy);
@@ -156,8 +159,12 @@ package tt_xchg_model_pkg;
   endfunction
 
   function automatic logic [31:0] marker_word(int count, bit not_processed, bit disabled,
-                                              bit truncated, bit deadline, int cfg_id = 0);
+                                              bit truncated, bit deadline, int cfg_id = 0,
+                                              int cut = 0);
     logic [31:0] word = '0;
+    logic [9:0] place = 10'(cut);
+    word[26:21] = place[9:4];
+    word[11:8] = place[3:0];
     word[20:13] = 8'(cfg_id);
     word[31] = 1'b1;
     word[30] = not_processed;
@@ -209,7 +216,30 @@ package tt_xchg_model_pkg;
     int left_truncated;
     int left_deadline;
     bit closed_at_deadline;
+
+    // Cut-distance collector
+    tt_xchg_cut_t behind[$];  // band words behind the cut, kept by the sender
+    bit cut_made[MAX_LAYERS];
+    longint cut_y[MAX_LAYERS];  // y of the nearest word behind the cut
+    bit cut_needed[MAX_LAYERS];  // the cut lies where the candidates need band words
+    int cuts_needed;
+
+    function new();
+      foreach (cut_made[i]) begin
+        cut_made[i] = 0;
+        cut_y[i] = 0;
+        cut_needed[i] = 0;
+      end
+      cuts_needed = 0;
+    endfunction
   endclass
+
+  // Marker field of a cut, |y| of the nearest word behind it in units of 4 steps, 0 for none
+  function automatic int cut_field(bit made, longint y);
+    longint place = (y < 0 ? -y : y) >> 2;
+    if (!made) return 0;
+    return place > 1023 ? 1023 : place < 1 ? 1 : int'(place);
+  endfunction
 
   // Cycle in which the last enabled link closed the event at its marker. A link that closes by
   // its timer counts as closed one cycle after the expiry, so callers pass expiry + 1 for it.
@@ -269,7 +299,7 @@ package tt_xchg_model_pkg;
         if (word.cycle >= deadline) begin
           out.cut.push_back('{link, index, 1'b1});
           out.left_deadline++;
-        end else if (cfg.collector == COLLECT_NEAREST) begin
+        end else if (cfg.collector == COLLECT_NEAREST || cfg.collector == COLLECT_CUT) begin
           longint y = sext(word.data[12:0], 13);
           offered.push_back('{side == SIDE_LOWER ? y : -y, half, offered.size(), word, link, index});
         end else if (forwarded >= limit) begin
@@ -292,6 +322,22 @@ package tt_xchg_model_pkg;
 
       // Nearest the boundary first, then half-chamber 0, then arrival
       offered.sort(item) with ({item.distance, 64'(item.half), 64'(item.arrival)});
+
+      // A cut leaves every word at its distance or farther to the sender, ties included, so that
+      // the band as cut is the same set of words in both sectors.
+      if (cfg.collector == COLLECT_CUT && offered.size() > limit) begin
+        longint y = sext(offered[limit].word.data[12:0], 13);
+        longint reach = offered[limit].distance;
+        out.cut_made[layer] = 1;
+        out.cut_y[layer] = y;
+        out.cut_needed[layer] = (y < 0 ? -y : y) >= cfg.need_limit[layer];
+        if (out.cut_needed[layer]) out.cuts_needed++;
+        while (offered.size() > 0 && offered[offered.size()-1].distance >= reach) begin
+          tt_xchg_nearest_t item = offered.pop_back();
+          out.behind.push_front('{item.link, item.index, 1'b0});
+        end
+      end
+
       foreach (offered[n]) begin
         if (forwarded >= limit) begin
           out.cut.push_back('{offered[n].link, offered[n].index, 1'b0});
@@ -313,7 +359,8 @@ package tt_xchg_model_pkg;
 
       if (active)
         beat = '{
-            marker_word(forwarded, 0, 0, left_truncated, open_at_deadline, cfg.cfg_id()),
+            marker_word(forwarded, 0, 0, left_truncated | out.cut_needed[layer], open_at_deadline,
+                        cfg.cfg_id(), cut_field(out.cut_made[layer], out.cut_y[layer])),
             1'b0,
             1'b0,
             marker_latest,
@@ -611,7 +658,7 @@ package tt_xchg_model_pkg;
         bits[4] |= status.truncated | status.deadline;
       end
     if (cfg.output_enabled(side)) begin
-      bits[5] = out.left_truncated > 0;
+      bits[5] = out.left_truncated > 0 || out.cuts_needed > 0;
       bits[6] = out.closed_at_deadline;
     end
     return bits;
