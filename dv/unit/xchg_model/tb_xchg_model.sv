@@ -1017,8 +1017,12 @@ module tb_xchg_model;
         logic [1:0] marks;
         if (word.link != item.hits[h].link || is_marker(word.data)) continue;
         if (count == item.hits[h].index) begin
+          int side = item.hits[h].sector == low ? SIDE_UPPER : SIDE_LOWER;
           marks = edge_marks(cfg[item.hits[h].sector], word.link / 2, word.data);
-          in_band = marks[item.hits[h].sector == low ? SIDE_UPPER : SIDE_LOWER];
+          in_band = marks[side];
+          // Behind a cut the word is no longer in the band of the event
+          if (collector == COLLECT_CUT && in_band)
+            in_band = local_fate(item.sectors[item.hits[h].sector].out[side], word.link, count) >= 0;
         end
         count++;
       end
@@ -1042,6 +1046,41 @@ module tb_xchg_model;
     end
     $display("flagged: %0d of %0d processed sector events carry xchg_error (%.1f%%), %0d left band words out",
              flagged, processed, processed == 0 ? 0.0 : 100.0 * flagged / processed, truncated);
+    if (collector == COLLECT_CUT) cut_summary();
+  endfunction
+
+  // Cuts of every processed sector event, on the sides whose output is enabled
+  function automatic void cut_summary();
+    int events_cut = 0;
+    int events_needed = 0;
+    int cuts = 0;
+    int needed = 0;
+    int behind = 0;
+    foreach (events[e])
+    foreach (events[e].sectors[s]) begin
+      ring_sector item = events[e].sectors[s];
+      bit any_cut = 0;
+      bit any_needed = 0;
+      if (!item.processed) continue;
+      for (int side = 0; side < SIDES; side++) begin
+        behind += item.out[side].behind.size();
+        for (int layer = 0; layer < layers; layer++) begin
+          if (!item.out[side].cut_made[layer]) continue;
+          cuts++;
+          any_cut = 1;
+          if (item.out[side].cut_needed[layer]) begin
+            needed++;
+            any_needed = 1;
+            $display("  cut inside the needed width: event %0d sector %0d side %0d layer %0d at y %0d, need from |y| %0d",
+                     events[e].evnum, s, side, layer, item.out[side].cut_y[layer], cfg[s].need_limit[layer]);
+          end
+        end
+      end
+      events_cut += any_cut;
+      events_needed += any_needed;
+    end
+    $display("cuts: %0d sector events cut %0d bands, %0d of them inside the needed width (%0d cuts), %0d band words kept behind the cuts",
+             events_cut, cuts, events_needed, needed, behind);
   endfunction
 
   function automatic void exactly_once();
@@ -1221,9 +1260,27 @@ module tb_xchg_model;
     end
   endfunction
 
+  // Needed width of every layer as the |y| from which on a band word is needed, comma separated
+  function automatic void read_need(string text);
+    int layer = 0;
+    int start = 0;
+    for (int n = 0; n <= text.len(); n++) begin
+      if (n < text.len() && text[n] != ",") continue;
+      if (layer >= layers || n == start) $fatal(1, "+need=%s does not give one value per layer", text);
+      foreach (cfg[s]) cfg[s].need_limit[layer] = text.substr(start, n - 1).atoi();
+      layer++;
+      start = n + 1;
+    end
+    if (layer != layers) $fatal(1, "+need=%s gives %0d values for %0d layers", text, layer, layers);
+    $write("needed band from |y|");
+    for (int i = 0; i < layers; i++) $write(" %0d", cfg[0].need_limit[i]);
+    $display("");
+  endfunction
+
   initial begin
     string path;
     string policy;
+    string limits;
     if (!$value$plusargs("case=%s", path)) path = "dv/tests/cases/exchange_ring.txt";
     if (!load(path)) $fatal(1, "case file %s not loaded", path);
     if (events.size() == 0 || lanes.size() == 0 || layers == 0)
@@ -1233,12 +1290,15 @@ module tb_xchg_model;
         "arrival": collector = COLLECT_ARRIVAL;
         "all": collector = COLLECT_ALL;
         "nearest": collector = COLLECT_NEAREST;
+        "cut": collector = COLLECT_CUT;
         default: $fatal(1, "unknown collector %s", policy);
       endcase
       replay = collector == COLLECT_ARRIVAL;
       foreach (cfg[s]) cfg[s].set_collector(collector);
       $display("collector %s, EDGE_SEGS %0d", policy, cfg[0].edge_limit);
     end
+    if ($value$plusargs("need=%s", limits)) read_need(limits);
+    else if (collector == COLLECT_CUT) $fatal(1, "the cut collector needs +need=<|y| per layer>");
 
     check_sending();
     check_receiving();
