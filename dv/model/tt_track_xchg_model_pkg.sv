@@ -48,6 +48,8 @@ package tt_track_xchg_model_pkg;
     int edge_limit;
     int stream_limit;
     tt_entry_t segments[int];  // every tracked segment of the event, by segment_key
+    int behind[int];  // sides whose cut a local segment lies behind, by segment_key
+    bit count_seen;
 
     function new(int layers, int segs_per_link);
       super.new(layers, segs_per_link);
@@ -108,6 +110,8 @@ package tt_track_xchg_model_pkg;
     // STREAMS
     function void fill_streams(tt_xchg_config cfg, tt_xchg_event xev, tt_xchg_result x);
       segments.delete();
+      behind.delete();
+      count_seen   = cfg.count_seen;
       edge_limit   = cfg.edge_limit;
       stream_limit = 2 * segs_per_link + 2 * edge_limit;
 
@@ -123,6 +127,10 @@ package tt_track_xchg_model_pkg;
           int fate;
           if (xev.out[side] == null) continue;
           fate = local_fate(xev.out[side], j, n);
+          if (fate == -2 && behind_cut(xev.out[side], j, n)) begin
+            int key = segment_key(j / 2, j % 2, n);
+            behind[key] = (behind.exists(key) ? behind[key] : 0) | 1 << side;
+          end
           if (fate == -1) withheld = 1;
           if (fate >= 0) begin
             item.forward_side = side;
@@ -215,6 +223,23 @@ package tt_track_xchg_model_pkg;
       end
     endfunction
 
+    // Local hit layers of a candidate that lie behind a cut toward the side of its imports
+    function int behind_hits(tt_candidate_t c);
+      int toward = 0;
+      int hits = 0;
+      for (int i = 0; i < layers; i++) begin
+        if (!c.mask[i]) continue;
+        if (c.half[i] == SOURCE_LOWER) toward |= 1 << SIDE_LOWER;
+        if (c.half[i] == SOURCE_UPPER) toward |= 1 << SIDE_UPPER;
+      end
+      for (int i = 0; i < layers; i++) begin
+        int key = segment_key(i, c.half[i], c.index[i]);
+        if (c.mask[i] && c.half[i] < SOURCE_LOWER && behind.exists(key) && (behind[key] & toward) != 0)
+          hits |= 1 << i;
+      end
+      return hits;
+    endfunction
+
     // Duplicate removal, then the ownership rule over the survivors
     function void remove_and_cede(tt_xchg_result x);
       x.survives.delete();
@@ -231,7 +256,9 @@ package tt_track_xchg_model_pkg;
         end
         x.survives.push_back(keep);
         survivor.mask = x.found[a].mask;
+        survivor.behind = 0;
         foreach (survivor.source[i]) survivor.source[i] = x.found[a].half[i];
+        if (count_seen) survivor.behind = behind_hits(x.found[a]);
         x.kept.push_back(keep && keeps(survivor));
         if (keep && !x.kept[a]) x.ceded++;
       end

@@ -14,6 +14,7 @@ package tt_xchg_model_pkg;
   localparam int COLLECT_NEAREST = 2;  // EDGE_SEGS words nearest the boundary
   localparam int COLLECT_CUT = 3;  // nearest words, the band cut behind them for the event
   localparam int UNBOUNDED_EDGE = 1000;
+  localparam int CANDIDATE_LAYERS_MIN = 4;
 
   // EXCHANGE COUNTERS OF A SIDE
   localparam int XCNT_RECEIVED = 0;
@@ -79,6 +80,7 @@ package tt_xchg_model_pkg;
     int collector = COLLECT_ARRIVAL;
     int edge_limit;
     longint need_limit[MAX_LAYERS];  // |y| from which on the candidates need a band word
+    bit count_seen = 0;  // ownership counts only the local hits that the neighbour sees
 
     function new(int layers);
       super.new(layers);
@@ -396,6 +398,11 @@ package tt_xchg_model_pkg;
     return -2;
   endfunction
 
+  function automatic bit behind_cut(tt_xchg_output out, int link, int index);
+    foreach (out.behind[n]) if (out.behind[n].link == link && out.behind[n].index == index) return 1;
+    return 0;
+  endfunction
+
   // TRANSFORM
   typedef struct {
     int unsigned evnum;
@@ -699,21 +706,30 @@ package tt_xchg_model_pkg;
   typedef struct {
     int mask;
     int source[MAX_LAYERS];  // 0 and 1 local half-chambers, 2 and 3 lower and upper imports
+    int behind;  // local hit layers behind a cut toward the side of the imports
   } tt_xchg_survivor_t;
 
   function automatic bit keeps(tt_xchg_survivor_t survivor);
     int local_hits = 0;
+    int seen = 0;
     int imported = 0;
     bit all_upper = 1;
     for (int i = 0; i < MAX_LAYERS; i++) begin
       if (!survivor.mask[i]) continue;
-      if (survivor.source[i] < SOURCE_LOWER) local_hits++;
-      else begin
+      if (survivor.source[i] < SOURCE_LOWER) begin
+        local_hits++;
+        if (!survivor.behind[i]) seen++;
+      end else begin
         imported++;
         if (survivor.source[i] != SOURCE_UPPER) all_upper = 0;
       end
     end
     if (imported == 0) return 1;
+
+    // The neighbour forms this candidate without the hits behind its cut and counts them as
+    // neither side's, so both blocks compare the same two counts. Where it has too few hits left
+    // to form it, the hits behind the cut count here and the track stays with this block.
+    if (seen + imported >= CANDIDATE_LAYERS_MIN) local_hits = seen;
     return local_hits > imported || (local_hits == imported && all_upper);
   endfunction
 
