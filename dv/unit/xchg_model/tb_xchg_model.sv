@@ -584,6 +584,7 @@ module tb_xchg_model;
         foreach (item.tids[t]) begin
           tt_xchg_survivor_t survivor;
           survivor.mask = 0;
+          survivor.behind = 0;
           foreach (survivor.source[i]) survivor.source[i] = 0;
           foreach (item.hits[h]) begin
             ring_hit_t hit = item.hits[h];
@@ -712,7 +713,17 @@ module tb_xchg_model;
   function automatic bit same_track(int truth[$], int keys[$]);
     int shared = 0;
     foreach (keys[n]) if (holds(truth, keys[n])) shared++;
-    return shared >= SharedMin && keys.size() - shared <= ForeignMax;
+    return shared >= shared_min() && keys.size() - shared <= ForeignMax;
+  endfunction
+
+  // At four layers a track may cross every layer and still lose one hit, so it counts on all four
+  // layers and is found with three of its hits, as in the ring test.
+  function automatic int shared_min();
+    return layers < EfficiencyLayersMin ? SharedMin - 1 : SharedMin;
+  endfunction
+
+  function automatic int efficiency_layers();
+    return layers < EfficiencyLayersMin ? layers : EfficiencyLayersMin;
   endfunction
 
   // Whether sector s keeps a track of the truth track, or with kept_only clear, has a survivor
@@ -848,7 +859,7 @@ module tb_xchg_model;
         int truth[$];
         bit seen = 0;
         string where = "";
-        if (events[e].pts[t] < EfficiencyPtMin || events[e].crossed[t] < EfficiencyLayersMin)
+        if (events[e].pts[t] < EfficiencyPtMin || events[e].crossed[t] < efficiency_layers())
           continue;
         eligible++;
         truth_keys(events[e], events[e].tids[t], truth);
@@ -865,7 +876,7 @@ module tb_xchg_model;
       end
     end
     $display("efficiency %s: %0d of %0d truth tracks with pt >= %.1f GeV/c on >= %0d layers = %.2f%%, %0d ceded tracks",
-             name, found, eligible, EfficiencyPtMin, EfficiencyLayersMin,
+             name, found, eligible, EfficiencyPtMin, efficiency_layers(),
              eligible == 0 ? 0.0 : 100.0 * found / eligible, ceded);
   endfunction
 
@@ -1007,7 +1018,7 @@ module tb_xchg_model;
   endfunction
 
   // Every hit of a boundary track in the band that faces the other sector, as the case marks it
-  function automatic bit hits_in_bands(ring_event item, int tid, int low);
+  function automatic bit hits_in_bands(ring_event item, int tid, int low, bit as_cut = 1);
     foreach (item.hits[h]) begin
       int count = 0;
       bit in_band = 0;
@@ -1021,7 +1032,7 @@ module tb_xchg_model;
           marks = edge_marks(cfg[item.hits[h].sector], word.link / 2, word.data);
           in_band = marks[side];
           // Behind a cut the word is no longer in the band of the event
-          if (collector == COLLECT_CUT && in_band)
+          if (collector == COLLECT_CUT && as_cut && in_band)
             in_band = local_fate(item.sectors[item.hits[h].sector].out[side], word.link, count) >= 0;
         end
         count++;
@@ -1095,6 +1106,7 @@ module tb_xchg_model;
     int one_sector = 0;
     int outside = 0;
     int unexplained = 0;
+    int spanning[4] = '{0, 0, 0, 0};  // once, lost, doubled, found by neither
     foreach (events[e]) begin
       ring_event item = events[e];
       foreach (item.tids[t]) begin
@@ -1123,6 +1135,21 @@ module tb_xchg_model;
         end
         if (replay ? !item.guaranteed[t] : !hits_in_bands(item, item.tids[t], low)) begin
           off_band++;
+          if (collector == COLLECT_CUT && hits_in_bands(item, item.tids[t], low, 0)) begin
+            truth_keys(item, item.tids[t], truth);
+            for (int b = 0; b < 2; b++) kept[b] = reports(item, ModeOn, low + b, truth, 1);
+            found = reports(item, ModeOn, low, truth, 0) || reports(item, ModeOn, high, truth, 0);
+            what = "";
+            if (kept[0] != kept[1]) spanning[0]++;
+            else if (kept[0]) what = "doubled";
+            else if (found) what = "lost";
+            else spanning[3]++;
+            if (what == "doubled") spanning[2]++;
+            if (what == "lost") spanning[1]++;
+            if (what != "")
+              $display("  %s across a cut: event %0d track %0d pt %.3f between sectors %0d and %0d",
+                       what, item.evnum, item.tids[t], item.pts[t], low, high);
+          end
           continue;
         end
         counted++;
@@ -1169,6 +1196,9 @@ module tb_xchg_model;
              lost + doubled, explained, one_sector, outside, unexplained);
     $display("  lost and doubled boundary tracks: %.2f%% of %0d", counted == 0 ? 0.0 :
              100.0 * (lost + doubled) / counted, counted);
+    if (collector == COLLECT_CUT)
+      $display("  across a cut: %0d boundary tracks in the uncut bands with a hit behind a cut, %0d reported once, %0d lost, %0d doubled, %0d found by neither block",
+               spanning.sum(), spanning[0], spanning[1], spanning[2], spanning[3]);
   endfunction
 
   // RECEIVER LANE CASES
@@ -1260,10 +1290,16 @@ module tb_xchg_model;
     end
   endfunction
 
-  // Needed width of every layer as the |y| from which on a band word is needed, comma separated
+  // Needed width of every layer as the |y| from which on a band word is needed, comma separated,
+  // or none, where no cut flags the event
   function automatic void read_need(string text);
     int layer = 0;
     int start = 0;
+    if (text == "none") begin
+      foreach (cfg[s]) foreach (cfg[s].need_limit[i]) cfg[s].need_limit[i] = 64'd1 << 14;
+      $display("no cut lies inside the needed width");
+      return;
+    end
     for (int n = 0; n <= text.len(); n++) begin
       if (n < text.len() && text[n] != ",") continue;
       if (layer >= layers || n == start) $fatal(1, "+need=%s does not give one value per layer", text);
@@ -1299,6 +1335,10 @@ module tb_xchg_model;
     end
     if ($value$plusargs("need=%s", limits)) read_need(limits);
     else if (collector == COLLECT_CUT) $fatal(1, "the cut collector needs +need=<|y| per layer>");
+    if ($test$plusargs("count_seen")) begin
+      foreach (cfg[s]) cfg[s].count_seen = 1;
+      $display("ownership counts only the local hits that the neighbour sees");
+    end
 
     check_sending();
     check_receiving();
