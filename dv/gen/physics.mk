@@ -46,7 +46,8 @@ cases:
 
 # THREE-SECTOR EXCHANGE CASE
 RING_GEN := dv/gen/tt_ring.py
-RING_CASES := exchange_ring exchange_ring_window exchange_ring_noise200 ring_heron ring_plover
+RING_CASES := exchange_ring exchange_ring_window exchange_ring_noise200 ring_heron ring_plover ring_noise200_wren \
+  ring_noise200_l4_finch ring_noise200_l8_robin ring_crossing8_lark
 CASE_exchange_ring := --events 7 --tracks 3 --noise 40 --crossing 4 --dense-event 2 --late-event 4 --busy-event 3 \
   --limit-event 0 --open-event 6 --closing-event 5 --first-event 11259902
 CASE_exchange_ring_window := --events 40 --tracks 3 --noise 40 --crossing 6 --first-event 16777200
@@ -54,6 +55,15 @@ CASE_exchange_ring_noise200 := --events 24 --tracks 10 --noise 200 --pt-min 2.0 
 CASE_ring_heron := --layers 4 --segs-per-link 16 --buffer-events 4 --events 12 --tracks 2 --noise 12 --crossing 2 \
   --dense-event 2 --late-event 4 --limit-event 0 --open-event 6 --closing-event 5
 CASE_ring_plover := $(CASE_ring_heron)
+CASE_ring_noise200_wren := --events 24 --tracks 10 --noise 200 --pt-min 2.0 --pt-power 1.5 --first-event 9000
+CASE_ring_noise200_l4_finch := --layers 4 --segs-per-link 64 --buffer-events 16 --events 24 --tracks 10 --noise 200 \
+  --pt-min 2.0 --pt-power 1.5 --first-event 8000
+# EVENTS is 16 at eight layers, because with 32 the lane timeout of the planned lane cases runs into
+# their next beats
+CASE_ring_noise200_l8_robin := --layers 8 --buffer-events 16 --events 24 --tracks 10 --noise 200 --pt-min 2.0 \
+  --pt-power 1.5 --first-event 8000
+CASE_ring_crossing8_lark := --events 24 --tracks 10 --noise 200 --crossing 8 --pt-min 2.0 --pt-power 1.5 \
+  --first-event 10000
 
 define ring_case_rule
 	$(PYTHON) $(RING_GEN) --seed-name $(1) $(CASE_$(1)) --out $(PHYSICS_CASE_DIR)/$(1).txt
