@@ -12,8 +12,10 @@ import tt_ring  # noqa: E402
 
 PT_NEED = 3.0
 LAYERS_NEED = 5
-# Sides that face a neighbour in the ring, as (sector, side)
+# Sides that face a neighbour in the ring, as (sector, side), then the lower output of sector 0,
+# which is enabled with nothing behind it and still flags its own sector
 FACING = ((0, tt_ring.UPPER), (1, tt_ring.LOWER), (1, tt_ring.UPPER), (2, tt_ring.LOWER))
+BANDS = FACING + ((0, tt_ring.LOWER),)
 
 
 def boundary_distance(geometry, layer, y):
@@ -55,11 +57,11 @@ def band_counts(geometry, options, events, widths):
     """Words within the given width of the boundary on every facing side and layer, per event."""
     rng = np.random.default_rng(tt_gen.stable_seed(options.seed_name))
     settings = [tt_ring.ring_settings(geometry, options, sector) for sector in range(tt_ring.SECTORS)]
-    counts = np.zeros((events, len(FACING), geometry.layers), dtype=int)
+    counts = np.zeros((events, len(BANDS), geometry.layers), dtype=int)
     next_tid = 0
     for number in range(events):
         event, next_tid = tt_ring.make_event(rng, geometry, options, settings, number, number, next_tid)
-        for place, (sector, side) in enumerate(FACING):
+        for place, (sector, side) in enumerate(BANDS):
             for word in event.sectors[sector].words:
                 if word.index >= options.segs_per_link or not word.good:
                     continue
@@ -75,8 +77,8 @@ def flagged_share(counts, limit):
     """Sector events of the noise case that a cut inside the width flags, with its enables."""
     over = (counts > limit).any(axis=2)
     # Sector 0 takes the lower band of sector 1, sector 2 the upper, and sector 1 both of its
-    # neighbours' facing bands. Sector 0 also cuts its own unconnected lower band.
-    sector0 = over[:, 0] | over[:, 1]
+    # neighbours' facing bands
+    sector0 = over[:, 0] | over[:, 1] | over[:, 4]
     sector1 = over[:, 0] | over[:, 1] | over[:, 2] | over[:, 3]
     sector2 = over[:, 2] | over[:, 3]
     return int(sector0.sum() + sector1.sum() + sector2.sum()), 3 * counts.shape[0]
@@ -104,7 +106,7 @@ def report(layers, options, samples, events):
 
     for name, widths in (("need", need), ("need+DY", window), ("band", full)):
         counts = band_counts(geometry, options, events, widths)
-        per_layer = counts.reshape(-1, layers)
+        per_layer = counts[:, :len(FACING)].reshape(-1, layers)
         flagged, total = flagged_share(counts, limit)
         over = (per_layer > limit).mean()
         print(f"  {name:8s} words per layer and side: mean {per_layer.mean():.2f}, "
