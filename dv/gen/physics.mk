@@ -75,3 +75,14 @@ cases: ring-cases
 .PHONY: ring-cases
 ring-cases:
 	$(foreach name,$(RING_CASES),$(call ring_case_rule,$(name)))
+
+# BAND WIDTH AND OCCUPANCY
+# Needed band width per layer and the words within it, at 4, 6 and 8 layers, on the options of
+# exchange_ring_noise200. The link capacity is 64 at every layer count, so that no noise word is
+# past it.
+BAND_ARGS := --seed-name exchange_ring_noise200 --tracks 10 --noise 200 --pt-min 2.0 --pt-power 1.5 \
+  --segs-per-link 64 --buffer-events 16
+
+.PHONY: band-width
+band-width:
+	$(PYTHON) dv/gen/tt_band.py $(BAND_ARGS)
