@@ -834,18 +834,31 @@ bands empty, so that ``send`` runs and forwards nothing. Every event is processe
 word, the merger header and summary, the DAQ packet, the candidate count and every record with its
 hits must be equal, and no track may be ceded.
 
-Two more ring cases are generated for the tracking check, each named after its seed. They have
-none of the planned cases, and their options are in ``dv/gen/physics.mk``.
+More ring cases are generated for the tracking check, each named after its seed. They have none
+of the planned cases, and their options are in ``dv/gen/physics.mk``. The last four serve the
+collector study of section "Collector policies" and are written by ``make ring-cases`` like the
+others.
 
-==========================  ===========================================================================
-case                        contents
-==========================  ===========================================================================
-``exchange_ring_window``    40 events with 3 tracks and 40 noise segments per sector, and six tracks
-                            across each boundary of sector 1, with event numbers that wrap at 2^24
-``exchange_ring_noise200``  24 events with 10 tracks and 200 noise segments per sector, pt from
-                            2 GeV/c with a spectrum falling as pt^-1.5, and two tracks across each
-                            boundary of sector 1
-==========================  ===========================================================================
+============================  ===========================================================================
+case                          contents
+============================  ===========================================================================
+``exchange_ring_window``      40 events with 3 tracks and 40 noise segments per sector, and six tracks
+                              across each boundary of sector 1, with event numbers that wrap at 2^24
+``exchange_ring_noise200``    24 events with 10 tracks and 200 noise segments per sector, pt from
+                              2 GeV/c with a spectrum falling as pt^-1.5, and two tracks across each
+                              boundary of sector 1
+``ring_noise200_wren``        the same options with another seed
+``ring_noise200_l4_finch``    the same at four layers, with 64 segments per link and ``EVENTS`` 16
+``ring_noise200_l8_robin``    the same at eight layers, with ``EVENTS`` 16
+``ring_crossing8_lark``       six layers, 200 noise segments per sector and eight tracks across each
+                              boundary of sector 1
+============================  ===========================================================================
+
+At eight layers the case is built with ``EVENTS`` 16 rather than the default 32. With 32 the lane
+timeout (``XCHG_DEADLINE + D_MAX`` = 301 cycles) reaches past the next planned beats of the lane
+case ``loss``, whose beats are then no longer in cycle order, and the model and the generator close
+that lane differently. The lane cases of the generator hold only while the timeout stays below about
+300 cycles.
 
 ===========================  ========================================================================  ==========
 test                         what it does                                                              review
@@ -854,6 +867,11 @@ xchg_model_released_rank     tracking model against the released model with noth
 xchg_model_ring_tracking     tracking with imports on ``exchange_ring``, with its planned cases
 xchg_model_xr7_window_limit  exactly-once counts on ``exchange_ring_window``                           XR-7
 xchg_model_ring_noise200     efficiency with the exchange off and on at 200 noise segments per sector
+xchg_model_noise200_*        the other collector policies on ``exchange_ring_noise200``
+xchg_model_<case>_*          the present collector (``arrival``, compared with the case), every band
+                             word (``all``) and the cut rule with its two ownership rules (``cut``,
+                             ``cut_seen``) on the four cases of the collector study, and
+                             ``xchg_model_lark_cut_unflagged``
 ===========================  ========================================================================  ==========
 
 Sector replay
@@ -1845,27 +1863,34 @@ top-level tests and synthesis were not run for this change.
 Collector policies
 ~~~~~~~~~~~~~~~~~~
 
-The model testbench takes ``+collector=arrival``, ``all`` or ``nearest``, and without it runs the
-collector of the specification (``arrival``). With ``all`` every band word is forwarded and
+The model testbench takes ``+collector=arrival``, ``all``, ``nearest`` or ``cut``, and without it
+runs the collector of the specification (``arrival``). With ``all`` every band word is forwarded and
 imported, with no capacity. With ``nearest`` each output keeps, per layer, the ``EDGE_SEGS`` words
 that lie nearest the boundary, ties broken by half-chamber 0 first and then by arrival, and sends
-them after the deadline cycle in that order. The other policies are not compared with the case,
-which holds the beats of the present collector, so only the tracking checks and the figures apply
-to them. The marker rule is unchanged, so a cut still flags the event under ``nearest``.
+them after the deadline cycle in that order. The words it leaves out are left out of tracking in
+both sectors, and the marker rule is unchanged, so a cut still flags the event. ``cut`` is the
+cut-distance collector of the subsection "Cut-distance collector (proposed, not built)" below. It
+needs ``+need=<|y| per layer>`` or ``+need=none``, and ``+count_seen`` selects its second ownership
+rule. The other policies are not compared with the case, which holds the beats of the present
+collector, so only the tracking checks and the figures apply to them.
 
 All figures are from ``python3 dv/run_tests.py -j 2 --filter '^xchg_model'`` on
 ``exchange_ring_noise200`` (24 events, 72 sector events, 568 truth tracks with pt of at least
-3 GeV/c on five or more layers, six layers). All eight tests pass.
+3 GeV/c on five or more layers, six layers). All 27 tests pass.
 
-==============================  =================================  ===============  ==============  ===================================
-collector                       test                               efficiency       flagged events  boundary tracks of unflagged events
-==============================  =================================  ===============  ==============  ===================================
-exchange off                    ``xchg_model_ring_noise200``       521 (91.7%)      0 of 72         not analysed
-first ``EDGE_SEGS`` by arrival  ``xchg_model_ring_noise200``       529 (93.1%)      68 of 72        none counted, 102 in flagged events
-every band word                 ``xchg_model_noise200_all``        543 (95.6%)      0 of 72         102 counted, 93 once, 0 lost,
-                                                                                                    0 doubled, 9 found by neither
-nearest ``EDGE_SEGS``           ``xchg_model_noise200_nearest``    536 (94.4%)      68 of 72        none counted, 102 in flagged events
-==============================  =================================  ===============  ==============  ===================================
+===================================  =================================  ===============  ==============  ===================================
+collector                            test                               efficiency       flagged events  boundary tracks of unflagged events
+===================================  =================================  ===============  ==============  ===================================
+exchange off                         ``xchg_model_ring_noise200``       521 (91.7%)      0 of 72         not analysed
+first ``EDGE_SEGS`` by arrival       ``xchg_model_ring_noise200``       529 (93.1%)      68 of 72        none counted, 102 in flagged events
+every band word                      ``xchg_model_noise200_all``        543 (95.6%)      0 of 72         102 counted, 93 once, 0 lost,
+                                                                                                         0 doubled, 9 found by neither
+nearest ``EDGE_SEGS``                ``xchg_model_noise200_nearest``    536 (94.4%)      68 of 72        none counted, 102 in flagged events
+cut, flag inside the needed width    ``xchg_model_noise200_cut``        544 (95.8%)      4 of 72         93 counted, 84 once, 0 lost,
+                                                                                         (5.6%)          0 doubled, 9 found by neither
+cut, seen-hit ownership, no flag     ``xchg_model_noise200_cut_seen``   544 (95.8%)      0 of 72         102 counted, 93 once, 0 lost,
+                                                                                                         0 doubled, 9 found by neither
+===================================  =================================  ===============  ==============  ===================================
 
 With every band word forwarded the efficiency passes the 95% target, and no boundary track of the
 case is lost or doubled. Each of the 25 tracks that it still misses has its best candidate
@@ -1873,7 +1898,225 @@ removed in every sector by a higher-ranked candidate with five or six layers tha
 segment with it, so the remaining losses come from the duplicate remover at this noise and not
 from the exchange. The nearest-first collector recovers 7 of the 14 tracks between the present
 collector and the unbounded band, but under the present marker rule it flags as many events.
+The cut collector keeps the words behind a cut in the sending sector's tracking and finds one
+track more than the unbounded band. Its 24 misses are all of the same kind, every one with its best
+candidate removed in every sector.
 
-Not done: the band width that a boundary track needs from the geometry and the occupancy of such a
-band were not computed, the flag rule with the cut distance in the marker is not modelled, and
-no second seed of the noise case was generated.
+Band width and occupancy
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gen/tt_band.py`` (``make band-width``) measures how wide a band must be for boundary tracks
+and how many words such a band holds. It uses the geometry, the track model and the ring settings
+of ``dv/gen/tt_ring.py``:
+
+* The needed width is taken from 20,000 tracks made as the generator makes its crossing tracks,
+  with pt from 3 GeV/c on the spectrum of the noise case. A track counts when it has hits in two
+  sectors and on at least five layers (all four at four layers). For every hit we take its distance
+  from the sector boundary, ``boundary_y - |y|`` in y steps, in its own sector's frame. The width of
+  a layer is the largest distance, rounded up to 10 steps. The neighbour's candidates need every
+  hit of the track to form the same candidate, so this is the width that keeps every segment of
+  such a track in the band.
+* The occupancy counts, in 500 ring events with the options of ``exchange_ring_noise200`` (whose
+  first 24 events are the case's own), the words within that width of the boundary on every layer
+  of the four bands that face a neighbour. A layer and side whose count exceeds ``EDGE_SEGS`` has its
+  cut inside the needed width, and the flagged share counts the sector events that such a cut
+  flags, with the enables of the case (sector 0 also flags on its enabled lower output).
+
+Run on the 24 events of a case (``python3 dv/gen/tt_band.py --band-layers L --occupancy-events 24``
+with the seed name and generator options of the case), the script gives the same flagged counts as
+the model's cut collector: 4, 4, 63 and 56 of 72 on ``exchange_ring_noise200``,
+``ring_noise200_wren``, ``ring_noise200_l8_robin`` and ``ring_crossing8_lark``. This is an
+independent check of the flag rule in the model.
+
+Needed width in y steps from the boundary, per layer:
+
+======  ===========  =========================================  ======================================
+layers  EDGE_SEGS    needed width, layer 0 upwards               largest distance seen, layer 0 upwards
+======  ===========  =========================================  ======================================
+4       12           190, 130, 130, 210                          184, 127, 130, 205
+6       7            310, 260, 200, 210, 280, 370                307, 256, 199, 205, 271, 361
+8       4            430, 380, 330, 280, 290, 370, 450, 540      421, 375, 330, 270, 283, 365, 441, 539
+======  ===========  =========================================  ======================================
+
+The width is largest on the outer layers, because a track that crosses the boundary near one end
+of the layer stack puts its farthest hit on the other end. In the case's frames these widths give
+the ``+need`` limits of the tests: 2921, 3118, 3254, 3310 at four layers, 2801, 2988, 3184, 3310,
+3376, 3423 at six and 2681, 2868, 3054, 3240, 3366, 3423, 3479, 3525 at eight.
+
+Words per layer and side within the needed width, at 200 noise segments per sector:
+
+======  ====  ====  ============================  ====================  ==============================
+layers  mean  p95   mean per layer                above ``EDGE_SEGS``   sector events flagged by a cut
+======  ====  ====  ============================  ====================  ==============================
+4       2.31  5     2.68 2.00 1.97 2.60           0.00%                 0 of 1500 (0.0%)
+6       2.54  5     2.90 2.59 2.13 2.18 2.46      0.41%                 93 of 1500 (6.2%)
+                    2.94
+8       2.67  5     3.17 2.83 2.50 2.20 2.19      12.29%                1340 of 1500 (89.3%)
+                    2.52 2.82 3.10
+======  ====  ====  ============================  ====================  ==============================
+
+The 95th percentile per layer is 4 to 6 words at every layer count. For comparison, the full
+800-step band holds 8.01, 5.81 and 4.71 words on average (95th percentile 13, 10 and 8) and flags
+46.0%, 96.3% and 99.9% of the sector events at four, six and eight layers. A band widened by the
+window ``DY[i]`` for candidates that share a segment with the track flags 0.0%, 18.1% and 97.9%.
+
+Cut rule on the noise cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We measured the cut collector with two rules on five cases. The first rule flags an event when a
+cut lies inside the needed width and keeps the ownership rule of the specification. It meets both
+targets at four layers, passes the efficiency target at six but flags 5.6% of the sector events of
+both six-layer seeds (6.2% over 500 events), and flags nearly every event at eight layers. The
+reason is the occupancy above. At six layers 0.41% of the layer sides hold more than seven words
+within the needed width, and the flag of a sector event depends on 12 to 24 layer sides, its own
+outputs and the neighbours' bands that face it.
+At eight layers ``EDGE_SEGS`` is 4 while the needed width is up to 540 steps, and the 95th
+percentile of its occupancy is 5 to 6.
+
+The second rule drops the flag and changes ownership instead, so that a track that has a hit behind
+a cut is still reported once (subsection below). It flags no event on any case. No boundary track
+is doubled, and the only lost ones have a window test that the two frames decide differently,
+which is the limit the specification already states. The crossing case tests it hardest, with
+eight tracks across each boundary. There, 32 boundary tracks have a hit behind a cut. With the
+rule of the specification and no flag (``xchg_model_lark_cut_unflagged``) one of them (pt
+2.65 GeV/c) is reported by both sectors, and with the second rule none is.
+
+Every figure is from ``python3 dv/run_tests.py -j 2 --filter '^xchg_model'``. Efficiency counts
+tracks with pt of at least 3 GeV/c on five or more layers (all four at four layers, where a found
+track must hold three of its hits as in the ring test). The boundary tracks are counted in unflagged
+events with every hit in the bands as cut. "Across a cut" counts the boundary tracks of the second
+rule that have every hit in the uncut bands and one behind a cut. Counted tracks read as once / lost
+/ doubled / found by neither.
+
+====================  ==============  ==============  ==========  =========================  ===================
+case, layers          collector       efficiency      flagged     boundary tracks            across a cut
+====================  ==============  ==============  ==========  =========================  ===================
+noise200, 6           off             521/568 91.7%
+                      arrival         529/568 93.1%   68 of 72    none counted
+                      all             543/568 95.6%   0 of 72     102: 93/0/0/9
+                      cut, flag       544/568 95.8%   4 of 72     93: 84/0/0/9
+                      cut, seen       544/568 95.8%   0 of 72     102: 93/0/0/9              none
+wren, 6               off             500/546 91.6%
+                      arrival         522/546 95.6%   72 of 72    none counted
+                      all             530/546 97.1%   0 of 72     105: 96/2/0/7
+                      cut, flag       530/546 97.1%   4 of 72     96: 88/1/0/7
+                      cut, seen       530/546 97.1%   0 of 72     104: 95/2/0/7              1: 1/0/0/0
+finch, 4              off             360/441 81.6%
+                      arrival         410/441 93.0%   37 of 72    26: 20/0/0/6
+                      all             417/441 94.6%   0 of 72     94: 70/0/0/24
+                      cut, flag       419/441 95.0%   0 of 72     94: 73/0/0/21
+                      cut, seen       419/441 95.0%   0 of 72     94: 73/0/0/21              none
+robin, 8              off             548/582 94.2%
+                      arrival         523/582 89.9%   72 of 72    none counted
+                      all             550/582 94.5%   0 of 72     107: 98/1/0/8
+                      cut, flag       550/582 94.5%   63 of 72    4: 4/0/0/0
+                      cut, seen       550/582 94.5%   0 of 72     90: 83/1/0/6               17: 15/0/0/2
+lark, 6               off             577/765 75.4%
+                      arrival         571/765 74.6%   72 of 72    none counted
+                      all             651/765 85.1%   0 of 72     365: 250/3/0/112
+                      cut, flag       649/765 84.8%   56 of 72    43: 36/0/0/7
+                      cut, unflagged  649/765 84.8%   0 of 72     333: 226/2/0/105           32: 21/0/1/10
+                      cut, seen       649/765 84.8%   0 of 72     333: 226/2/0/105           32: 22/0/0/10
+====================  ==============  ==============  ==========  =========================  ===================
+
+Every lost track in the table has a window that the two frames decide differently, and none is
+unexplained. Both cut rules track the same segments, so their efficiency is the same. Notes on
+the other figures:
+
+* At eight layers no collector reaches 95%. Every band word gives 94.5%, only 0.3 points above the
+  exchange off, and 30 of the 32 misses of the second rule have their best candidate removed by the
+  duplicate remover in every sector. The loss at eight layers lies in the remover and not in the
+  exchange, as it does for the 24 misses at six layers.
+* At four layers the cut collector reaches 95.0% with no margin (419 of 441, where 418 would fail),
+  and 10 of its 22 misses leave no candidate that holds any of their hits.
+* The crossing case is a stress case with 16 crossing tracks from 2 GeV/c per event and far below
+  the target with every collector. About a third of its counted boundary tracks are found by
+  neither sector, with every collector.
+
+The redesign aims at 95% efficiency and at most 5% of sector events flagged. With the first rule
+the flagged target is not met at six layers and fails by far at eight. The second rule meets the
+flagged target on every case, and the efficiency target on the noise cases at four and six layers
+but not at eight, where the remover loses the tracks. We recommend the second rule for the
+redesign.
+
+What is now done and what is still not:
+
+* Done: the needed band width and its occupancy at 4, 6 and 8 layers, the cut collector with both
+  rules in the model, the four new cases (a second six-layer seed, four and eight layers, and the
+  crossing case) and the measurements above.
+* Not done: neither rule is in the RTL, and no top-level, replay or ring test runs it. The
+  latency argument of the next subsection is not measured. The eight-layer efficiency is below
+  target because of the duplicate remover, which this study did not change. The needed width is
+  the largest distance of 20,000 tracks, not a bound, so a rarer track can lie beyond it. The
+  exactly-once check counts only the tracks of the generator, so a candidate of noise that spans a
+  cut is not checked.
+
+Cut-distance collector (proposed, not built)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This is the collector that the model runs with ``+collector=cut``. The RTL does not do this yet, and
+the interface specification still describes the present collector. The rule is defined in
+``send`` of ``dv/model/tt_xchg_model_pkg.sv`` and the ownership in ``keeps`` of the same package.
+
+Collecting. Each output keeps, per layer, a buffer of up to ``EDGE_SEGS`` band words ordered by
+distance from the boundary, nearest first. Larger ``|y|`` is nearer, and ties go to half-chamber 0
+and then to the earlier word. Both links of the layer can insert a word in the same cycle. The
+sending conditions of the specification stay, except the one on ``EDGE_SEGS`` (processed event,
+enabled output, word used for tracking, at its port before the deadline). The buffer is sent once
+both links of the layer have closed the event or at the deadline, and the marker follows when every
+enabled link has closed or at the deadline, as now.
+
+The cut. When the layer has more than ``EDGE_SEGS`` such words, the cut lies at the
+``(EDGE_SEGS + 1)``-th nearest, and every word at its ``|y|`` or farther from the boundary stays
+behind, so that fewer than ``EDGE_SEGS`` words are sent when words tie at the cut. For the event,
+the band of that layer and side is cut there in both sectors:
+
+* The sender keeps every word behind the cut in its own tracking and readout, as a local word that
+  is not forwarded (rank group three, by stream key). It is no longer an edge word left out, so
+  ``EDGE_SEGS`` alone never takes a word out of tracking.
+* The receiver imports what came, as now.
+* A reference in the band as cut has the same sending sector and forwarding number in both blocks,
+  so the rank of the specification orders every pair of such candidates alike. A candidate whose
+  reference lies behind the cut exists in the sender only.
+
+Marker. Count, flags and ``cfg_id`` keep their places. The ten zero bits ``[26:21]`` and
+``[11:8]`` carry the cut as ``|y| >> 2`` of the nearest word behind it (bits 9:4 and 3:0), 1 at
+least, and 0 when nothing was cut. With the first rule ``truncated`` means a cut inside the needed
+width, and with the second rule it is never set for a cut.
+
+First rule, flag inside the needed width. A new banked register per layer, laid out like ``EDGE``,
+gives the ``|y|`` from which on a band word is needed. The needed widths of section "Band width and
+occupancy" give its value. A cut whose ``|y|`` is at least this value sets ``truncated`` in the marker and
+output status bit +5, so both sectors flag the event. A cut nearer the band limit flags nothing.
+The exactly-once conditions then read "in the bands as cut" for "in the bands". Side status bit +5
+and counter 12 count cuts inside the needed width instead of truncated words.
+
+Second rule, seen-hit ownership and no flag. No cut flags the event. The ownership rule counts a
+local hit behind a cut toward the side of the survivor's imports as neither local nor imported,
+because the neighbour does not see it and forms the same candidate without it. Both blocks then
+compare the same two counts, and the tie rule decides as before. If the hits the neighbour sees (the
+other local hits and the imports) are fewer than four, the neighbour cannot form the candidate, and
+the hit counts as local again, so the track stays with the sender. For a track with ``a`` hits in
+the sender, ``c`` of them behind the cut, and ``b`` in the receiver, the sender compares
+``a - c`` with ``b`` and the receiver ``b`` with ``a - c``. Under the present rule the sender
+compares ``a`` with ``b``, and with ``a = b = 3`` and ``c = 1`` both sectors keep the track. This
+needs, at the ownership stage, the cut ``|y|`` of every layer and side from the collector (``2 *
+LAYERS`` values of 13 bits) and one comparison per local hit. The receiver needs nothing new, and
+the marker field only informs the readout. The exactly-once conditions gain one term: on the layer
+of a hit behind the cut, the receiver's window must not select another word in its place. Nothing
+in the cases above broke it, but no test aims at it.
+
+Forwarding bound and latency. Data beats no longer leave within ``D_FWD`` of their own word,
+because a word can only be sent once its layer is complete. The bound becomes ``D_FWD = 5 +
+EDGE_SEGS`` after the earlier of the deadline cycle and the close of the layer's last link, for data
+beats and markers alike. If the buffer sends its first beat at most four cycles after the close, the
+``EDGE_SEGS`` data beats and the marker leave one per cycle within that bound. The budget of the
+specification already counts the forwarding bound from the last link close, an insertion tail of
+``EDGE_SEGS`` cycles for a burst of imports at the end and a lane FIFO of ``2 * EDGE_SEGS + 2``
+beats, so the terms and the figures of the table in section "Edge capacity" (189 cycles at six
+layers) stay as they are, and ``EDGE_SEGS`` keeps its values. This is an argument, not a
+measurement. The dense-edge latency tests and the lane checks of the top-level testbench must be
+rerun on the new collector at 4 to 8 layers, with the beat bound of each data beat changed as
+above. The buffer adds per layer and side ``EDGE_SEGS`` entries of a 32-bit word and its half, about
+2.8 kbit of registers at six layers, and a comparator per entry for each of the two
+inserts in a cycle.
