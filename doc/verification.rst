@@ -2058,13 +2058,14 @@ This is the collector that the model runs with ``+collector=cut``. The RTL does 
 the interface specification still describes the present collector. The rule is defined in
 ``send`` of ``dv/model/tt_xchg_model_pkg.sv`` and the ownership in ``keeps`` of the same package.
 
-Collecting. Each output keeps, per layer, a buffer of up to ``EDGE_SEGS`` band words ordered by
-distance from the boundary, nearest first. Larger ``|y|`` is nearer, and ties go to half-chamber 0
+Collecting. Each output keeps, per layer, a buffer of up to ``EDGE_SEGS + 1`` band words ordered by
+distance from the boundary, nearest first. The last place only tells where the cut lies. Larger ``|y|`` is nearer, and ties go to half-chamber 0
 and then to the earlier word. Both links of the layer can insert a word in the same cycle. The
 sending conditions of the specification stay, except the one on ``EDGE_SEGS`` (processed event,
 enabled output, word used for tracking, at its port before the deadline). The buffer is sent once
 both links of the layer have closed the event or at the deadline, and the marker follows when every
-enabled link has closed or at the deadline, as now.
+enabled link has closed or at the deadline, as now. The model checks the content and order of the
+beats only, and gives every beat of the event the bound of its marker.
 
 The cut. When the layer has more than ``EDGE_SEGS`` such words, the cut lies at the
 ``(EDGE_SEGS + 1)``-th nearest, and every word at its ``|y|`` or farther from the boundary stays
@@ -2107,16 +2108,16 @@ of a hit behind the cut, the receiver's window must not select another word in i
 in the cases above broke it, but no test aims at it.
 
 Forwarding bound and latency. Data beats no longer leave within ``D_FWD`` of their own word,
-because a word can only be sent once its layer is complete. The bound becomes ``D_FWD = 5 +
-EDGE_SEGS`` after the earlier of the deadline cycle and the close of the layer's last link, for data
-beats and markers alike. If the buffer sends its first beat at most four cycles after the close, the
-``EDGE_SEGS`` data beats and the marker leave one per cycle within that bound. The budget of the
-specification already counts the forwarding bound from the last link close, an insertion tail of
-``EDGE_SEGS`` cycles for a burst of imports at the end and a lane FIFO of ``2 * EDGE_SEGS + 2``
-beats, so the terms and the figures of the table in section "Edge capacity" (189 cycles at six
-layers) stay as they are, and ``EDGE_SEGS`` keeps its values. This is an argument, not a
-measurement. The dense-edge latency tests and the lane checks of the top-level testbench must be
-rerun on the new collector at 4 to 8 layers, with the beat bound of each data beat changed as
-above. The buffer adds per layer and side ``EDGE_SEGS`` entries of a 32-bit word and its half, about
-2.8 kbit of registers at six layers, and a comparator per entry for each of the two
+because a word can only be sent once its layer is complete. Their bound becomes ``D_FWD = 5 +
+EDGE_SEGS`` after the earlier of the deadline cycle and the close of the layer's last link, and the
+marker keeps its bound after the close of the last enabled link. If the buffer sends its first beat
+at most four cycles after the close, the ``EDGE_SEGS`` data beats and the marker of the layer that
+closes last leave one per cycle within ``D_FWD``. The budget of the specification already counts the
+forwarding bound from the last link close, an insertion tail of ``EDGE_SEGS`` cycles and a lane FIFO
+of ``2 * EDGE_SEGS + 2`` beats, so the terms and the figures of the table in section "Edge capacity"
+(189 cycles at six layers) stay as they are, and ``EDGE_SEGS`` keeps its values. This is an
+argument, not a measurement. The dense-edge latency tests and the lane checks of the top-level
+testbench must be rerun on the new collector at 4 to 8 layers, with the bound of each data beat
+changed as above. The buffer adds per layer and side ``EDGE_SEGS + 1`` entries of a 32-bit word and
+its half, about 3.2 kbit of registers at six layers, and a comparator per entry for each of the two
 inserts in a cycle.
