@@ -305,7 +305,15 @@ Each figure names the target that measured it. Targets of the requirements are g
   flagged and no boundary track lost or doubled, and keeping the `EDGE_SEGS` words nearest the
   boundary gives 94.4% with 68 of 72 sector events still flagged under the present marker rule
   (`xchg_model_noise200_all`, `xchg_model_noise200_nearest`, `make test`; `doc/verification.rst`,
-  "Collector policies"). The collector and its flag rule have not been redesigned yet.
+  "Collector policies"). A collector that keeps the `EDGE_SEGS` words nearest the boundary and
+  leaves the words behind the cut to the sending sector gives 95.8% on the model. Flagging an event
+  only for a cut inside the width that pt >= 3 GeV/c boundary tracks need still flags 4 of 72 sector
+  events at six layers and 63 of 72 at eight. Counting at ownership only the hits that the
+  neighbour sees flags none, with no boundary track lost or doubled outside the window limit
+  (`xchg_model_noise200_cut`, `xchg_model_noise200_cut_seen` and the cases at 4 and 8 layers;
+  `doc/verification.rst`, "Cut-distance collector (proposed, not built)"). At eight layers every
+  collector stays below 95% (94.5%), with the misses in the duplicate remover. The RTL collector
+  and its flag rule have not been redesigned yet.
 - Exactly-once holds on every event inside the specification's conditions in the ring and replay
   tests, but the window case (`top_xsector_window`) loses 3 and doubles 1 of 266 counted boundary
   tracks. Each of the four has a window test that the two frames decide differently, which the
