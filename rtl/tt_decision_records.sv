@@ -63,50 +63,53 @@ module tt_decision_records
     end
   end
 
-  // READ
-  // Every file is read at the address, and the owner of the slot picks the record in the next
-  // cycle. The look-up works on the registered address, because the address input already drives
-  // the address pins of every file. A file that its port writes at the same address gives no
-  // defined value, so it is not read, and a slot that takes a result in the cycle of its read
-  // reads as zero. The formatter reads only live slots after final, and those take no more
-  // results.
-  logic                        read_in_range;
-  tt_address_t                 read_address;
-  logic        [    PORTS-1:0] clash;
-  logic        [    PORTS-1:0] port_read;
-  logic                        read_in_range_q;
-  logic                        read_bank_q;
-  logic        [SlotWidth-1:0] read_slot_q;
-  logic        [    PORTS-1:0] read_clash_q;
-
-  assign read_in_range = 32'(read_slot_i) < SLOTS;
-  assign read_address  = {SlotWidth'(read_slot_i), read_bank_i};
-
-  always_comb begin
-    for (int unsigned p = 0; p < PORTS; p++) begin
-      clash[p] = write[p] && write_bank_i[p] == read_bank_i && write_slot_i[p] == read_slot_i;
-      port_read[p] = read_in_range && !clash[p];
-    end
-  end
+  // READ ADDRESS COPIES
+  // Every file takes the read address from a register of its own, and one more copy feeds the
+  // owner look-up, so the address input of the unit drives only these registers. The copies are
+  // equal, so they carry keep to stop synthesis from joining them. A record is therefore read in
+  // the cycle after its address and returned in the cycle after that.
+  (* keep *) logic               lookup_bank_q;
+  (* keep *) logic [CSLOT_W-1:0] lookup_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_in_range_q <= 1'b0;
-      read_bank_q     <= 1'b0;
-      read_slot_q     <= '0;
-      read_clash_q    <= '0;
+      lookup_bank_q <= 1'b0;
+      lookup_slot_q <= '0;
     end else begin
-      read_in_range_q <= read_in_range;
-      read_bank_q     <= read_bank_i;
-      read_slot_q     <= SlotWidth'(read_slot_i);
-      read_clash_q    <= clash;
+      lookup_bank_q <= read_bank_i;
+      lookup_slot_q <= read_slot_i;
     end
   end
 
-  // REGISTER FILES
-  logic [RecordWidth-1:0] port_record[PORTS];
+  // READ
+  // A file that its port writes at the address being read gives no defined value, so it is not
+  // read, and a slot that takes a result in the cycle of its read reads as zero. The formatter
+  // reads only live slots after final, and those take no more results.
+  logic [    PORTS-1:0]              clash;
+  logic [    PORTS-1:0]              copy_bank;
+  logic [    PORTS-1:0][CSLOT_W-1:0] copy_slot;
+  logic [RecordWidth-1:0]            port_record[PORTS];
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
+    (* keep *) logic               port_bank_q;
+    (* keep *) logic [CSLOT_W-1:0] port_slot_q;
+    logic port_read;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        port_bank_q <= 1'b0;
+        port_slot_q <= '0;
+      end else begin
+        port_bank_q <= read_bank_i;
+        port_slot_q <= read_slot_i;
+      end
+    end
+
+    assign copy_bank[p] = port_bank_q;
+    assign copy_slot[p] = port_slot_q;
+    assign clash[p] = write[p] && write_bank_i[p] == port_bank_q && write_slot_i[p] == port_slot_q;
+    assign port_read = 32'(port_slot_q) < SLOTS && !clash[p];
+
     tt_ram_1r1w #(
         .WIDTH(RecordWidth),
         .DEPTH(Depth)
@@ -116,10 +119,31 @@ module tt_decision_records
         .we_i   (write[p]),
         .waddr_i({SlotWidth'(write_slot_i[p]), write_bank_i[p]}),
         .wdata_i(write_record_i[p]),
-        .re_i   (port_read[p]),
-        .raddr_i(read_address),
+        .re_i   (port_read),
+        .raddr_i(tt_address_t'({SlotWidth'(port_slot_q), port_bank_q})),
         .rdata_o(port_record[p])
     );
+  end
+
+  // LOOK-UP STAGE
+  // The owner look-up works on the address of the read, one cycle behind the files.
+  logic                 read_in_range_q;
+  logic                 read_bank_q;
+  logic [SlotWidth-1:0] read_slot_q;
+  logic [    PORTS-1:0] read_clash_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_in_range_q <= 1'b0;
+      read_bank_q     <= 1'b0;
+      read_slot_q     <= '0;
+      read_clash_q    <= '0;
+    end else begin
+      read_in_range_q <= 32'(lookup_slot_q) < SLOTS;
+      read_bank_q     <= lookup_bank_q;
+      read_slot_q     <= SlotWidth'(lookup_slot_q);
+      read_clash_q    <= clash;
+    end
   end
 
   // READ SELECT
@@ -151,6 +175,12 @@ module tt_decision_records
   assign read_record_o = tt_record_t'(read_word);
 
   // ASSERTIONS
+  for (genvar p = 0; p < PORTS; p++) begin : g_copy_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        copy_bank[p] == lookup_bank_q && copy_slot[p] == lookup_slot_q)
+    else $error("read address copy of port %0d differs from the look-up copy", p);
+  end
+
   for (genvar p = 0; p < PORTS; p++) begin : g_write_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         write[p] |-> keep_i[write_bank_i[p]][SlotWidth'(write_slot_i[p])] == PORTS'(1) << p)
