@@ -144,6 +144,7 @@ module tt_outfmt
   logic [      GroupWidth-1:0]                 local_rest;
   logic                                        walk_start;
   logic [           SLOTS-1:0]                 kept_slots;
+  logic                                        next_load;
   logic                                        emit;
   logic [         CSLOT_W-1:0]                 emit_slot;
 
@@ -183,7 +184,7 @@ module tt_outfmt
     end else if (walk_start) begin
       pending_q <= (Groups * GroupWidth)'(kept_slots);
       local_q   <= '0;
-    end else if (local_rest == '0 && |group_nonempty) begin
+    end else if (next_load) begin
       local_q       <= next_bits;
       local_group_q <= next_group;
       for (int g = 0; g < Groups; g++) begin
@@ -195,6 +196,25 @@ module tt_outfmt
   end
 
   // RECORD READ
+  // The decision registers the address before its record files, so the address leaves here in the
+  // cycle of the emit and the record returns two cycles later. The address register is set from
+  // the next state of the walk and holds while no slot is emitted.
+  logic [GroupIndexWidth-1:0] next_first;
+  logic [GroupIndexWidth-1:0] rest_first;
+  logic                       next_emit;
+
+  always_comb begin
+    next_first = '0;
+    rest_first = '0;
+    for (int i = GroupWidth - 1; i >= 0; i--) begin
+      if (next_bits[i]) next_first = GroupIndexWidth'(i);
+      if (local_rest[i]) rest_first = GroupIndexWidth'(i);
+    end
+  end
+
+  assign next_load = local_rest == '0 && |group_nonempty;
+  assign next_emit = !walk_start && (next_load || local_rest != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q   <= 1'b0;
@@ -204,9 +224,13 @@ module tt_outfmt
     end else begin
       read_valid_q   <= emit;
       record_valid_q <= read_valid_q;
-      if (emit) begin
-        rec_rd_bank_o <= current_q.be_bank;
-        rec_rd_slot_o <= emit_slot;
+      if (request_pop) begin
+        rec_rd_bank_o <= request.be_bank;
+      end
+      if (next_emit && next_load) begin
+        rec_rd_slot_o <= CSLOT_W'({next_group, next_first});
+      end else if (next_emit) begin
+        rec_rd_slot_o <= CSLOT_W'({local_group_q, rest_first});
       end
     end
   end
@@ -462,6 +486,9 @@ module tt_outfmt
 
   assert property (emit |-> 32'(emit_slot) < SLOTS)
   else $error("walk emitted a slot out of range");
+
+  assert property (emit |-> rec_rd_slot_o == emit_slot && rec_rd_bank_o == current_q.be_bank)
+  else $error("record read address differs from the emitted slot");
 
   assert property (packet_end |-> track_index_q == CSLOT_W'(current_q.tracks))
   else $error("records copied differ from the survivor count");
