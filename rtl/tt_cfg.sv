@@ -97,6 +97,39 @@ module tt_cfg
     ACCESS_ERROR
   } access_e;
 
+  // Address decode, registered with the request
+  typedef struct packed {
+    access_e    access;
+    logic       event_counter;
+    logic       xchg_counter;
+    logic       link_counter;
+    logic [3:0] link;  // link of a link counter
+    logic       proj;
+    logic       window;
+    logic       cond;
+    logic       zsel;
+    logic       edges;
+    logic       xform;
+    logic       in_build;
+    // Direct registers
+    logic       id;
+    logic       build;
+    logic       version;
+    logic       status;
+    logic       thresh;
+    logic       free;
+    logic       commit_at;
+    logic       last_evnum;
+    // Banked registers of one word
+    logic       cfg_id;
+    logic       link_enable;
+    logic       timeout;
+    logic       event_limit;
+    logic       budget;
+    logic       xchg_enable;
+    logic       xchg_deadline;
+  } address_decode_t;
+
   typedef enum logic [2:0] {
     APB_IDLE,
     APB_DECODE,
@@ -126,27 +159,98 @@ module tt_cfg
     return value;
   endfunction
 
+  // ADDRESS DECODE
+  // Byte lanes below the word are ignored, so an unaligned address selects its word.
+  function automatic address_decode_t decode_address(logic [15:2] addr);
+    address_decode_t decode;
+    logic [15:0] word;
+    logic [2:0] layer;
+    logic [3:0] field;
+    logic banked_single;
+
+    decode = '0;
+    word   = {addr[15:2], 2'b00};
+    field  = addr[5:2];
+
+    decode.event_counter = addr[15:6] == 10'h001 && field < 4'(EVENT_COUNTERS);
+    decode.xchg_counter = addr[15:7] == 9'h006 && field < 4'(XCHG_COUNTERS);
+    decode.link_counter = addr[15:10] == 6'd0 && addr[9:8] != 2'd0 && addr[9:8] != 2'd3
+        && addr[4:2] < 3'(LINK_COUNTERS);
+    decode.link = 4'(addr[9:5] - 5'd8);
+    decode.proj = addr[15:5] == 11'h082;
+    decode.window = addr[15:5] == 11'h084;
+    decode.cond = addr[15:7] == 9'h022 && addr[3:2] != 2'd3;
+    decode.zsel = addr[15:9] == 7'h0A;
+    decode.edges = addr[15:5] == 11'h083;
+    decode.xform = addr[15:7] == 9'h024;
+
+    if (decode.zsel) layer = addr[8:6];
+    else if (decode.xform) layer = addr[5:3];
+    else layer = addr[4:2];
+    decode.in_build = int'(layer) < LAYERS;
+
+    decode.id = word == ADDR_ID;
+    decode.build = word == ADDR_BUILD;
+    decode.version = word == ADDR_VERSION;
+    decode.status = word == ADDR_STATUS;
+    decode.thresh = word == ADDR_THRESH;
+    decode.free = word == ADDR_FREE;
+    decode.commit_at = word == ADDR_COMMIT_AT;
+    decode.last_evnum = word == ADDR_LAST_EVNUM;
+
+    decode.cfg_id = word == ADDR_CFG_ID;
+    decode.link_enable = word == ADDR_LINK_ENABLE;
+    decode.timeout = word == ADDR_TIMEOUT;
+    decode.event_limit = word == ADDR_EVENT_LIMIT;
+    decode.budget = word == ADDR_BUDGET;
+    decode.xchg_enable = word == ADDR_XCHG_ENABLE;
+    decode.xchg_deadline = word == ADDR_XCHG_DEADLINE;
+    banked_single = decode.cfg_id || decode.link_enable || decode.timeout || decode.event_limit
+        || decode.budget || decode.xchg_enable || decode.xchg_deadline;
+
+    if (word inside {ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_COMMIT, ADDR_THRESH, ADDR_FREE,
+                     ADDR_CNT_CLEAR, ADDR_VERSION, ADDR_COMMIT_AT, ADDR_LAST_EVNUM}) begin
+      decode.access = ACCESS_DIRECT;
+    end else if (decode.event_counter || decode.link_counter || decode.xchg_counter) begin
+      decode.access = ACCESS_DIRECT;
+    end else if (banked_single || decode.proj || decode.window || decode.cond || decode.zsel
+                 || decode.edges || decode.xform) begin
+      decode.access = ACCESS_BANKED;
+    end else if (addr[15:14] != 2'b00) begin
+      // The table owner answers gaps in its range with an error
+      decode.access = ACCESS_TABLE;
+    end else begin
+      decode.access = ACCESS_ERROR;
+    end
+    return decode;
+  endfunction
+
   // APB REQUEST
-  // Register the setup phase, so that no APB input reaches the address decode.
+  // Register the setup phase, so that no APB input reaches the read mux. The address is decoded on
+  // its way into the request registers, which keeps the decode out of the read path.
+  localparam address_decode_t DecodeReset = decode_address(14'h0000);
+
   apb_state_e state_q;
   logic [15:0] addr_q;
+  address_decode_t decode_q;
   logic write_q;
   logic [31:0] wdata_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      addr_q  <= '0;
-      write_q <= 1'b0;
-      wdata_q <= '0;
+      addr_q   <= '0;
+      decode_q <= DecodeReset;
+      write_q  <= 1'b0;
+      wdata_q  <= '0;
     end else if (state_q == APB_IDLE && psel_i) begin
-      addr_q  <= paddr_i;
-      write_q <= pwrite_i;
-      wdata_q <= pwdata_i;
+      addr_q   <= paddr_i;
+      decode_q <= decode_address(paddr_i[15:2]);
+      write_q  <= pwrite_i;
+      wdata_q  <= pwdata_i;
     end
   end
 
-  // ADDRESS DECODE
-  // Byte lanes below the word are ignored, so an unaligned address selects its word.
+  // ADDRESS FIELDS
   logic [13:0] word_addr;
   logic [2:0] layer_sel;  // PROJ and WINDOW layer
   logic [2:0] zsel_layer;
@@ -166,7 +270,8 @@ module tt_cfg
   logic is_edge;
   logic is_xform;
   logic is_xchg_counter;
-  logic is_banked_single;
+  logic link_counter_hit;
+  logic [3:0] link_counter_sel;
   access_e access_kind;
 
   assign word_addr = addr_q[15:2];
@@ -180,49 +285,18 @@ module tt_cfg
   assign xform_layer = addr_q[5:3];
   assign xchg_side = addr_q[6];
 
-  assign is_event_counter = addr_q[15:6] == 10'h001 && event_field < 4'(EVENT_COUNTERS);
-  assign is_proj = addr_q[15:5] == 11'h082;
-  assign is_window = addr_q[15:5] == 11'h084;
-  assign is_cond = addr_q[15:7] == 9'h022 && cond_field != 2'd3;
-  assign is_zsel = addr_q[15:9] == 7'h0A;
-  assign is_edge = addr_q[15:5] == 11'h083;
-  assign is_xform = addr_q[15:7] == 9'h024;
-  assign is_xchg_counter = addr_q[15:7] == 9'h006 && event_field < 4'(XCHG_COUNTERS);
-  assign is_banked_single = {word_addr, 2'b00} inside {ADDR_CFG_ID, ADDR_LINK_ENABLE, ADDR_TIMEOUT,
-                                                       ADDR_EVENT_LIMIT, ADDR_BUDGET,
-                                                       ADDR_XCHG_ENABLE, ADDR_XCHG_DEADLINE};
-
-  always_comb begin
-    if (is_zsel) layer_in_build = int'(zsel_layer) < LAYERS;
-    else if (is_xform) layer_in_build = int'(xform_layer) < LAYERS;
-    else layer_in_build = int'(layer_sel) < LAYERS;
-  end
-
-  // Link counters sit at 0x0100 to 0x02FF, six words in every 32-byte group
-  logic link_counter_hit;
-  assign link_counter_hit = addr_q[15:10] == 6'd0 && addr_q[9:8] != 2'd0 && addr_q[9:8] != 2'd3
-      && link_field < 3'(LINK_COUNTERS);
-
-  always_comb begin
-    if ({word_addr, 2'b00} inside {ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_COMMIT, ADDR_THRESH,
-                                   ADDR_FREE, ADDR_CNT_CLEAR, ADDR_VERSION, ADDR_COMMIT_AT,
-                                   ADDR_LAST_EVNUM}) begin
-      access_kind = ACCESS_DIRECT;
-    end else if (is_event_counter || link_counter_hit || is_xchg_counter) begin
-      access_kind = ACCESS_DIRECT;
-    end else if (is_banked_single || is_proj || is_window || is_cond || is_zsel || is_edge
-                 || is_xform) begin
-      access_kind = ACCESS_BANKED;
-    end else if (addr_q[15:14] != 2'b00) begin
-      // The table owner answers gaps in its range with an error
-      access_kind = ACCESS_TABLE;
-    end else begin
-      access_kind = ACCESS_ERROR;
-    end
-  end
-
-  logic [3:0] link_counter_sel;
-  assign link_counter_sel = 4'(addr_q[9:5] - 5'd8);
+  assign is_event_counter = decode_q.event_counter;
+  assign is_proj = decode_q.proj;
+  assign is_window = decode_q.window;
+  assign is_cond = decode_q.cond;
+  assign is_zsel = decode_q.zsel;
+  assign is_edge = decode_q.edges;
+  assign is_xform = decode_q.xform;
+  assign is_xchg_counter = decode_q.xchg_counter;
+  assign layer_in_build = decode_q.in_build;
+  assign link_counter_hit = decode_q.link_counter;
+  assign link_counter_sel = decode_q.link;
+  assign access_kind = decode_q.access;
 
   // BANK STATE
   logic active_q;
@@ -266,8 +340,33 @@ module tt_cfg
   tt_xchg_cfg_t shadow_xcfg;
   logic [31:0] read_data;
 
+  logic [31:0] status_word;
+  logic [31:0] thresh_word;
+  logic [31:0] free_word;
+  logic [31:0] last_evnum_word;
+
   assign shadow_cfg  = evcfg_q[shadow];
   assign shadow_xcfg = xcfg_q[shadow];
+
+  always_comb begin
+    status_word        = '0;
+    status_word[0]     = active_q;
+    status_word[1]     = users_q[shadow] != '0 || copy_pending_q;
+    status_word[2]     = commit_pending_q;
+    status_word[3]     = busy_i;
+    status_word[4]     = scheduled_q;
+    status_word[5]     = late_commit_q;
+    status_word[15:8]  = evcfg_q[active_q].cfg_id;
+    thresh_word        = '0;
+    thresh_word[5:0]   = ctrl_q.slot_thresh;
+    thresh_word[14:8]  = ctrl_q.queue_thresh;
+    free_word          = '0;
+    free_word[5:0]     = 6'(slots_free_i);
+    free_word[14:8]    = 7'(queue_free_i);
+    last_evnum_word    = '0;
+    last_evnum_word[31] = last_evnum_q.valid;
+    last_evnum_word[23:0] = last_evnum_q.evnum;
+  end
 
   always_comb begin
     read_data = '0;
@@ -294,36 +393,14 @@ module tt_cfg
             end
           end
         end else begin
-          unique case ({
-            word_addr, 2'b00
-          })
-            ADDR_ID: read_data = ID_VALUE;
-            ADDR_BUILD: read_data = BUILD_VALUE;
-            ADDR_VERSION: read_data = VERSION_VALUE;
-            ADDR_STATUS: begin
-              read_data[0] = active_q;
-              read_data[1] = users_q[shadow] != '0 || copy_pending_q;
-              read_data[2] = commit_pending_q;
-              read_data[3] = busy_i;
-              read_data[4] = scheduled_q;
-              read_data[5] = late_commit_q;
-              read_data[15:8] = evcfg_q[active_q].cfg_id;
-            end
-            ADDR_THRESH: begin
-              read_data[5:0]  = ctrl_q.slot_thresh;
-              read_data[14:8] = ctrl_q.queue_thresh;
-            end
-            ADDR_FREE: begin
-              read_data[5:0]  = 6'(slots_free_i);
-              read_data[14:8] = 7'(queue_free_i);
-            end
-            ADDR_COMMIT_AT: read_data[23:0] = commit_at_q;
-            ADDR_LAST_EVNUM: begin
-              read_data[31]   = last_evnum_q.valid;
-              read_data[23:0] = last_evnum_q.evnum;
-            end
-            default: read_data = '0;
-          endcase
+          read_data = ID_VALUE & {32{decode_q.id}}
+              | BUILD_VALUE & {32{decode_q.build}}
+              | VERSION_VALUE & {32{decode_q.version}}
+              | status_word & {32{decode_q.status}}
+              | thresh_word & {32{decode_q.thresh}}
+              | free_word & {32{decode_q.free}}
+              | 32'(commit_at_q) & {32{decode_q.commit_at}}
+              | last_evnum_word & {32{decode_q.last_evnum}};
         end
       end
       ACCESS_BANKED: begin
@@ -359,18 +436,13 @@ module tt_cfg
             read_data[23:16] = shadow_xcfg.xform_c[xchg_side][xform_layer];
           end
         end else begin
-          unique case ({
-            word_addr, 2'b00
-          })
-            ADDR_CFG_ID: read_data[7:0] = shadow_cfg.cfg_id;
-            ADDR_LINK_ENABLE: read_data[15:0] = shadow_cfg.link_enable;
-            ADDR_TIMEOUT: read_data[15:0] = shadow_cfg.timeout;
-            ADDR_EVENT_LIMIT: read_data[15:0] = shadow_cfg.event_limit;
-            ADDR_BUDGET: read_data[15:0] = shadow_cfg.budget;
-            ADDR_XCHG_ENABLE: read_data[3:0] = shadow_xcfg.enable;
-            ADDR_XCHG_DEADLINE: read_data[15:0] = shadow_xcfg.deadline;
-            default: read_data = '0;
-          endcase
+          read_data = 32'(shadow_cfg.cfg_id) & {32{decode_q.cfg_id}}
+              | 32'(shadow_cfg.link_enable) & {32{decode_q.link_enable}}
+              | 32'(shadow_cfg.timeout) & {32{decode_q.timeout}}
+              | 32'(shadow_cfg.event_limit) & {32{decode_q.event_limit}}
+              | 32'(shadow_cfg.budget) & {32{decode_q.budget}}
+              | 32'(shadow_xcfg.enable) & {32{decode_q.xchg_enable}}
+              | 32'(shadow_xcfg.deadline) & {32{decode_q.xchg_deadline}};
         end
       end
       default: read_data = '0;
@@ -826,6 +898,10 @@ module tt_cfg
       psel_i && penable_i && state_q != APB_IDLE |->
       addr_q == paddr_i && write_q == pwrite_i && wdata_q == pwdata_i)
   else $error("APB transfer changed after its setup phase");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decode_q == decode_address(addr_q[15:2]))
+  else $error("registered address decode differs from the decode of the address");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tbl_req_o.valid && !tbl_rsp_i.ready |=> tbl_req_o.valid && $stable(
