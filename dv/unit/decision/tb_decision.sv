@@ -493,15 +493,21 @@ module tb_decision;
     end
   endtask
 
+  // The formatter reads one record per cycle and takes each two cycles after its address, so the
+  // addresses go out back to back and every record is checked two cycles later.
   task automatic check_records(logic bank);
-    for (int s = 0; s < SLOTS; s++) begin
-      if (model_live[bank][s]) begin
-        @(negedge clk);
-        drive_idle_slot_results();
-        rec_rd_bank = bank;
-        rec_rd_slot = CSLOT_W'(s);
-        @(negedge clk);
-        drive_idle_slot_results();
+    int unsigned slots[$];
+    int unsigned s;
+
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (model_live[bank][slot]) slots.push_back(slot);
+    end
+
+    for (int unsigned i = 0; i < slots.size() + 2; i++) begin
+      @(negedge clk);
+      drive_idle_slot_results();
+      if (i >= 2) begin
+        s = slots[i-2];
         if (rec_rd !== model_record[bank][s]) begin
           $error("bank %0d slot %0d record %h, expected %h", bank, s, rec_rd,
                  model_record[bank][s]);
@@ -514,6 +520,10 @@ module tb_decision;
         end
         if (rec_rd.kind == 2'b00) seen_imported_reference++;
         checked_records++;
+      end
+      if (i < slots.size()) begin
+        rec_rd_bank = bank;
+        rec_rd_slot = CSLOT_W'(slots[i]);
       end
     end
     @(negedge clk);

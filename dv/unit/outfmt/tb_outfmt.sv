@@ -121,15 +121,18 @@ module tb_outfmt;
   tt_event_t events[$];
   int unsigned issued = 0;
 
-  // Record port of the decision: one cycle after the address
+  // Record port of the decision: two cycles after the address
   tt_record_t bank_record[2][SLOTS];
+  tt_record_t read_stage;
   logic [1:0] bank_held = '0;
 
   initial live = '0;
   initial ceded = '0;
 
   always @(posedge clk) begin
-    rec_rd <= 32'(rec_rd_slot) < SLOTS ? bank_record[rec_rd_bank][$clog2(SLOTS)'(rec_rd_slot)] : '0;
+    read_stage <= 32'(rec_rd_slot) < SLOTS ?
+        bank_record[rec_rd_bank][$clog2(SLOTS)'(rec_rd_slot)] : '0;
+    rec_rd <= read_stage;
   end
 
   function automatic tt_beat_t header_beat(tt_fmt_req_t request, int unsigned dropped);
