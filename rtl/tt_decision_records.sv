@@ -125,50 +125,45 @@ module tt_decision_records
     );
   end
 
-  // LOOK-UP STAGE
-  // The owner look-up works on the address of the read, one cycle behind the files.
-  logic                 read_in_range_q;
-  logic                 read_bank_q;
-  logic [SlotWidth-1:0] read_slot_q;
-  logic [    PORTS-1:0] read_clash_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_in_range_q <= 1'b0;
-      read_bank_q     <= 1'b0;
-      read_slot_q     <= '0;
-      read_clash_q    <= '0;
-    end else begin
-      read_in_range_q <= 32'(lookup_slot_q) < SLOTS;
-      read_bank_q     <= lookup_bank_q;
-      read_slot_q     <= SlotWidth'(lookup_slot_q);
-      read_clash_q    <= clash;
-    end
-  end
-
-  // READ SELECT
-  // An AND-OR select keeps the look-up inside the array, and the bank is chosen last.
-  logic [  PortWidth-1:0] bank_owner [2];
-  logic [  PortWidth-1:0] read_owner;
-  logic [RecordWidth-1:0] read_word;
+  // OWNER LOOK-UP
+  // The look-up runs in the cycle of the file read, on its own copy of the address, and registers
+  // a one-hot pick of the file, so the record leaves through an AND-OR from flops. A result for the
+  // slot in that cycle may change its owner, so the record then reads as zero whichever port
+  // delivers it.
+  logic [PortWidth-1:0] bank_owner[2];
+  logic [PortWidth-1:0] lookup_owner;
+  logic                 lookup_in_range;
+  logic [    PORTS-1:0] pick_q;
 
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
       bank_owner[b] = '0;
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        bank_owner[b] |= owner_q[b][s] & {PortWidth{read_slot_q == SlotWidth'(s)}};
+        bank_owner[b] |= owner_q[b][s] & {PortWidth{SlotWidth'(lookup_slot_q) == SlotWidth'(s)}};
       end
     end
   end
 
-  assign read_owner = bank_owner[read_bank_q];
+  assign lookup_owner = bank_owner[lookup_bank_q];
+  assign lookup_in_range = 32'(lookup_slot_q) < SLOTS;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        pick_q[p] <= lookup_in_range && lookup_owner == PortWidth'(p) && clash == '0;
+      end
+    end
+  end
+
+  // READ SELECT
+  logic [RecordWidth-1:0] read_word;
 
   always_comb begin
     read_word = '0;
     for (int unsigned p = 0; p < PORTS; p++) begin
-      logic select;
-      select = read_in_range_q && read_owner == PortWidth'(p) && !read_clash_q[p];
-      read_word |= port_record[p] & {RecordWidth{select}};
+      read_word |= port_record[p] & {RecordWidth{pick_q[p]}};
     end
   end
 
