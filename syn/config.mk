@@ -50,8 +50,12 @@ export HOLD_SLACK_MARGIN = 20
 ifeq ($(TT_TOP),tt_meb)
 export HOLD_SLACK_MARGIN = 30
 endif
-# The register files of the reduced decision are placed by a script of their own, which keeps
-# their pin edges off the positions where the router could not reach the pins cleanly.
+# The register files of the reduced decision and of the formatter are placed by scripts of their
+# own, which keep their pin edges off the positions where the router could not reach the pins
+# cleanly.
 ifeq ($(TT_TOP),tt_decision_small)
 export MACRO_PLACEMENT_TCL = $(TT_ROOT)/syn/units/tt_decision_small_macros.tcl
+endif
+ifeq ($(TT_TOP),tt_outfmt)
+export MACRO_PLACEMENT_TCL = $(TT_ROOT)/syn/units/tt_outfmt_macros.tcl
 endif
