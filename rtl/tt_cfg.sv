@@ -161,10 +161,17 @@ module tt_cfg
 
   // ADDRESS DECODE
   // Byte lanes below the word are ignored, so an unaligned address selects its word.
+  function automatic logic layer_in_range(logic [15:2] addr);
+    logic [2:0] layer;
+    if (addr[15:9] == 7'h0A) layer = addr[8:6];
+    else if (addr[15:7] == 9'h024) layer = addr[5:3];
+    else layer = addr[4:2];
+    return int'(layer) < LAYERS;
+  endfunction
+
   function automatic address_decode_t decode_address(logic [15:2] addr);
     address_decode_t decode;
     logic [15:0] word;
-    logic [2:0] layer;
     logic [3:0] field;
     logic banked_single;
 
@@ -184,10 +191,7 @@ module tt_cfg
     decode.edges = addr[15:5] == 11'h083;
     decode.xform = addr[15:7] == 9'h024;
 
-    if (decode.zsel) layer = addr[8:6];
-    else if (decode.xform) layer = addr[5:3];
-    else layer = addr[4:2];
-    decode.in_build = int'(layer) < LAYERS;
+    decode.in_build = layer_in_range(addr);
 
     decode.id = word == ADDR_ID;
     decode.build = word == ADDR_BUILD;
@@ -294,6 +298,11 @@ module tt_cfg
   assign is_xform = decode_q.xform;
   assign is_xchg_counter = decode_q.xchg_counter;
   assign layer_in_build = decode_q.in_build;
+
+  // Writes test the layer on the address itself, so that synthesis sees that no layer above the
+  // build is ever written and leaves those bank registers out.
+  logic write_in_build;
+  assign write_in_build = layer_in_range(addr_q[15:2]);
   assign link_counter_hit = decode_q.link_counter;
   assign link_counter_sel = decode_q.link;
   assign access_kind = decode_q.access;
@@ -746,7 +755,7 @@ module tt_cfg
     end else if (copy) begin
       evcfg_q[shadow] <= evcfg_q[active_q];
     end else if (banked_write) begin
-      evcfg_q[shadow] <= write_banked(evcfg_q[shadow], word_addr, wdata_q, layer_in_build);
+      evcfg_q[shadow] <= write_banked(evcfg_q[shadow], word_addr, wdata_q, write_in_build);
     end
   end
 
@@ -757,7 +766,7 @@ module tt_cfg
     end else if (copy) begin
       xcfg_q[shadow] <= xcfg_q[active_q];
     end else if (banked_write) begin
-      xcfg_q[shadow] <= write_xchg(xcfg_q[shadow], word_addr, wdata_q[29:0], layer_in_build);
+      xcfg_q[shadow] <= write_xchg(xcfg_q[shadow], word_addr, wdata_q[29:0], write_in_build);
     end
   end
 
