@@ -75,7 +75,7 @@ EQCHECK := eqcheck
 build_by_name = $(filter $(1):%,$(BUILDS))
 synth_dir = $(FLOW_ROOT)/synth/$(1)
 
-.PHONY: synth synth-run pnr hold-paths equiv gls
+.PHONY: synth synth-run synth-paths pnr hold-paths equiv gls
 
 # SYNTHESIS
 # synth-NAME synthesizes one shipped build at the slow corner; synth is the default build.
@@ -111,6 +111,20 @@ synth-run:
 	  SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) SYNTH_THREADS=$(NUM_CORES) SYNTH_KEEP="$(SYNTH_KEEP)" \
 	  $(GATESYN) tools/synth.tcl 2>&1 | tee $(call synth_dir,$(SYNTH_RUN))/synth.log
 	$(PYTHON) tools/synth_summary.py --macros "$(MACROS)" $(call synth_dir,$(SYNTH_RUN))
+
+# synth-paths times the netlist of one synthesis run again and reports its worst paths into the
+# pins PATHS_TO, for a path that the reports of the run do not list.
+PATHS_TO ?= *
+PATHS_COUNT ?= 3
+
+synth-paths:
+	@test -f $(call synth_dir,$(SYNTH_RUN))/$(SYNTH_RUN_TOP).v || \
+	  { echo "synth-paths: no netlist for $(SYNTH_RUN), run its synthesis" >&2; exit 1; }
+	SYNTH_TOP=$(SYNTH_RUN_TOP) SYNTH_NETLIST=$(call synth_dir,$(SYNTH_RUN))/$(SYNTH_RUN_TOP).v \
+	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_LIBS="$(SYNTH_LIBS)" PATHS_TO='$(PATHS_TO)' PATHS_COUNT=$(PATHS_COUNT) \
+	  $(GATESYN) tools/synth_paths.tcl 2>&1 | tee $(call synth_dir,$(SYNTH_RUN))/paths_to.rpt
+	@grep -q 'slack' $(call synth_dir,$(SYNTH_RUN))/paths_to.rpt || \
+	  { echo "synth-paths: no path reported" >&2; exit 1; }
 
 # LAYOUT
 # Layout takes one unit alone at its default parameters (PNR_TOP), a reduced unit by the name of its
