@@ -85,7 +85,7 @@ signal                              from, to                   contract
 ``dec_req``                         seq to decision            valid/ready in event order, once the event's input has closed
 ``dec_done``                        decision to seq            pulse in the cycle of the contribution word
 ``fmt``                             decision to outfmt         valid/ready in event order, every event
-``rec_rd``                          outfmt to decision         record one cycle after the address
+``rec_rd``                          outfmt to decision         record two cycles after the address
 ``trk_wr``, ``trk_done``            outfmt to meb              one record per cycle, then ``trk_done`` after the last record, for every slotted event
 ``be_release``                      outfmt to seq              after the last record of a processed event was copied
 ``meb_cmd``                         seq to meb                 valid/ready, ``MEB_FREE`` on a reject of a slotted event and ``MEB_READOUT`` on every L2 accept
@@ -528,6 +528,20 @@ the select, and that path missed the clock by 117 ps in the whole block.
 Each fit pipeline gives the tables its read banks from flops of their own, one for the
 coefficients and one for the tilts, each low between tracks. The bank was the AND of the stage
 valid and the event's bank, and that gate drove the bank select of every coefficient word.
+
+The record read address of the formatter reaches the record files of every result port. The
+decision registers it once per file and once for the owner look-up, so each copy drives one file
+and the decision's input drives only the copies. The look-up runs beside the file read and
+registers a one-hot pick of the file. The record is therefore returned two cycles after its
+address, one cycle later than before. The formatter makes up the cycle by setting the address from
+the next state of its walk, so the address leaves in the cycle of the emit and every record reaches
+the formatter in the same cycle of its walk as before. The packet timing, the merger and DAQ rates
+and the latency budget above are unchanged.
+
+The register file decodes the APB address in the setup phase into registers (access kind, table
+entry kind, link of a link counter, and a one-hot select of each single-word register), so the
+read data is an AND-OR selected from flops. The address decode had been the start of the worst
+path into the read data in synthesis of the whole block.
 
 Segment exchange
 ----------------
