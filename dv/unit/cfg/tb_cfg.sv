@@ -1179,7 +1179,8 @@ module tb_cfg;
     expect_read(16'h0074, 32'd4);
     apb_write(16'h000C, 32'h1);
     wait_cycles(1);
-    check(!commit_at.pending && !commit_at.overdue, "COMMIT did not cancel the late swap");
+    check(!commit_at.pending && !commit_at.any && !commit_at.overdue,
+          $sformatf("COMMIT did not cancel the late swap, commit_at %p", commit_at));
     expect_read(16'h0008, status_expected(1'b1, 1'b0, 1'b0));
     old_active = active_bank;
     swaps_before = swaps;
