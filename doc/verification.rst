@@ -1877,3 +1877,49 @@ collector and the unbounded band, but under the present marker rule it flags as 
 Not done: the band width that a boundary track needs from the geometry and the occupancy of such a
 band were not computed, the flag rule with the cut distance in the marker is not modelled, and
 no second seed of the noise case was generated.
+
+Record read path
+~~~~~~~~~~~~~~~~
+
+The decision now returns a record two cycles after its address, and the formatter sends the address
+in the cycle of the emit (microarchitecture, section "Clock budget"). The decision testbench sends
+the addresses of the live slots back to back, one per cycle as the formatter does, and checks each
+record two cycles later, where it read one record at a time before. The record model of the
+formatter testbench answers two cycles after the address. The register file decodes the APB address
+in the setup phase, and its testbench gained only the check after a cancelled scheduled commit
+described below.
+
+We ran these tests on the change, each with ``python3 dv/run_tests.py -j 2 --filter REGEX``:
+
+========================================================  ========  ==========================================
+tests                                                     result    note
+========================================================  ========  ==========================================
+``decision_*``, ``outfmt_*``, ``cfg_*``                   22 of 22
+``top_smoke``, ``top_dr4_dense_tracks``,                  12 of 12  ``daq_min_rate=1.00`` in ``top_dr8_daq_rate``
+``top_dr8_daq_rate``, ``top_dr10_merger_stall``,
+``top_reconfig_quick``, ``top_late_budget``,
+``top_r2_dense_lanes``, ``top_reset_mid_traffic``,
+``top_apb_wait_states``, ``top_apb_after_reset``,
+``top_xchg_registers``, ``top_commit_at_access_cycle``
+``top_xedge_latency``                                     passed    worst latency 132 cycles, as before
+``top_xedge_latency_l4``                                  passed    worst latency 146 cycles, as before
+``top_xedge_latency_l8``                                  passed    worst latency 126 cycles, as before
+========================================================  ========  ==========================================
+
+The formal job ``cfg_lock`` passed (``python3 formal/run.py --filter cfg``). The other top-level
+tests, the other builds' testbenches, coverage and the second simulator were not run for this
+change.
+
+Each copy carries an assertion that it follows its original, and two probes on a scratch copy of
+the tree showed that they fire. A decision whose address copy of port 3 reads slot 6 for slot 5
+failed ``decision_mixed`` and ``decision_dense`` at the copy assertion, and a formatter that sends
+the address one cycle after the emit, as before the change, failed ``outfmt_flow`` and
+``outfmt_dense`` at the address assertion.
+
+Mutant m14 set the default of the single-word banked read to all ones, and that line left the read
+mux with the decode. ``draw.py --add --seed decode --files tt_cfg.sv`` replaced it by m57, which
+sets ``scheduled_any_q`` when a ``COMMIT`` write cancels a scheduled commit. m57 first survived
+every ``cfg_*`` test, because the testbench checked only the pending and overdue bits after the
+cancel. It now checks that none of the three flags is left, and ``cfg_schedule`` kills m57. The rows
+of the changed lines that moved (m09, m27, m50) were run again with ``dv/mutants/run.py --ids``,
+and m09 was proved again while m27 and m50 were killed.
