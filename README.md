@@ -232,7 +232,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL, release 1.1 | 100.0% of lines and 99.9% of branches (97.4% and 93.1% counted per instance), 8 points excluded with reasons, 50 of 50 cover points; the one branch not hit is in `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
 | formal proofs | 18 jobs pass: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, the remover's slot bookkeeping and final flag (unbounded, with the slot allocator replaced by its proved contract) and its claims and survivor set (bounded, depth 8 and 9), all with imports of both sides among the candidates, configuration lock (bounded, depth 10), the slot allocator itself (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces; `dedup_slots` takes 762 s alone | | `make formal` (`formal/README.rst`) |
-| mutants | 52 rows, 26 of them in control logic: 46 killed, m09, m35, m44 and m52 proved equivalent by eqy (m44 at a reduced build), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, and 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic; no rows yet for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision` | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`, 1,326 s) |
+| mutants | 52 rows, 26 of them in control logic: 46 killed, m09, m35, m44 and m52 proved equivalent by eqy (m44 at a reduced build), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, and 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic; m57 replaced m14, whose line left the register file's read mux with the address decode, and is killed by `cfg_schedule`; no rows yet for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision` | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`, 1,326 s) |
 | synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate; `tt_dedup` +165 ps (estimate 0 ps) with the import claims and a pool of 276 slots; `tt_zsel` +262 ps (estimate +122 ps) with the import queue and streams of 142 entries; `tt_cfg` +291.7 ps (estimate +167 ps) with the APB address decoded in the setup phase; `tt_outfmt` +1,007.4 ps (estimate +851 ps); `tt_event_seq` +265 ps (estimate +211 ps) with the close rule; `tt_fit` +293 ps (estimate +447 ps) with the imported hits; `tt_xchg_out` +649 ps, `tt_xchg_in` +96 ps; others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`NUM_CORES=2` for `tt_dedup`, `tt_zsel`, `tt_cfg`, `tt_event_seq`, `tt_fit`, `tt_xchg_out`, `tt_xchg_in`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +441.1 ps in the report and +29 ps in the estimate, with its track records in 45 register files and a copy of the record read address per file (-68.1 ps before the copies); `tt_link_input` +437 ps (estimate +574 ps) with the edge path of the exchange; `tt_finder` +158 ps (estimate +20 ps) with the padded stream of imports | 2,600 ps | `make synth-unit-tt_decision NUM_CORES=2`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
 | synthesis of the whole default build at the slow corner, release 1.1 (commit `603bd53`) | 3,799,248 cells, 408,815 registers, 570,771 um2, no latch; -756.9 ps in the report with 574 failing endpoints (81 from the formatter into the decision's record files across a kept boundary, 358 from the sequencer into the selectors' import queues, 24 into the receivers, 90 in the fit's products, 20 in the receivers' products, 1 in the register file), layout estimate met with 26 ps to spare; release 1.0 gave -80.4 ps and +18 ps (`syn/README.rst`) | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables tt_decision tt_xchg_in tt_xchg_out"` |
