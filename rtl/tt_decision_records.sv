@@ -63,50 +63,53 @@ module tt_decision_records
     end
   end
 
-  // READ
-  // Every file is read at the address, and the owner of the slot picks the record in the next
-  // cycle. The look-up works on the registered address, because the address input already drives
-  // the address pins of every file. A file that its port writes at the same address gives no
-  // defined value, so it is not read, and a slot that takes a result in the cycle of its read
-  // reads as zero. The formatter reads only live slots after final, and those take no more
-  // results.
-  logic                        read_in_range;
-  tt_address_t                 read_address;
-  logic        [    PORTS-1:0] clash;
-  logic        [    PORTS-1:0] port_read;
-  logic                        read_in_range_q;
-  logic                        read_bank_q;
-  logic        [SlotWidth-1:0] read_slot_q;
-  logic        [    PORTS-1:0] read_clash_q;
-
-  assign read_in_range = 32'(read_slot_i) < SLOTS;
-  assign read_address  = {SlotWidth'(read_slot_i), read_bank_i};
-
-  always_comb begin
-    for (int unsigned p = 0; p < PORTS; p++) begin
-      clash[p] = write[p] && write_bank_i[p] == read_bank_i && write_slot_i[p] == read_slot_i;
-      port_read[p] = read_in_range && !clash[p];
-    end
-  end
+  // READ ADDRESS COPIES
+  // Every file takes the read address from a register of its own, and one more copy feeds the
+  // owner look-up, so the address input of the unit drives only these registers. The copies are
+  // equal, so they carry keep to stop synthesis from joining them. A record is therefore read in
+  // the cycle after its address and returned in the cycle after that.
+  (* keep *) logic               lookup_bank_q;
+  (* keep *) logic [CSLOT_W-1:0] lookup_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_in_range_q <= 1'b0;
-      read_bank_q     <= 1'b0;
-      read_slot_q     <= '0;
-      read_clash_q    <= '0;
+      lookup_bank_q <= 1'b0;
+      lookup_slot_q <= '0;
     end else begin
-      read_in_range_q <= read_in_range;
-      read_bank_q     <= read_bank_i;
-      read_slot_q     <= SlotWidth'(read_slot_i);
-      read_clash_q    <= clash;
+      lookup_bank_q <= read_bank_i;
+      lookup_slot_q <= read_slot_i;
     end
   end
 
-  // REGISTER FILES
-  logic [RecordWidth-1:0] port_record[PORTS];
+  // READ
+  // A file that its port writes at the address being read gives no defined value, so it is not
+  // read, and a slot that takes a result in the cycle of its read reads as zero. The formatter
+  // reads only live slots after final, and those take no more results.
+  logic [    PORTS-1:0]              clash;
+  logic [    PORTS-1:0]              copy_bank;
+  logic [    PORTS-1:0][CSLOT_W-1:0] copy_slot;
+  logic [RecordWidth-1:0]            port_record[PORTS];
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
+    (* keep *) logic               port_bank_q;
+    (* keep *) logic [CSLOT_W-1:0] port_slot_q;
+    logic port_read;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        port_bank_q <= 1'b0;
+        port_slot_q <= '0;
+      end else begin
+        port_bank_q <= read_bank_i;
+        port_slot_q <= read_slot_i;
+      end
+    end
+
+    assign copy_bank[p] = port_bank_q;
+    assign copy_slot[p] = port_slot_q;
+    assign clash[p] = write[p] && write_bank_i[p] == port_bank_q && write_slot_i[p] == port_slot_q;
+    assign port_read = 32'(port_slot_q) < SLOTS && !clash[p];
+
     tt_ram_1r1w #(
         .WIDTH(RecordWidth),
         .DEPTH(Depth)
@@ -116,41 +119,63 @@ module tt_decision_records
         .we_i   (write[p]),
         .waddr_i({SlotWidth'(write_slot_i[p]), write_bank_i[p]}),
         .wdata_i(write_record_i[p]),
-        .re_i   (port_read[p]),
-        .raddr_i(read_address),
+        .re_i   (port_read),
+        .raddr_i(tt_address_t'({SlotWidth'(port_slot_q), port_bank_q})),
         .rdata_o(port_record[p])
     );
   end
 
-  // READ SELECT
-  // An AND-OR select keeps the look-up inside the array, and the bank is chosen last.
-  logic [  PortWidth-1:0] bank_owner [2];
-  logic [  PortWidth-1:0] read_owner;
-  logic [RecordWidth-1:0] read_word;
+  // OWNER LOOK-UP
+  // The look-up runs in the cycle of the file read, on its own copy of the address, and registers
+  // a one-hot pick of the file, so the record leaves through an AND-OR from flops. A result for the
+  // slot in that cycle may change its owner, so the record then reads as zero whichever port
+  // delivers it.
+  logic [PortWidth-1:0] bank_owner[2];
+  logic [PortWidth-1:0] lookup_owner;
+  logic                 lookup_in_range;
+  logic [    PORTS-1:0] pick_q;
 
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
       bank_owner[b] = '0;
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        bank_owner[b] |= owner_q[b][s] & {PortWidth{read_slot_q == SlotWidth'(s)}};
+        bank_owner[b] |= owner_q[b][s] & {PortWidth{SlotWidth'(lookup_slot_q) == SlotWidth'(s)}};
       end
     end
   end
 
-  assign read_owner = bank_owner[read_bank_q];
+  assign lookup_owner = bank_owner[lookup_bank_q];
+  assign lookup_in_range = 32'(lookup_slot_q) < SLOTS;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        pick_q[p] <= lookup_in_range && lookup_owner == PortWidth'(p) && clash == '0;
+      end
+    end
+  end
+
+  // READ SELECT
+  logic [RecordWidth-1:0] read_word;
 
   always_comb begin
     read_word = '0;
     for (int unsigned p = 0; p < PORTS; p++) begin
-      logic select;
-      select = read_in_range_q && read_owner == PortWidth'(p) && !read_clash_q[p];
-      read_word |= port_record[p] & {RecordWidth{select}};
+      read_word |= port_record[p] & {RecordWidth{pick_q[p]}};
     end
   end
 
   assign read_record_o = tt_record_t'(read_word);
 
   // ASSERTIONS
+  for (genvar p = 0; p < PORTS; p++) begin : g_copy_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        copy_bank[p] == lookup_bank_q && copy_slot[p] == lookup_slot_q)
+    else $error("read address copy of port %0d differs from the look-up copy", p);
+  end
+
   for (genvar p = 0; p < PORTS; p++) begin : g_write_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         write[p] |-> keep_i[write_bank_i[p]][SlotWidth'(write_slot_i[p])] == PORTS'(1) << p)
