@@ -14,6 +14,7 @@ rtl/tt_finder_lane.sv
 rtl/tt_finder.sv
 rtl/tt_dedup_alloc.sv
 rtl/tt_dedup.sv
+rtl/tt_mult_csa.sv
 rtl/tt_fit_tables.sv
 rtl/tt_fit.sv
 rtl/tt_decision_popcount.sv
