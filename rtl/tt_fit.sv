@@ -232,30 +232,62 @@ module tt_fit
     end
   end
 
-  // STAGE 3: HALF PRODUCTS
-  // The products of the line fit, of the curvature terms and of q/pt are each taken as two short
-  // products with the signed high byte and the unsigned low byte of one operand, which the next
-  // stage adds. Whole 16x16 products missed the clock under the wire loads of the full block.
-  logic signed [PART_W-1:0] part_a_high_q[TERMS];
-  logic signed [PART_W-1:0] part_a_low_q [TERMS];
-  logic signed [PART_W-1:0] part_b_high_q[TERMS];
-  logic signed [PART_W-1:0] part_b_low_q [TERMS];
+  // STAGE 3: PRODUCTS IN CARRY-SAVE FORM
+  // The products of the line fit leave this stage as a sum and a carry vector, which the next
+  // stage adds. Products that ended in their own add missed the clock under the wire loads of the
+  // full block.
+  logic [PROD_W-1:0] prod_a_sum  [TERMS];
+  logic [PROD_W-1:0] prod_a_carry[TERMS];
+  logic [PROD_W-1:0] prod_b_sum  [TERMS];
+  logic [PROD_W-1:0] prod_b_carry[TERMS];
+
+  for (genvar term = 0; term < TERMS; term++) begin : g_product
+    if (term < LAYERS) begin : g_layer
+      tt_mult_csa #(
+          .A_W  (COEF_W),
+          .B_W  (YPROJ_W),
+          .OUT_W(PROD_W)
+      ) u_mult_a (
+          .a_i     (coef_a_q[term]),
+          .b_i     (yp_q[0][term]),
+          .addend_i('0),
+          .sum_o   (prod_a_sum[term]),
+          .carry_o (prod_a_carry[term])
+      );
+
+      tt_mult_csa #(
+          .A_W  (COEF_W),
+          .B_W  (YPROJ_W),
+          .OUT_W(PROD_W)
+      ) u_mult_b (
+          .a_i     (coef_b_q[term]),
+          .b_i     (yp_q[1][term]),
+          .addend_i('0),
+          .sum_o   (prod_b_sum[term]),
+          .carry_o (prod_b_carry[term])
+      );
+    end else begin : g_padding
+      assign prod_a_sum[term]   = '0;
+      assign prod_a_carry[term] = '0;
+      assign prod_b_sum[term]   = '0;
+      assign prod_b_carry[term] = '0;
+    end
+  end
+
+  logic [PROD_W-1:0] prod_a_sum_q  [TERMS];
+  logic [PROD_W-1:0] prod_a_carry_q[TERMS];
+  logic [PROD_W-1:0] prod_b_sum_q  [TERMS];
+  logic [PROD_W-1:0] prod_b_carry_q[TERMS];
 
   always_ff @(posedge clk_i) begin
     info_q[4] <= info_q[3];
     k_q[4]    <= k_q[3];
     c2_q[4]   <= c2_q[3];
     for (int unsigned term = 0; term < TERMS; term++) begin
-      part_a_high_q[term] <= '0;
-      part_a_low_q[term]  <= '0;
-      part_b_high_q[term] <= '0;
-      part_b_low_q[term]  <= '0;
-      if (term < LAYERS) begin
-        part_a_high_q[term] <= PART_W'(yp_q[0][term] * $signed(coef_a_q[term][15:8]));
-        part_a_low_q[term]  <= PART_W'(yp_q[0][term] * $signed({1'b0, coef_a_q[term][7:0]}));
-        part_b_high_q[term] <= PART_W'(yp_q[1][term] * $signed(coef_b_q[term][15:8]));
-        part_b_low_q[term]  <= PART_W'(yp_q[1][term] * $signed({1'b0, coef_b_q[term][7:0]}));
-      end
+      prod_a_sum_q[term]   <= prod_a_sum[term];
+      prod_a_carry_q[term] <= prod_a_carry[term];
+      prod_b_sum_q[term]   <= prod_b_sum[term];
+      prod_b_carry_q[term] <= prod_b_carry[term];
     end
   end
 
@@ -265,8 +297,8 @@ module tt_fit
 
   always_ff @(posedge clk_i) begin
     for (int unsigned term = 0; term < TERMS; term++) begin
-      prod_a_q[term] <= PROD_W'((sum_t'(part_a_high_q[term]) <<< 8) + sum_t'(part_a_low_q[term]));
-      prod_b_q[term] <= PROD_W'((sum_t'(part_b_high_q[term]) <<< 8) + sum_t'(part_b_low_q[term]));
+      prod_a_q[term] <= prod_a_sum_q[term] + prod_a_carry_q[term];
+      prod_b_q[term] <= prod_b_sum_q[term] + prod_b_carry_q[term];
     end
   end
 
