@@ -43,6 +43,8 @@ module tt_xchg_in
   localparam int unsigned NUMBER_W = 8;  // width of the marker count field
   localparam int unsigned COEF_B_W = 16;
   localparam int unsigned SUM_W = COEF_B_W + Y_W + 1;
+  localparam int unsigned PART_LOW_W = 16;  // bits of the transform add resolved with the product
+  localparam int unsigned PART_HIGH_W = SUM_W - PART_LOW_W;
   localparam int unsigned DSUM_W = PROJ_DEFL_W + 1;
   // The close follows the last import of the event through the transform, the projection and
   // the import queue of the z-channel selector, and reaches the sequencer one cycle after it.
@@ -403,19 +405,43 @@ module tt_xchg_in
     // TRANSFORM PRODUCT
     // The sign of y is restored from the side before the multiply. The offset is added here as
     // A << K, because (B * y + (A << K)) >>> K equals A + ((B * y) >>> K) and the adder joins the
-    // product tree instead of following the shift.
-    logic signed [     Y_W-1:0] y_restored;
-    logic                       product_valid_q;
-    logic signed [   SUM_W-1:0] product_q;
-    logic        [         3:0] product_k_q;
-    logic signed [  DSUM_W-1:0] product_defl_q;
-    logic        [PADROW_W-1:0] product_padrow_q;
-    logic        [   PID_W-1:0] product_pid_q;
-    logic        [  XIDX_W-1:0] product_index_q;
-    logic                       product_be_bank_q;
-    logic        [  QIDX_W-1:0] product_qidx_q;
+    // product tree instead of following the shift. The tree ends in carry-save form, and only the
+    // low bits of its add are resolved in this stage. The high bits are added in the shift stage
+    // with the carry out of the low bits.
+    logic signed [        Y_W-1:0] y_restored;
+    logic        [      SUM_W-1:0] product_sum;
+    logic        [      SUM_W-1:0] product_carry;
+    logic        [   PART_LOW_W:0] product_low;  // with the carry into the high bits
+    logic                          product_valid_q;
+    logic        [ PART_LOW_W-1:0] product_low_q;
+    logic                          product_low_carry_q;
+    logic        [PART_HIGH_W-1:0] product_sum_high_q;
+    logic        [PART_HIGH_W-1:0] product_carry_high_q;
+    logic        [            3:0] product_k_q;
+    logic signed [     DSUM_W-1:0] product_defl_q;
+    logic        [   PADROW_W-1:0] product_padrow_q;
+    logic        [      PID_W-1:0] product_pid_q;
+    logic        [     XIDX_W-1:0] product_index_q;
+    logic                          product_be_bank_q;
+    logic        [     QIDX_W-1:0] product_qidx_q;
 
     assign y_restored = {Y_SIGN, check_seg_q.y[Y_W-2:0]};
+
+    // y arrives late through the beat select, so the coefficient is the Booth-recoded operand.
+    tt_mult_csa #(
+        .A_W  (Y_W),
+        .B_W  (COEF_B_W),
+        .OUT_W(SUM_W)
+    ) u_product (
+        .a_i     (y_restored),
+        .b_i     (coef_b_q),
+        .addend_i(coef_offset_q),
+        .sum_o   (product_sum),
+        .carry_o (product_carry)
+    );
+
+    assign product_low = (PART_LOW_W + 1)'(product_sum[PART_LOW_W-1:0])
+        + (PART_LOW_W + 1)'(product_carry[PART_LOW_W-1:0]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -426,24 +452,32 @@ module tt_xchg_in
     end
 
     always_ff @(posedge clk_i) begin
-      product_q         <= SUM_W'(coef_b_q * y_restored) + coef_offset_q;
-      product_k_q       <= coef_k_q;
-      product_defl_q    <= DSUM_W'(check_seg_q.defl) + DSUM_W'(coef_c_q);
-      product_padrow_q  <= check_seg_q.padrow;
-      product_pid_q     <= check_seg_q.pid;
-      product_index_q   <= check_index_q;
-      product_be_bank_q <= check_be_bank_q;
-      product_qidx_q    <= check_qidx_q;
+      product_low_q        <= product_low[PART_LOW_W-1:0];
+      product_low_carry_q  <= product_low[PART_LOW_W];
+      product_sum_high_q   <= product_sum[SUM_W-1:PART_LOW_W];
+      product_carry_high_q <= product_carry[SUM_W-1:PART_LOW_W];
+      product_k_q          <= coef_k_q;
+      product_defl_q       <= DSUM_W'(check_seg_q.defl) + DSUM_W'(coef_c_q);
+      product_padrow_q     <= check_seg_q.padrow;
+      product_pid_q        <= check_seg_q.pid;
+      product_index_q      <= check_index_q;
+      product_be_bank_q    <= check_be_bank_q;
+      product_qidx_q       <= check_qidx_q;
     end
 
     // SHIFT AND SATURATE
+    logic        [PART_HIGH_W-1:0] product_high;
+    logic signed [      SUM_W-1:0] product;
     logic signed [      SUM_W-1:0] y_shifted;
     logic signed [   PROJ_Y_W-1:0] y_sat;
     logic signed [PROJ_DEFL_W-1:0] defl_sat;
     logic                          y_clamped;
     logic                          defl_clamped;
 
-    assign y_shifted = product_q >>> product_k_q;
+    assign product_high = product_sum_high_q + product_carry_high_q
+        + PART_HIGH_W'(product_low_carry_q);
+    assign product = {product_high, product_low_q};
+    assign y_shifted = product >>> product_k_q;
     assign y_clamped = !(&y_shifted[SUM_W-1:PROJ_Y_W-1] || !(|y_shifted[SUM_W-1:PROJ_Y_W-1]));
     assign defl_clamped = product_defl_q[DSUM_W-1] != product_defl_q[DSUM_W-2];
 

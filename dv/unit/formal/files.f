@@ -12,6 +12,7 @@ rtl/tt_meb_seg_ring.sv
 rtl/tt_meb.sv
 rtl/tt_dedup_alloc.sv
 rtl/tt_dedup.sv
+rtl/tt_mult_csa.sv
 rtl/tt_xchg_in.sv
 formal/tt_fifo_formal.sv
 formal/tt_axis_slice_formal.sv
