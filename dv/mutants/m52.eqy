@@ -1,16 +1,16 @@
 # Equivalence of mutant m52 with the unchanged fit, seen at its ports. The mutant also loads the
-# coefficients of term LAYERS, which stay zero in the unchanged fit. The half products read a
-# coefficient only for a term below LAYERS, so the extra term never reaches a sum. Its write of
-# the corrected position falls outside the array and is dropped.
+# coefficients of term LAYERS, which stay zero in the unchanged fit. A multiplier is built only
+# for a term below LAYERS, so the extra term never reaches a sum. Its write of the corrected
+# position falls outside the array and is dropped.
 
 [gold]
-read_slang -DSYNTHESIS gold/tt_pkg.sv gold/tt_fit.sv --top tt_fit
+read_slang -DSYNTHESIS gold/tt_pkg.sv gold/tt_mult_csa.sv gold/tt_fit.sv --top tt_fit
 prep -top tt_fit
 memory_map
 opt
 
 [gate]
-read_slang -DSYNTHESIS gate/tt_pkg.sv gate/tt_fit.sv --top tt_fit
+read_slang -DSYNTHESIS gate/tt_pkg.sv gate/tt_mult_csa.sv gate/tt_fit.sv --top tt_fit
 prep -top tt_fit
 memory_map
 opt
