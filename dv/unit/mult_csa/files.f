@@ -1,0 +1,1 @@
+rtl/tt_mult_csa.sv
