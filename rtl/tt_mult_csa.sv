@@ -75,8 +75,12 @@ module tt_mult_csa #(
   row_t tree[LEVELS+1][ROWS];
 
   always_comb begin
-    tree    = '{default: '{default: '0}};
     tree[0] = rows;
+    for (int unsigned level = 1; level <= LEVELS; level++) begin
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        tree[level][row] = '0;
+      end
+    end
     for (int unsigned level = 0; level < LEVELS; level++) begin
       for (int unsigned group = 0; group < rows_at(level) / 3; group++) begin
         row_t x;
