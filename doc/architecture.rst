@@ -435,9 +435,9 @@ slot.
 
 Around the remover, P sets the size of four more units:
 
-* ``P`` fit pipelines, each with three 16x16 multiplies and ``4 x LAYERS + 8`` products of 16 by 8
-  or 9 bits (32 at six layers, 40 at eight). That is 27 and 288 at the default build, and 45 and 600
-  at eight layers.
+* ``P`` fit pipelines, each with three 16x16 multiplies, ``2 x LAYERS`` products of 16 by 14 bits
+  in carry-save form (12 at six layers, 16 at eight) and eight products of 16 by 8 or 9 bits. That
+  is 27, 108 and 72 at the default build, and 45, 240 and 120 at eight layers.
 * ``P`` read ports on each of the link segment stores (12 stores of 2 x 64 x 25 bits at the default
   build).
 * ``P`` read ports on the fit tables (``2^LAYERS x (2 x LAYERS + 2) x 16`` bits per bank, 28,672
@@ -487,9 +487,12 @@ The fit pipeline reads its coefficients one cycle before it needs them and regis
 no multiply starts from the table read mux. In synthesis of the whole block, whose timing report
 loads every wire for the area of the whole block, single-stage products of 16 by 14 and 16 by 16
 bits missed the clock by up to 255 ps and the sum of four products by 103 ps, although the unit
-alone met it. The pipeline therefore takes most of its products as two products with the signed high
-byte and the unsigned low byte of one operand, which the next stage adds, and it adds two words per
-stage. Only the squares and the slope correction product stay whole. This gives F = 18:
+alone met it. The pipeline therefore ends its line-fit products in carry-save form (``tt_mult_csa``,
+a radix-4 Booth multiplier with a tree of 3:2 adders that leaves a sum and a carry vector), and the
+next stage adds the two vectors. The products of the curvature terms and of q/pt are taken as two
+products with the signed high byte and the unsigned low byte of one operand, which the next stage
+adds. The pipeline adds two words per stage, and only the squares and the slope correction product
+stay whole. This gives F = 18:
 
 =====  =====================================================================================
 stage  work
@@ -497,8 +500,8 @@ stage  work
 0      segment and import store reads, hit counts of the ownership rule
 1      hit select from four words, tilt and coefficient reads
 2      tilt correction (one copy for ``A``, one for ``B``), PID sum, coefficient registers
-3      half products of ``A`` and ``B`` with the corrected positions
-4      products
+3      products of ``A`` and ``B`` with the corrected positions, in carry-save form
+4      products, the add of each sum and carry vector
 5, 6   sums of two and of four products
 7      ``a`` and ``b``: last sum, shift and saturation
 8      ``a * a`` and ``b * b``
@@ -676,7 +679,8 @@ stage tests parity and bit 12, compares the header number with the awaited numbe
 data beats and compares the ``cfg_id`` of a matching marker with the awaited ``CFG_ID``. It also
 closes the awaited event of its lane at the first parity error or stray beat outside a dropped
 exchange event, and drops the rest of that exchange event. The transform takes two stages (the
-16 x 13 product, then shift, add and saturate), and ``tt_projection`` takes two more. The import
+16 x 13 product with the addend ``A << K`` in carry-save form and the add of its low 16 bits, then
+the add of the high bits, the shift and the saturation), and ``tt_projection`` takes two more. The import
 queue of the zsel adds one cycle, so an import is
 presented to the sorter seven cycles after its beat was at the port.
 
