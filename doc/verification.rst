@@ -661,6 +661,34 @@ tests                                           build
 ``zsel_l8_oak``, ``zsel_l8_birch``              8 layers, 128 segments per link, layer 7
 ==============================================  ==================================================
 
+Multiplier unit test
+--------------------
+
+``dv/unit/mult_csa`` (test ``mult_csa``) checks ``tt_mult_csa``, the multiplier that leaves its
+product and an addend as a sum and a carry vector. For every input the testbench adds the two
+vectors and compares the result with the simulator's own signed product plus the addend in 64
+bits, cut to the output width. Seven widths are checked:
+
+=====================  ==========  ===============================================================
+operands, output       inputs      purpose
+=====================  ==========  ===============================================================
+6 x 6, 12 bits         all pairs   even widths
+5 x 7, 12 bits         all pairs   an odd Booth operand, whose top digit is sign-extended
+7 x 2, 6 bits          all pairs   one Booth digit and an output narrower than the product
+8 x 8, 16 bits         all pairs   a full byte
+16 x 14, 30 bits       random      the line fit (coefficient by corrected position)
+13 x 16, 30 bits       random      the receiver's transform (y by ``B``, with ``A << K``)
+16 x 16, 32 bits       random      the widest product of the clock budget
+=====================  ==========  ===============================================================
+
+Every pair is taken with the addends zero and all ones and with two random addends. Each width is
+also taken at every combination of seven corner values of each input (zero, one, minus one, the
+largest and smallest value and the two alternating patterns), and the random widths at 200,000
+random triples. The run checks 899,361 products. A fault that dropped one majority term of the
+tree, one that shifted the double multiple by two and one that dropped the lowest negation bit,
+each applied to a copy, were caught. A SAT proof of the 8 x 8 case with Yosys did not finish in
+two minutes, so the multiplier has no formal proof.
+
 Cover points
 ------------
 
@@ -1337,8 +1365,8 @@ we did not try.
 
 Neither survivor can be seen at the ports, so no testbench was changed:
 
-* m52 adds term ``LAYERS`` to the coefficient stage of the fit. The half products take a
-  coefficient only for terms below ``LAYERS``, and the extra write of the corrected position falls
+* m52 adds term ``LAYERS`` to the coefficient stage of the fit. A multiplier of the line fit is
+  built only for terms below ``LAYERS``, and the extra write of the corrected position falls
   outside its array. The eqy job proves the fit equal at the default build. At eight layers the
   two conditions select the same terms.
 * m44 changes only the reset value of the remover's arrival count. Every processed ``ev_open``
