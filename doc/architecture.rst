@@ -680,9 +680,9 @@ data beats and compares the ``cfg_id`` of a matching marker with the awaited ``C
 closes the awaited event of its lane at the first parity error or stray beat outside a dropped
 exchange event, and drops the rest of that exchange event. The transform takes two stages (the
 16 x 13 product with the addend ``A << K`` in carry-save form and the add of its low 16 bits, then
-the add of the high bits, the shift and the saturation), and ``tt_projection`` takes two more. The import
-queue of the zsel adds one cycle, so an import is
-presented to the sorter seven cycles after its beat was at the port.
+the add of the high bits, the shift and the saturation), and ``tt_projection`` takes two more.
+The import queue of the zsel adds one cycle, so an import is presented to the sorter seven cycles
+after its beat was at the port.
 
 The awaited event is held once per side, because every lane of a side awaits the same event. It
 holds the number, the ``CFG_ID``, the pretrigger time, the bank and the timeout cycle,
