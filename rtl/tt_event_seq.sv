@@ -43,6 +43,10 @@ module tt_event_seq
     // Event open broadcast
     output logic                              ev_open_o,
     output tt_tag_t                           ev_tag_o,
+    // The same open for each exchange receiver, from registers of its own
+    output logic            [            1:0] xin_open_o,
+    output tt_tag_t         [            1:0] xin_tag_o,
+    output logic            [            1:0][EVNUM_W-1:0] xin_evnum_o,
     // Link closes
     input  logic            [      LINKS-1:0] close_valid_i,
     input  tt_close_t       [      LINKS-1:0] close_i,
@@ -248,7 +252,7 @@ module tt_event_seq
   logic             fe_started_q;
   logic [PTR_W-1:0] fe_qidx_q;
   logic [      1:0] bank_busy_q;
-  logic             full;
+  logic             full_q;
   logic             open_event;
   logic             processed;
   logic             be_bank;
@@ -258,8 +262,7 @@ module tt_event_seq
   assign pre_bank   = active_bank_i;
   assign pre_cfg_id = evcfg_i[active_bank_i].cfg_id;
 
-  assign full       = count_q == FULL;
-  assign open_event = pre_valid_q && !full;
+  assign open_event = pre_valid_q && !full_q;
   assign processed  = !fe_active_q && bank_busy_q != 2'b11;
   assign be_bank    = bank_busy_q[0];
 
@@ -759,6 +762,69 @@ module tt_event_seq
   assign queue_free_o   = FULL - count_q;
   assign late_entries_o = late_q;
 
+  // QUEUE FULL
+  // Registered, so that the open is an AND of two flops. A retire always leaves room, because an
+  // open cannot come with it while the queue is full.
+  logic full_next;
+
+  assign full_next = !retire && (full_q || (open_event && count_q == FULL - 1'b1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q <= 1'b0;
+    end else begin
+      full_q <= full_next;
+    end
+  end
+
+  // RECEIVER OPEN
+  // Each exchange receiver takes the open, the processed decision, the entry and the event number
+  // from flops of its own, set from the next state of the originals. Without the keep attribute
+  // synthesis joins the equal copies into one flop that drives both receivers again.
+  logic               processed_next;
+  logic [PTR_W-1:0]   tail_next;
+
+  assign processed_next = !fe_active_next && bank_busy_next != 2'b11;
+  assign tail_next      = open_event ? next_ptr(tail_q) : tail_q;
+
+  (* keep *) logic               xin_open_q      [2];
+  (* keep *) logic               xin_processed_q [2];
+  (* keep *) logic               xin_be_bank_q   [2];
+  (* keep *) logic [  PTR_W-1:0] xin_qidx_q      [2];
+  (* keep *) logic [EVNUM_W-1:0] xin_evnum_q     [2];
+
+  for (genvar side = 0; side < 2; side++) begin : g_xin_open
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        xin_open_q[side]      <= 1'b0;
+        xin_processed_q[side] <= 1'b1;
+        xin_be_bank_q[side]   <= 1'b0;
+        xin_qidx_q[side]      <= '0;
+      end else begin
+        xin_open_q[side]      <= pretrigger_i && !full_next;
+        xin_processed_q[side] <= processed_next;
+        xin_be_bank_q[side]   <= processed_next && bank_busy_next[0];
+        xin_qidx_q[side]      <= tail_next;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      xin_evnum_q[side] <= pretrigger_evnum_i;
+    end
+
+    // The receivers read no slot field
+    always_comb begin
+      xin_tag_o[side]           = '0;
+      xin_tag_o[side].qidx      = QIDX_W'(xin_qidx_q[side]);
+      xin_tag_o[side].processed = xin_processed_q[side];
+      xin_tag_o[side].be_bank   = xin_be_bank_q[side];
+      xin_tag_o[side].cfg_bank  = pre_bank;
+    end
+
+    assign xin_open_o[side]  = xin_open_q[side];
+    assign xin_evnum_o[side] = xin_evnum_q[side];
+  end
+
   // COUNTERS
   // Lost events are counted one cycle after the match to keep the population count off the match
   // path.
@@ -775,7 +841,7 @@ module tt_event_seq
       l2_lost_q                   <= l2_lost;
       event_count_o               <= '0;
       event_count_o.pretrigger    <= pre_valid_q;
-      event_count_o.queue_full    <= pre_valid_q && full;
+      event_count_o.queue_full    <= pre_valid_q && full_q;
       event_count_o.not_processed <= open_event && !processed;
       event_count_o.overflow      <= open_event && !slot_avail_i;
       event_count_o.lost_l1       <= (QIDX_W + 1)'($countones(l1_lost_q));
@@ -796,6 +862,9 @@ module tt_event_seq
 
   assert property (count_q <= FULL)
   else $error("event queue count above depth");
+
+  assert property (full_q == (count_q == FULL))
+  else $error("queue full flag out of step with the count");
 
   assert property ($countones(valid_q) == int'(count_q))
   else $error("event queue count disagrees with the valid entries");
@@ -844,6 +913,13 @@ module tt_event_seq
   else $error("entry retired before both collectors reported it");
 
   for (genvar side = 0; side < 2; side++) begin : g_xchg_check
+    assert property (xin_open_q[side] == open_event && xin_qidx_q[side] == tail_q
+        && xin_processed_q[side] == processed && xin_be_bank_q[side] == (processed && be_bank))
+    else $error("open copy of receiver %0d out of step with the open", side);
+
+    assert property (xin_open_q[side] |-> xin_evnum_q[side] == pre_evnum_q)
+    else $error("event number copy of receiver %0d differs at an open", side);
+
     assert property (xin_close_valid_i[side] |-> valid_q[PTR_W'(xin_close_i[side].qidx)]
         && xin_wait_q[PTR_W'(xin_close_i[side].qidx)][side]
         && !xin_closed_q[PTR_W'(xin_close_i[side].qidx)][side])

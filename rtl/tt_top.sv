@@ -167,6 +167,9 @@ module tt_top
   tt_meb_alloc_t alloc;
   logic ev_open;
   tt_tag_t ev_tag;
+  logic [1:0] xin_open;
+  tt_tag_t [1:0] xin_tag;
+  logic [1:0][EVNUM_W-1:0] xin_evnum;
   logic [LINKS-1:0] close_valid;
   tt_close_t [LINKS-1:0] close;
   logic [1:0] xin_close_valid;
@@ -227,6 +230,9 @@ module tt_top
       .queue_free_o       (queue_free),
       .ev_open_o          (ev_open),
       .ev_tag_o           (ev_tag),
+      .xin_open_o         (xin_open),
+      .xin_tag_o          (xin_tag),
+      .xin_evnum_o        (xin_evnum),
       .close_valid_i      (close_valid),
       .close_i            (close),
       .xcfg_i             (xcfg),
@@ -420,9 +426,9 @@ module tt_top
         .xin_data_i       (xin_data[side]),
         .xin_half_i       (xin_half[side]),
         .xin_parity_i     (xin_parity[side]),
-        .ev_open_i        (ev_open),
-        .ev_tag_i         (ev_tag),
-        .ev_evnum_i       (alloc.evnum),
+        .ev_open_i        (xin_open[side]),
+        .ev_tag_i         (xin_tag[side]),
+        .ev_evnum_i       (xin_evnum[side]),
         .evcfg_i          (evcfg),
         .xcfg_i           (xcfg),
         .imp_valid_o      (xin_imp_valid[side]),
