@@ -71,6 +71,9 @@ module tt_event_seq_formal
   logic            [ QIDX_W:0] queue_free;
   logic                        ev_open;
   tt_tag_t                     ev_tag;
+  logic            [      1:0] xin_open;
+  tt_tag_t         [      1:0] xin_tag;
+  logic            [      1:0][EVNUM_W-1:0] xin_evnum;
   logic                        fe_start;
   logic                        fe_be_bank;
   logic                        fe_cfg_bank;
@@ -127,6 +130,9 @@ module tt_event_seq_formal
       .queue_free_o       (queue_free),
       .ev_open_o          (ev_open),
       .ev_tag_o           (ev_tag),
+      .xin_open_o         (xin_open),
+      .xin_tag_o          (xin_tag),
+      .xin_evnum_o        (xin_evnum),
       .close_valid_i      (close_valid_i),
       .close_i            (close_i),
       .xcfg_i             (xcfg),
@@ -268,7 +274,7 @@ module tt_event_seq_formal
   end
 
   assign unused_outputs = ^{commit_due, last_evnum, late_entries, busy, now, bank_acquire, bank_acquire_bank, bank_release,
-      bank_release_bank, alloc_valid, alloc, queue_free, ev_tag, fe_start, fe_be_bank, fe_cfg_bank,
+      bank_release_bank, alloc_valid, alloc, queue_free, ev_tag, xin_tag, fe_start, fe_be_bank, fe_cfg_bank,
       be_cfg_bank, dec_req, meb_cmd_valid, meb_cmd, event_count, cmd};
 
   function automatic logic [LINKS-1:0] enabled_links(logic bank);
@@ -557,6 +563,18 @@ module tt_event_seq_formal
       end
       assert (ev_open == open);
 
+      // Each receiver's open follows the event open
+      for (int side = 0; side < 2; side++) begin
+        assert (xin_open[side] == open);
+        if (open) begin
+          assert (xin_tag[side].qidx == QIDX_W'(tail));
+          assert (xin_tag[side].processed == ev_tag.processed);
+          assert (xin_tag[side].be_bank == ev_tag.be_bank);
+          assert (xin_tag[side].cfg_bank == active_bank_i);
+          assert (xin_evnum[side] == EVNUM_W'(pre_evnum_q));
+        end
+      end
+
       // Strobes apply to the event the rules name
       for (int entry = 0; entry < DEPTH; entry++) begin
         if (valid_q[entry]) begin
@@ -665,6 +683,16 @@ module tt_event_seq_formal
 
   assert property (ev_open == open)
   else $error("event open differs from the event model");
+
+  for (genvar side = 0; side < 2; side++) begin : g_receiver_open
+    assert property (xin_open[side] == open)
+    else $error("open of receiver %0d differs from the event model", side);
+
+    assert property (open |-> xin_tag[side].qidx == QIDX_W'(tail)
+        && xin_tag[side].processed == ev_tag.processed && xin_tag[side].be_bank == ev_tag.be_bank
+        && xin_tag[side].cfg_bank == active_bank_i && xin_evnum[side] == EVNUM_W'(pre_evnum_q))
+    else $error("tag or event number of receiver %0d differs from the event open", side);
+  end
 
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_check
     assert property (valid_q[entry] |-> 2'(u_seq.trig_q[entry]) == 2'(trigger_q[entry]))

@@ -45,6 +45,9 @@ module tb_event_seq;
   logic            [   QIDX_W:0] queue_free;
   logic                          ev_open;
   tt_tag_t                       ev_tag;
+  logic            [        1:0] xin_open;
+  tt_tag_t         [        1:0] xin_tag;
+  logic            [        1:0][EVNUM_W-1:0] xin_evnum;
   logic            [  LINKS-1:0] close_valid;
   tt_close_t       [  LINKS-1:0] close;
   logic                          fe_start;
@@ -109,6 +112,9 @@ module tb_event_seq;
       .queue_free_o       (queue_free),
       .ev_open_o          (ev_open),
       .ev_tag_o           (ev_tag),
+      .xin_open_o         (xin_open),
+      .xin_tag_o          (xin_tag),
+      .xin_evnum_o        (xin_evnum),
       .close_valid_i      (close_valid),
       .close_i            (close),
       .xcfg_i             (xcfg),
@@ -452,6 +458,17 @@ module tb_event_seq;
       tag.slot = slot_next;
       check(ev_open === 1'b1, "no event open after a pretrigger");
       check(ev_tag === tag, $sformatf("tag %p, expected %p", ev_tag, tag));
+      // Each receiver gets the same open, without the slot fields
+      for (int side = 0; side < 2; side++) begin
+        tt_tag_t xin_expected;
+        xin_expected = tag;
+        xin_expected.slot_valid = 1'b0;
+        xin_expected.slot = '0;
+        check(xin_open[side] === 1'b1 && xin_tag[side] === xin_expected
+              && xin_evnum[side] === pretrigger_evnum_last,
+              $sformatf("receiver %0d open, tag %p, expected %p", side, xin_tag[side],
+                        xin_expected));
+      end
       check(alloc_valid === slot_avail, "allocation does not follow the free slot");
       check(
           !slot_avail || (alloc.slot === slot_next && alloc.evnum === pretrigger_evnum_last
@@ -493,6 +510,7 @@ module tb_event_seq;
       end
     end else begin
       check(ev_open === 1'b0, "event open without a pretrigger");
+      check(xin_open === 2'b00, "receiver open without a pretrigger");
       check(alloc_valid === 1'b0, "allocation without an event");
       check(bank_acquire === 1'b0, "bank acquire without an event");
     end
