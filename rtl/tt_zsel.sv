@@ -9,7 +9,7 @@ module tt_zsel
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     ev_open_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the processed flag and the queue entry are needed
+    /* verilator lint_off UNUSEDSIGNAL */  // only the processed flag, entry and bank are needed
     input  tt_tag_t                                  ev_tag_i,
     input  tt_close_t  [             1:0]            close_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -19,7 +19,7 @@ module tt_zsel
     input  logic       [             1:0]            imp_valid_i,    // lower and upper side
     input  tt_import_t [             1:0]            imp_i,
     input  tt_evcfg_t  [             1:0]            evcfg_i,
-    input  logic                                     fe_cfg_bank_i,
+    input  logic                                     fe_cfg_bank_i,  // read by the assertions only
     input  logic                                     clear_i,
     output tt_entry_t  [MAX_CHANNELS-1:0][DEPTH-1:0] stream_o,
     output logic       [MAX_CHANNELS-1:0][COUNT_W:0] count_o,
@@ -31,13 +31,28 @@ module tt_zsel
   localparam int unsigned IMPORTS = 2 * tt_edge_segs(BUILD);
   localparam int unsigned FILL_W = $clog2(IMPORTS + 1);
 
-  // LINK CLOSES OF THE FRONT-END EVENT
-  // A disabled link sends no words, and its close is not awaited, so it counts as closed.
+  // FRONT-END EVENT
+  // The bank and the link enables of the front-end event are taken at its open, as the sequencer
+  // takes its front-end bank, so that no register of the sequencer fans out into the selector. The
+  // bank stays locked while the event is in flight, so the enables cannot change under it.
+  (* keep *) logic bank_q;
+  (* keep *) logic [1:0] link_enabled_q;
   logic [QIDX_W-1:0] fe_qidx_q;
   logic [       1:0] closed_q;
-  logic [       1:0] link_enabled;
   logic              drain;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q         <= 1'b0;
+      link_enabled_q <= '0;
+    end else if (ev_open_i && ev_tag_i.processed) begin
+      bank_q         <= ev_tag_i.cfg_bank;
+      link_enabled_q <= evcfg_i[ev_tag_i.cfg_bank].link_enable[2*LAYER+:2];
+    end
+  end
+
+  // LINK CLOSES OF THE FRONT-END EVENT
+  // A disabled link sends no words, and its close is not awaited, so it counts as closed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fe_qidx_q <= '0;
@@ -56,11 +71,7 @@ module tt_zsel
     end
   end
 
-  for (genvar link = 0; link < 2; link++) begin : g_enabled
-    assign link_enabled[link] = evcfg_i[fe_cfg_bank_i].link_enable[2*LAYER+link];
-  end
-
-  assign drain = &(closed_q | ~link_enabled);
+  assign drain = &(closed_q | ~link_enabled_q);
 
   // IMPORT QUEUE
   // The head sits in entry 0, so the insertion ports read fixed registers.
@@ -169,7 +180,7 @@ module tt_zsel
       for (int channel = 0; channel < CHANNELS; channel++) begin
         for (int link = 0; link < 2; link++) begin
           word_valid_q[channel][link] <= !clear_i && port_valid[link] &&
-              evcfg_i[fe_cfg_bank_i].zsel[LAYER][port_word[link].padrow][channel].member;
+              evcfg_i[bank_q].zsel[LAYER][port_word[link].padrow][channel].member;
         end
       end
     end
@@ -179,7 +190,7 @@ module tt_zsel
     for (int channel = 0; channel < CHANNELS; channel++) begin
       for (int link = 0; link < 2; link++) begin
         word_q[channel][link].sub <=
-            evcfg_i[fe_cfg_bank_i].zsel[LAYER][port_word[link].padrow][channel].sub;
+            evcfg_i[bank_q].zsel[LAYER][port_word[link].padrow][channel].sub;
         word_q[channel][link].yproj <= port_word[link].yproj;
         word_q[channel][link].alpha <= port_word[link].alpha;
         word_q[channel][link].source <= port_word[link].source;
@@ -330,6 +341,14 @@ module tt_zsel
         !clear_i |-> total <= (COUNT_W + 2)'(DEPTH))
     else $error("stream of channel %0d overflows, an entry is dropped", channel);
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_q == fe_cfg_bank_i)
+  else $error("bank copy differs from the front-end bank");
+
+  // The enables are read only to take imports
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_q != '0 |-> link_enabled_q == evcfg_i[fe_cfg_bank_i].link_enable[2*LAYER+:2])
+  else $error("link enable copy differs from the front-end bank");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !clear_i |-> fill_next <= (FILL_W + 1)'(IMPORTS))
