@@ -28,6 +28,7 @@ module tb_zsel_env
   tt_import_t [         1:0]            imp;
   tt_evcfg_t  [         1:0]            evcfg;
   logic                                 cfg_bank;
+  logic                                 open_bank;  // bank of the next processed open
   logic                                 clear;
   tt_entry_t  [CHANNELS-1:0][DEPTH-1:0] stream;
   logic       [CHANNELS-1:0][COUNT_W:0] count;
@@ -259,7 +260,7 @@ module tb_zsel_env
         evcfg[bank].link_enable[2*LAYER+link] <= rnd(8) != 0;
       end
     end
-    cfg_bank <= rnd(2) != 0;
+    open_bank = rnd(2) != 0;
   endtask
 
   // One event: the open, words of both links with their closes and imports of both sides, then a
@@ -295,7 +296,9 @@ module tb_zsel_env
     ev_tag <= '0;
     ev_tag.processed <= 1'b1;
     ev_tag.qidx <= qidx;
+    ev_tag.cfg_bank <= open_bank;
     @(posedge clk);
+    cfg_bank <= open_bank;
     ev_open <= rnd(4) == 0;
     ev_tag.processed <= 1'b0;
     ev_tag.qidx <= qidx + 1'b1;
@@ -430,6 +433,7 @@ module tb_zsel_env
     closed = '{0, 0};
     evcfg = '0;
     cfg_bank = 1'b0;
+    open_bank = 1'b0;
     ev_open = 1'b0;
     ev_tag = '0;
     close_valid = '0;
