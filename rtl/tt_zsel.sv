@@ -34,9 +34,11 @@ module tt_zsel
   // FRONT-END EVENT
   // The bank and the link enables of the front-end event are taken at its open, as the sequencer
   // takes its front-end bank, so that no register of the sequencer fans out into the selector. The
-  // bank stays locked while the event is in flight, so the enables cannot change under it.
-  (* keep *) logic bank_q;
-  (* keep *) logic [1:0] link_enabled_q;
+  // bank stays locked while the event is in flight, so the enables cannot change under it. These
+  // flops have no keep attribute, because only a flat build can join them with the sequencer's
+  // front-end bank, and there synthesis can buffer the joined net.
+  logic              bank_q;
+  logic [       1:0] link_enabled_q;
   logic [QIDX_W-1:0] fe_qidx_q;
   logic [       1:0] closed_q;
   logic              drain;
