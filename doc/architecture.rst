@@ -49,6 +49,15 @@ last record (``be_release``). The front end (projection, sorters, finders) serve
 at a time, from its ``ev_open`` until every finder has ended its walk (``fe_done``), and the sorters are
 cleared in that cycle.
 
+The open is the AND of the registered pretrigger and a registered queue-full flag. Each exchange
+receiver gets the same open, tag and event number from flops of its own in the sequencer
+(``xin_open``, ``xin_tag``, ``xin_evnum``), which are set from the next state of the originals. The
+synthesis of the whole build keeps the receivers as their own hierarchy and cannot copy a net into
+them, so a shared flop would drive the loads of both receivers. The copies carry the ``keep``
+attribute, because synthesis would otherwise join them, and assertions check that they follow the
+originals. In the same way each zsel takes the configuration bank and its two link enables of the
+front-end event at the processed ``ev_open``, instead of reading the sequencer's front-end bank.
+
 Strobe matching
 ~~~~~~~~~~~~~~~
 
@@ -69,6 +78,7 @@ the contract between units.
 signal                              from, to                   contract
 ==================================  =========================  ============================================================
 ``ev_open``, ``ev_tag``             seq to all                 one cycle after the pretrigger was sampled
+``xin_open``, ``xin_tag``           seq to xin                 with ``xin_evnum``, the same cycle and values as ``ev_open``, ``ev_tag`` and ``alloc.evnum``, one copy per receiver, slot fields zero
 ``alloc``                           seq to meb                 same cycle as ``ev_open`` when the event gets a slot
 ``close``                           link to seq, meb           once per event and link, and not before the cycle in which the event's last ``proj`` and ``raw`` beat of this link were presented
 ``raw``                             link to meb                one word per cycle, at least one cycle after ``alloc``
@@ -744,9 +754,11 @@ link 1 has none. After both links have closed, port 0 takes the head and port 1 
 it. An import passes the channel lookup register like a link word, with source 2 or 3, its index
 and ``FWD_NONE``.
 
-The zsel takes the ``close`` pulses of its two link inputs. It keeps the queue entry of the
-front-end event from the processed ``ev_open`` and sets a closed bit per link when a close of that
-entry arrives, so closes of earlier events are ignored. A bit takes effect in the cycle after its
+The zsel takes the ``close`` pulses of its two link inputs. It keeps the queue entry, the
+configuration bank and the two link enables of the front-end event from the processed ``ev_open``,
+and sets a closed bit per link when a close of that entry arrives, so closes of earlier events are
+ignored. The bank is locked while the event is in flight, so the enables cannot change while
+imports of the event are queued. A bit takes effect in the cycle after its
 pulse, because a close can share its cycle with the link's last word. A link that is disabled in
 the event's configuration counts as closed, since it sends no words and its close is not awaited.
 The clear at ``fe_done`` empties the queue and the closed bits, and an import at the input in the
