@@ -644,7 +644,9 @@ keeps the import queue and the closed bits of section "Insertion of imports" of 
 microarchitecture, and it compares the three streams, their counts and ``import_idle`` in every
 cycle.
 
-Each event is opened with a queue entry, and closes of other entries arrive beside the event's own.
+Each event is opened with a queue entry and a configuration bank, and closes of other entries
+arrive beside the event's own. Both banks are written again before every open, and the front-end
+bank input follows the bank of the processed open one cycle later, as the sequencer's does.
 A link is disabled now and then, and a disabled link may never close. The yproj range is at times
 only a few units wide, so imports and link words meet with equal subchannel and yproj. Every fifth
 event keeps both links busy in every cycle while both sides send all ``EDGE_SEGS`` imports at once,
@@ -1065,7 +1067,9 @@ The ``tt_event_seq`` testbench drives the exchange side of the sequencer as the 
 internal interfaces describe it (section "Segment exchange", subsections "Internal interfaces" and
 "Close rule"). Its receivers close each awaited event once per side, in event order and no earlier
 than eight cycles after the pretrigger, and its collectors report every opened event once per side
-in event order. ``import_idle`` drops at random or is held low on one layer.
+in event order. ``import_idle`` drops at random or is held low on one layer. At every open the
+testbench also checks the open, tag and event number of each receiver against those of the event,
+with the slot fields zero.
 
 The model awaits an input side when the event is processed and the side's input is enabled in its
 bank. It takes a receiver close as an input of the event eight cycles before its arrival, when
