@@ -2153,6 +2153,7 @@ testbench must be rerun on the new collector at 4 to 8 layers, with the bound of
 changed as above. The buffer adds per layer and side ``EDGE_SEGS + 1`` entries of a 32-bit word and
 its half, about 3.2 kbit of registers at six layers, and a comparator per entry for each of the two
 inserts in a cycle.
+
 Record read path
 ~~~~~~~~~~~~~~~~
 
