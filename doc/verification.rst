@@ -1895,20 +1895,16 @@ We ran these tests on the change, each with ``python3 dv/run_tests.py -j 2 --fil
 tests                                                     result    note
 ========================================================  ========  ==========================================
 ``decision_*``, ``outfmt_*``, ``cfg_*``                   22 of 22
-``top_smoke``, ``top_dr4_dense_tracks``,                  12 of 12  ``daq_min_rate=1.00`` in ``top_dr8_daq_rate``
-``top_dr8_daq_rate``, ``top_dr10_merger_stall``,
-``top_reconfig_quick``, ``top_late_budget``,
-``top_r2_dense_lanes``, ``top_reset_mid_traffic``,
-``top_apb_wait_states``, ``top_apb_after_reset``,
-``top_xchg_registers``, ``top_commit_at_access_cycle``
+the 60 tests of ``dv/tb`` (default build)                 59 of 60  ``top_reconfig_commit_at`` failed as listed
+                                                                    in ``dv/known_failures.txt``, and
+                                                                    ``top_dr8_daq_rate`` gave ``daq_min_rate=1.00``
 ``top_xedge_latency``                                     passed    worst latency 132 cycles, as before
 ``top_xedge_latency_l4``                                  passed    worst latency 146 cycles, as before
 ``top_xedge_latency_l8``                                  passed    worst latency 126 cycles, as before
 ========================================================  ========  ==========================================
 
-The formal job ``cfg_lock`` passed (``python3 formal/run.py --filter cfg``). The other top-level
-tests, the other builds' testbenches, coverage and the second simulator were not run for this
-change.
+The formal job ``cfg_lock`` passed (``python3 formal/run.py --filter cfg``). The top-level tests
+of the other builds, the ring, coverage and the second simulator were not run for this change.
 
 Each copy carries an assertion that it follows its original, and two probes on a scratch copy of
 the tree showed that they fire. A decision whose address copy of port 3 reads slot 6 for slot 5
