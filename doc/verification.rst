@@ -1789,7 +1789,7 @@ it failed on that packet.
 ``python3 dv/run_tests.py --filter '^ring_'`` passes both tests in Verilator (build 285 s, about
 5 s each). The latencies
 stay far below 192 cycles at this occupancy, so the full bands of XR-2 are not reached.
-=======
+
 Dense edge latency
 ~~~~~~~~~~~~~~~~~~
 
@@ -1830,7 +1830,7 @@ six- and eight-layer tests passed with a worst latency of 133 and 124 cycles, an
 test failed on the same two events with a worst latency of 146 cycles. Its stimulus differs a
 little, because the random streams of the drivers follow another order there. The runs took 15,
 72 and 117 seconds with a peak of 0.70, 1.85 and 2.04 GB.
-=======
+
 Sector replay
 ~~~~~~~~~~~~~
 
@@ -1876,7 +1876,7 @@ a time. All pass, with the ceded-track counter checked. No event of theirs track
 because their imports are placed on pad row 15, which joins no z-channel. The other builds, coverage and the rest of the suite
 were not run for this change. ``top_l4_smoke`` and ``top_l4_xchg_registers`` pass on the
 ``l4s16e4`` testbench, which compiles the replay package without the lane tests.
-=======
+
 Merger queue with imports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
