@@ -123,12 +123,93 @@ task automatic scheduled_rewrite(bit repeat_commit, int exchange_percent, output
   end
   apb_write(ADDR_COMMIT_AT, repeat_commit ? number_near_last(1, 2) : number_near_last(-3, 8));
   expect_last_evnum("after a scheduled rewrite");
+  wait_for_swap(swapped);
+endtask
+
+// Polls STATUS until the scheduled commit has swapped or the traffic has ended
+task automatic wait_for_swap(output bit swapped);
+  logic [31:0] value;
   do begin
     wait_cycles(16);
     apb_read(ADDR_STATUS, value);
     check_status_model(value, apb_cycle - APB_REGISTER_WAITS, "while polling for the swap");
   end while (value[STATUS_SCHEDULED] && !traffic_finished);
   swapped = !value[STATUS_SCHEDULED];
+endtask
+
+// HELD SCHEDULED COMMIT
+bit hold_next;  // the traffic pauses the marker of the test link in its next event
+tt_tb_event holder;
+int hold_pause;
+
+task automatic held_traffic(int n);
+  int j = test_link();
+  for (int e = 0; e < n; e++) begin
+    tt_tb_event ev = new_event();
+    generator.make_event(ev, commits[commits.size()-1].cfg, knobs);
+    if (hold_next) begin
+      ev.plan[j][ev.plan[j].size()-1].gap = hold_pause;
+      holder = ev;
+      hold_next = 0;
+    end
+    send_event(ev, 1);
+  end
+endtask
+
+// Writes COMMIT_AT with the number of the next event of the traffic. Pretriggers are held back
+// from before the number is taken until after the access cycle, so the write is on time and that
+// event is the first one compared.
+task automatic commit_at_next_event(output int unsigned number);
+  tt_tb_event last;
+  pinned_pretrigger_cycle = LOCK_NEVER;
+  @(negedge clk_i);
+  last = events[events.size()-1];
+  number = last.pretriggered ? next_evnum : last.evnum;
+  apb_write(ADDR_COMMIT_AT, number);
+  pinned_pretrigger_cycle = -1;
+  expect_last_evnum("after a scheduled rewrite");
+endtask
+
+// A rewrite whose first scheduled commit lands while the holder, pretriggered before its number,
+// keeps the old bank locked. A second COMMIT_AT names the next event at once, so its number comes
+// up with the shadow locked and the swap waits for the holder and its neighbours to drain. reached
+// is set when the early bound of the lock model has the second swap after its ready pretrigger.
+task automatic held_rewrite(int exchange_percent, output bit swapped, output bit reached,
+                            output int commit_writes, output int exchange_writes);
+  int unsigned number;
+  int request;
+  exchange_writes = 0;
+  commit_writes = 0;
+  swapped = 0;
+  reached = 0;
+  write_random_changes();
+  if (exchange_percent > 0 && chance(exchange_percent)) write_exchange_changes(exchange_writes);
+
+  // holder of the old bank
+  holder = null;
+  hold_next = 1;
+  while (!(holder != null && holder.pretriggered) && !traffic_finished) @(negedge clk_i);
+  hold_next = 0;
+  if (traffic_finished) return;
+
+  // first commit, on time
+  commit_at_next_event(number);
+  commit_writes++;
+  wait_for_swap(swapped);
+  if (!swapped) return;
+
+  // second commit, with the shadow locked at its number
+  commit_at_next_event(number);
+  commit_writes++;
+  request = lock_early.requests.size() - 1;
+  wait_for_swap(swapped);
+  if (!swapped) return;
+  update_lock_releases();
+  lock_early.schedule(cycle);
+  reached = lock_early.late_lock[request];
+  if (!reached)
+    fail($sformatf("COMMIT_AT of event %0d was not held by the lock, the holder %s closed link %0d in cycle %0d",
+                   number, event_name(holder), test_link(), holder.close_cycle[test_link()]));
 endtask
 
 task automatic rewrite(bit on_pretrigger, int exchange_percent, output int exchange_writes);
@@ -174,7 +255,11 @@ task automatic test_reconfig();
   int rewrites = plusarg_int("rewrites", 10);
   int scheduled_percent = exchange_map ? plusarg_int("commit_at", 0) : 0;
   int exchange_percent = exchange_map ? plusarg_int("exchange_rewrites", 50) : 0;
+  int held_every = scheduled_percent > 0 ? plusarg_int("held_every", 4) : 0;
   int scheduled = 0;
+  int scheduled_rounds = 0;
+  int held_rounds = 0;
+  int held_reached = 0;
   int exchange_rewrites = 0;
   int exchange_writes = 0;
   knobs.events = plusarg_int("events", 300);
@@ -192,9 +277,15 @@ task automatic test_reconfig();
     neighbour_on = '{1, 1};
   end
   generated_config();
+  // The held marker must not reach the inactivity timer
+  if (held_every > 0) begin
+    hold_pause = plusarg_int("hold_pause", 400);
+    set_timers(hold_pause + 600, 4096);
+  end
   fork
     begin
-      traffic(knobs.events, 1);
+      if (held_every > 0) held_traffic(knobs.events);
+      else traffic(knobs.events, 1);
       traffic_finished = 1;
     end
     for (int r = 0; r < rewrites; r++) begin
@@ -202,14 +293,26 @@ task automatic test_reconfig();
       int written;
       wait_cycles(int'(urange(50, 2 * 110 * knobs.events / rewrites)));
       if (chance(scheduled_percent)) begin
-        scheduled++;
-        scheduled_rewrite(0, exchange_percent, swapped, written);
+        bit held = held_every > 0 && scheduled_rounds % held_every == 0;
+        scheduled_rounds++;
+        if (held) begin
+          bit reached;
+          int commit_writes;
+          held_rewrite(exchange_percent, swapped, reached, commit_writes, written);
+          scheduled += commit_writes;
+          held_rounds += int'(swapped);
+          held_reached += int'(reached);
+        end else begin
+          scheduled++;
+          scheduled_rewrite(0, exchange_percent, swapped, written);
+          if (swapped && chance(25)) begin
+            int repeat_written;
+            scheduled++;
+            scheduled_rewrite(1, 0, swapped, repeat_written);
+          end
+        end
         exchange_rewrites += int'(written > 0);
         exchange_writes += written;
-        if (swapped && chance(25)) begin
-          scheduled++;
-          scheduled_rewrite(1, 0, swapped, written);
-        end
       end else begin
         rewrite(chance(knobs.commit_on_pretrigger_percent), exchange_percent, written);
         exchange_rewrites += int'(written > 0);
@@ -226,6 +329,11 @@ task automatic test_reconfig();
              apb_refused_writes);
     expect_some(late_writes > 0, "a COMMIT_AT write naming a sampled number");
     expect_some(lock_early.late_commits(cycle) > late_writes, "a scheduled commit held by the lock");
+    if (held_every > 0) begin
+      $display("held rewrites: %0d of %0d completed, %0d with the second commit held by the lock",
+               held_rounds, (scheduled_rounds + held_every - 1) / held_every, held_reached);
+      expect_some(held_reached > 0, "a held rewrite whose second commit waited for the lock");
+    end
     expect_some(flagged[6] > 0, "events with xchg_error");
   end
   if (exchange_percent > 0) begin
