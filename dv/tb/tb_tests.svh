@@ -170,12 +170,26 @@ task automatic commit_at_next_event(output int unsigned number);
   expect_last_evnum("after a scheduled rewrite");
 endtask
 
-// A rewrite whose first scheduled commit lands while the holder, pretriggered before its number,
-// keeps the old bank locked. A second COMMIT_AT names the next event at once, so its number comes
-// up with the shadow locked and the swap waits for the holder and its neighbours to drain. reached
-// is set when the early bound of the lock model has the second swap after its ready pretrigger.
+// Polls STATUS until the shadow is neither locked nor waiting for its copy
+task automatic wait_for_free_shadow();
+  logic [31:0] value;
+  do begin
+    wait_cycles(16);
+    apb_read(ADDR_STATUS, value);
+    check_status_model(value, apb_cycle - APB_REGISTER_WAITS, "while polling for the copy");
+  end while (value[1] || value[2]);
+endtask
+
+// The rewrite also disables the test link and lands on time. With the shadow free again, the
+// traffic pauses the marker of that link in its next event, the holder, and a second COMMIT_AT
+// lands on time on the event after it, which leaves the holder's bank as the locked shadow. A third
+// COMMIT_AT then names the next event at once, so its number comes up with the shadow locked and
+// the swap waits for the holder to drain. The link is disabled in both banks because an enabled
+// one would keep the front end busy and hold back the pretriggers instead. reached is set when the
+// early bound of the lock model has the third swap after its ready pretrigger.
 task automatic held_rewrite(int exchange_percent, output bit swapped, output bit reached,
                             output int commit_writes, output int exchange_writes);
+  int j = test_link();
   int unsigned number;
   int request;
   exchange_writes = 0;
@@ -184,21 +198,30 @@ task automatic held_rewrite(int exchange_percent, output bit swapped, output bit
   reached = 0;
   write_random_changes();
   if (exchange_percent > 0 && chance(exchange_percent)) write_exchange_changes(exchange_writes);
+  apb_write(ADDR_LINK_ENABLE, shadow.read(ADDR_LINK_ENABLE) & ~(32'd1 << j));
+  commit_at_next_event(number);
+  commit_writes++;
+  wait_for_swap(swapped);
+  if (!swapped) return;
+  wait_for_free_shadow();
 
-  // holder of the old bank
+  // holder
   holder = null;
   hold_next = 1;
   while (!(holder != null && holder.pretriggered) && !traffic_finished) @(negedge clk_i);
   hold_next = 0;
-  if (traffic_finished) return;
+  if (traffic_finished) begin
+    swapped = 0;
+    return;
+  end
 
-  // first commit, on time
+  // swap that leaves the holder in the shadow
   commit_at_next_event(number);
   commit_writes++;
   wait_for_swap(swapped);
   if (!swapped) return;
 
-  // second commit, with the shadow locked at its number
+  // commit held by the lock
   commit_at_next_event(number);
   commit_writes++;
   request = lock_early.requests.size() - 1;
@@ -209,7 +232,7 @@ task automatic held_rewrite(int exchange_percent, output bit swapped, output bit
   reached = lock_early.late_lock[request];
   if (!reached)
     fail($sformatf("COMMIT_AT of event %0d was not held by the lock, the holder %s closed link %0d in cycle %0d",
-                   number, event_name(holder), test_link(), holder.close_cycle[test_link()]));
+                   number, event_name(holder), j, holder.close_cycle[j]));
 endtask
 
 task automatic rewrite(bit on_pretrigger, int exchange_percent, output int exchange_writes);
