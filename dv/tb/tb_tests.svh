@@ -353,9 +353,9 @@ task automatic test_reconfig();
     expect_some(late_writes > 0, "a COMMIT_AT write naming a sampled number");
     expect_some(lock_early.late_commits(cycle) > late_writes, "a scheduled commit held by the lock");
     if (held_every > 0) begin
-      $display("held rewrites: %0d of %0d completed, %0d with the second commit held by the lock",
+      $display("held rewrites: %0d of %0d completed, %0d with the third commit held by the lock",
                held_rounds, (scheduled_rounds + held_every - 1) / held_every, held_reached);
-      expect_some(held_reached > 0, "a held rewrite whose second commit waited for the lock");
+      expect_some(held_reached > 0, "a held rewrite whose third commit waited for the lock");
     end
     expect_some(flagged[6] > 0, "events with xchg_error");
   end
