@@ -380,12 +380,15 @@ top_commit_at_interplay     the rows of ``COMMIT`` and ``COMMIT_AT`` meeting in 
 top_reconfig_commit_at      600 events and up to 60 rewrites, 60% of them by
                             ``COMMIT_AT`` at numbers from 3 below to 8 above the last
                             pretrigger, a quarter of those repeated at once one or two
-                            numbers ahead. Rewrites stop when the traffic ends with a
-                            scheduled commit pending. Half of the rewrites also change
-                            the exchange enables, ``XCHG_DEADLINE`` and the band limits
-                            and transform coefficients of some layers, with the lanes
-                            checked against the exchange model and both neighbour
-                            models sending
+                            numbers ahead. Every fourth scheduled rewrite holds an
+                            event in flight, so that its third ``COMMIT_AT`` comes up
+                            with the shadow locked. Rewrites stop when the traffic
+                            ends with a scheduled commit pending. Half of the
+                            rewrites also change the exchange enables,
+                            ``XCHG_DEADLINE`` and the band limits and transform
+                            coefficients of some layers, with the lanes checked
+                            against the exchange model and both neighbour models
+                            sending
 top_xsend_bands             four rounds of 15 events with tracks and noise in both edge   XR-1
                             bands, both outputs, each alone and none enabled, some
                             events not processed
@@ -476,6 +479,22 @@ is its deflection, so every distance in a pattern is exact.
   even rounds and in the cycle after it in odd rounds, whatever ``busy_o`` does by then. A round
   fails when the pretrigger or the access lands in another cycle, and the test fails unless every
   pinned event carried the old ID (access cycle) or the new ID (cycle after) and matched the model.
+* ``reconfig`` with ``+commit_at`` makes every fourth scheduled rewrite a held rewrite, starting
+  with the first (``+held_every``, 4 by default). The rewrite also disables link 7 and is
+  committed by ``COMMIT_AT``. Once its swap is done and the shadow is free again, the traffic
+  pauses the marker of link 7 in its next event, the holder, by 400 cycles (``+hold_pause``). The
+  test raises ``TIMEOUT`` to 1,000 at the start so that no timer closes the link. A second
+  ``COMMIT_AT`` lands on time at the event after the holder and leaves the holder's bank as the
+  locked shadow, and a third, written as soon as that swap is seen, names the next event again.
+  Its number comes up while the holder is in flight, so the swap waits for the holder to drain
+  (interface specification, section "Segment exchange", subsection "Scheduled commit").
+  Pretriggers are held back from before each number is taken until after the access cycle, so no
+  write of the held rewrite is late and the named event is the first one compared. Link 7 is
+  disabled in both banks, because an enabled link would keep the front end busy with the holder
+  and hold back the pretriggers instead of the swap. A round fails when the early bound of the lock
+  model places the third swap at its pretrigger, and the test fails unless at least one round
+  reached the locked case. The other reconfiguration tests run without ``+commit_at``, so their
+  stimulus is unchanged.
 
 Dense edge latency
 ------------------
@@ -1877,3 +1896,36 @@ collector and the unbounded band, but under the present marker rule it flags as 
 Not done: the band width that a boundary track needs from the geometry and the occupancy of such a
 band were not computed, the flag rule with the cut distance in the marker is not modelled, and
 no second seed of the noise case was generated.
+
+Scheduled commit held in the reconfiguration run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_reconfig_commit_at`` missed its own target of a scheduled commit held by the lock, because
+its random numbers never came up while an old bank was still in flight. It now reaches that case
+with its held rewrites (section "Directed patterns"), on the same seed and plusargs. A first
+version paused an enabled link, and the holder then kept the front end busy, so the pretriggers
+waited instead of the swap and no round reached the case. The held link is now disabled.
+
+We ran ``python3 dv/run_tests.py -j 2`` with the filter ``'^top_reconfig_'`` on the tree before
+the change and ``'^top_(reconfig_|commit_at_)'`` after it. The three other reconfiguration tests
+printed the same lines, summaries included, in both runs, which shows that their stimulus is
+unchanged.
+
+==========================  ======  ======  =======================================================
+test                        before  after   notes
+==========================  ======  ======  =======================================================
+top_reconfig_commit_at      fail    pass    23 ``COMMIT_AT`` writes, 5 late writes, 8 late commits,
+                                            84 events with ``xchg_error``. Of 4 held rewrites 3
+                                            completed and all 3 were held by the lock. The fourth
+                                            was cut off by the end of the traffic
+top_reconfig_quick          pass    pass    same output
+top_reconfig_pinned         pass    pass    same output
+top_reconfig_acceptance     pass    pass    same output
+top_commit_at_*             not     pass    all seven
+                            run
+==========================  ======  ======  =======================================================
+
+Run by hand with the seeds ``juniper`` and ``sassafras``, the test passed with 4 of 4 and 5 of 5
+held rewrites held by the lock. In every held round the swap waited for the holder, and every event
+between the ready pretrigger and the swap matched the model in its bank and ``xchg_error``, so the
+design agreed with the specification on this case. The test has left ``dv/known_failures.txt``.
