@@ -1368,7 +1368,10 @@ Neither survivor can be seen at the ports, so no testbench was changed:
 * m52 adds term ``LAYERS`` to the coefficient stage of the fit. A multiplier of the line fit is
   built only for terms below ``LAYERS``, and the extra write of the corrected position falls
   outside its array. The eqy job proves the fit equal at the default build. At eight layers the
-  two conditions select the same terms.
+  two conditions select the same terms. With the multipliers of ``tt_mult_csa`` the job marks the
+  flops of the two copies of the corrected position to be kept, because the merge of identical
+  flops kept copy 0 in one design and copy 1 in the other, and 96 partitions then failed on names
+  that no longer matched.
 * m44 changes only the reset value of the remover's arrival count. Every processed ``ev_open``
   clears the count of its bank, and a bank takes candidates only after its ``ev_open``
   (microarchitecture, sections "Event tags and banks" and "Compact rank"). The eqy job wraps the
