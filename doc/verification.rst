@@ -1393,6 +1393,13 @@ m44 passed its 39 remover tests and was proved in 1,283 s, of which the eqy job 
 time. With these two proofs every one of the 16 rows is killed or proved, and no waiver was added.
 The whole table of 52 rows has not been run together since the draw.
 
+After the products of the fit and of the receiver moved to carry-save form, we ran the seven rows
+of the two files again with ``make mutants MUTANT_ARGS='--units fit,xchg_in -j 1 --build-jobs 2'``
+(1,302 s). Every row still found its line. m05, m37, m40, m41, m42 and m51 were killed by the same
+tests as before, and m52 passed its four fit tests but was not proved, with 96 of 19,049 partitions
+failing on the copies of the corrected position. With the copies kept apart in its job,
+``dv/mutants/prove.py --id m52`` proved it in 981 s.
+
 Results
 -------
 
