@@ -1395,9 +1395,9 @@ The whole table of 52 rows has not been run together since the draw.
 
 After the products of the fit and of the receiver moved to carry-save form, we ran the seven rows
 of the two files again with ``make mutants MUTANT_ARGS='--units fit,xchg_in -j 1 --build-jobs 2'``
-(1,302 s). Every row still found its line. m05, m37, m40, m41, m42 and m51 were killed by the same
-tests as before, and m52 passed its four fit tests but was not proved, with 96 of 19,049 partitions
-failing on the copies of the corrected position. With the copies kept apart in its job,
+(1,302 s). Every row still found its line. m05 and m42 were killed by ``fit_extreme``, m37, m40,
+m41 and m51 by ``xchg_in_clean``, and m52 passed its four fit tests but was not proved, with 96 of
+19,049 partitions failing on the copies of the corrected position. With the copies kept apart in its job,
 ``dv/mutants/prove.py --id m52`` proved it in 981 s.
 
 Results
