@@ -1398,7 +1398,8 @@ of the two files again with ``make mutants MUTANT_ARGS='--units fit,xchg_in -j 1
 (1,302 s). Every row still found its line. m05 and m42 were killed by ``fit_extreme``, m37, m40,
 m41 and m51 by ``xchg_in_clean``, and m52 passed its four fit tests but was not proved, with 96 of
 19,049 partitions failing on the copies of the corrected position. With the copies kept apart in its job,
-``dv/mutants/prove.py --id m52`` proved it in 981 s.
+``dv/mutants/prove.py --id m52`` proved it in 981 s, and ``make mutants MUTANT_ARGS='--ids m52 -j 1
+--build-jobs 2'`` then passed its four fit tests and proved it in 796 s.
 
 Results
 -------
