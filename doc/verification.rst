@@ -1409,7 +1409,10 @@ Neither survivor can be seen at the ports, so no testbench was changed:
 * m52 adds term ``LAYERS`` to the coefficient stage of the fit. A multiplier of the line fit is
   built only for terms below ``LAYERS``, and the extra write of the corrected position falls
   outside its array. The eqy job proves the fit equal at the default build. At eight layers the
-  two conditions select the same terms.
+  two conditions select the same terms. With the multipliers of ``tt_mult_csa`` the job marks the
+  flops of the two copies of the corrected position to be kept, because the merge of identical
+  flops kept copy 0 in one design and copy 1 in the other, and 96 partitions then failed on names
+  that no longer matched.
 * m44 changes only the reset value of the remover's arrival count. Every processed ``ev_open``
   clears the count of its bank, and a bank takes candidates only after its ``ev_open``
   (microarchitecture, sections "Event tags and banks" and "Compact rank"). The eqy job wraps the
@@ -1430,6 +1433,14 @@ The rows were then rerun one at a time with their proofs (``run.py --ids m52``, 
 m44 passed its 39 remover tests and was proved in 1,283 s, of which the eqy job took 697 s of process
 time. With these two proofs every one of the 16 rows is killed or proved, and no waiver was added.
 The whole table of 52 rows has not been run together since the draw.
+
+After the products of the fit and of the receiver moved to carry-save form, we ran the seven rows
+of the two files again with ``make mutants MUTANT_ARGS='--units fit,xchg_in -j 1 --build-jobs 2'``
+(1,302 s). Every row still found its line. m05 and m42 were killed by ``fit_extreme``, m37, m40,
+m41 and m51 by ``xchg_in_clean``, and m52 passed its four fit tests but was not proved, with 96 of
+19,049 partitions failing on the copies of the corrected position. With the copies kept apart in its job,
+``dv/mutants/prove.py --id m52`` proved it in 981 s, and ``make mutants MUTANT_ARGS='--ids m52 -j 1
+--build-jobs 2'`` then passed its four fit tests and proved it in 796 s.
 
 Results
 -------
