@@ -288,16 +288,30 @@ def write_coroutine_rules(output, top):
     return objects
 
 
+# Each Verilator run and each compile make is timed, when /usr/bin/time is there, into the build's
+# time file: wall, user and system seconds and the largest resident set in kB of the process and
+# the descendants it waited for, one line per command.
+TIME_COMMAND = Path("/usr/bin/time")
+TIME_FILE = "time.txt"
+
+
+def timed(output):
+    if not TIME_COMMAND.exists():
+        return ""
+    return f"{TIME_COMMAND} -a -o {relative(output / TIME_FILE)} -f '%e %U %S %M' "
+
+
 def bench_recipe(bench, build_root, commands):
     output = build_root / bench.build_name
     log = relative(output / "build.log")
     lines = [f"@date +%s.%N > {relative(output / 'started')}"]
     for top, verilate, compile_words in commands:
         rules = [sys.executable, relative(Path(__file__).resolve()), "--coroutine-rules", relative(output), top]
-        lines += [f"{make_escape(shlex.join(verilate))} >> {log} 2>&1",
+        lines += [f"{timed(output)}{make_escape(shlex.join(verilate))} >> {log} 2>&1",
                   f"{make_escape(shlex.join(rules))} >> {log} 2>&1",
                   f"@date +%s.%N >> {relative(output / 'verilated')}",
-                  f"+$(MAKE) --no-print-directory {make_escape(shlex.join(compile_words))} >> {log} 2>&1"]
+                  f"+{timed(output)}$(MAKE) --no-print-directory {make_escape(shlex.join(compile_words))} "
+                  f">> {log} 2>&1"]
     if bench.prune:
         # Only the linked model is run, so the C++ files, objects and precompiled headers go once
         # it is linked. A build of the suite keeps a few GB less on the disk.
@@ -313,7 +327,7 @@ def bench_rule(bench, build_root, coverage, cxx_opt):
     """Make target and rule of one testbench, or None when its sources cannot be listed."""
     output = build_root / bench.build_name
     output.mkdir(parents=True, exist_ok=True)
-    for stamp in ("built", "started", "verilated"):
+    for stamp in ("built", "started", "verilated", TIME_FILE):
         (output / stamp).unlink(missing_ok=True)
     bench.build_log = output / "build.log"
     try:
@@ -361,6 +375,17 @@ def build_times(bench, build_root):
     except (OSError, ValueError, IndexError):
         return None
     return verilated - started, built - verilated
+
+
+def build_usage(bench, build_root):
+    """CPU seconds and the largest resident set in MB of a build's timed commands, or None."""
+    try:
+        rows = [line.split() for line in (build_root / bench.build_name / TIME_FILE).read_text().splitlines()]
+        cpu = sum(float(row[1]) + float(row[2]) for row in rows if len(row) == 4)
+        peak = max(int(row[3]) for row in rows if len(row) == 4) / 1024
+    except (OSError, ValueError):
+        return None
+    return cpu, peak
 
 
 def build_one(bench, build_root, coverage, jobs, cxx_opt=CXX_OPT):
@@ -628,7 +653,11 @@ def main():
             print("    " + "\n    ".join(build_errors(bench.build_log)), flush=True)
         elif not args.sim_command:
             times = build_times(bench, build_root)
-            split = f" (verilating {times[0]:.0f} s, compiling {times[1]:.0f} s)" if times else ""
+            usage = build_usage(bench, build_root)
+            split = f" (verilating {times[0]:.0f} s, compiling {times[1]:.0f} s" if times else ""
+            if times and usage:
+                split += f"; CPU {usage[0]:.0f} s, peak {usage[1]:.0f} MB"
+            split += ")" if times else ""
             print(f"built {relative(bench.directory)} at {time.monotonic() - started:.0f} s"
                   f"{split}", flush=True)
 

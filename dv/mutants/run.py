@@ -17,7 +17,7 @@ from mutant_table import (MAX_WAIVERS, ROOT, TABLE, TOTAL, is_proof, is_waiver, 
 
 COPIED = ("rtl", "dv")
 RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN FAILURE|UNEXPECTED PASS)\s+(\S+)\s+\((.*)\)$")
-BUILT_LINE = re.compile(r"^built (\S+) at \d+ s \(verilating (\d+) s, compiling (\d+) s\)$")
+BUILT_LINE = re.compile(r"^built (\S+) at \d+ s \(verilating (\d+) s, compiling (\d+) s[;)]")
 PROOF_SCRIPT = ROOT / "dv" / "mutants" / "prove.py"
 
 # A test may take this many times its baseline time, and never less than the floor, before the
