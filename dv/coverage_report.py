@@ -12,7 +12,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
-COVERAGE_ROOT = ROOT / "build" / "cov"
+# Set by main from the tier: build/cov for CI's tier, build/cov-all for make regress
+COVERAGE_ROOT = run_tests.coverage_root("ci")
 EXCLUSIONS_FILE = ROOT / "dv" / "coverage_exclusions.txt"
 REQUIRED_PERCENT = 90.0
 
@@ -189,12 +190,14 @@ def file_table(points, excluded):
 
 # RUN STATE
 
-def check_run(manifest_path, tests):
-    """Problems that keep the data of the last run from giving the figures of the whole suite."""
+def check_run(manifest_path, tests, tier):
+    """Problems that keep the data of the last run from giving the figures of the whole tier."""
     if not manifest_path.exists():
         return ["no instrumented run of the suite"]
     manifest = json.loads(manifest_path.read_text())
     problems = []
+    if manifest.get("tier", "all") != tier:
+        problems.append(f"the last run was of the tier {manifest.get('tier', 'all')}, not {tier}")
     if not manifest.get("whole_suite"):
         problems.append(f"the last run was not the whole suite (filter {manifest.get('filter')!r}, "
                         f"seed {manifest.get('seed')})")
@@ -215,33 +218,39 @@ def main():
                         help="fail when the data is missing or stale instead of running the suite")
     parser.add_argument("--exclusions", type=Path, default=EXCLUSIONS_FILE)
     parser.add_argument("-j", "--jobs", type=int, help="passed to the test runner")
+    parser.add_argument("--tier", choices=run_tests.TIERS, default="ci",
+                        help="the tier whose run is reported: 'ci' (CI's make test, in build/cov, the "
+                             "default) or 'all' (make regress, in build/cov-all)")
     args = parser.parse_args()
+    global COVERAGE_ROOT
+    COVERAGE_ROOT = run_tests.coverage_root(args.tier)
 
     failures = []
     try:
-        tests = run_tests.read_tests(run_tests.TESTS_FILE)
+        tests = [test for test in run_tests.read_tests(run_tests.TESTS_FILE) if args.tier in test.tiers]
     except (run_tests.ConfigError, OSError) as error:
         print(f"coverage: {error}")
         return 1
     manifest_path = COVERAGE_ROOT / run_tests.COVERAGE_MANIFEST
 
     # SUITE
-    problems = ["a new run was asked for"] if args.rerun else check_run(manifest_path, tests)
+    problems = ["a new run was asked for"] if args.rerun else check_run(manifest_path, tests, args.tier)
     if problems and args.no_rerun and not args.rerun:
         print("coverage: FAILED, " + "; ".join(problems))
         return 1
     if problems:
         print("coverage: running the suite, because " + "; ".join(problems), flush=True)
-        command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--coverage"]
+        command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--coverage", "--tier", args.tier]
         if args.jobs:
             command += ["-j", str(args.jobs)]
         subprocess.run(command, cwd=ROOT)
-        problems = check_run(manifest_path, tests)
+        problems = check_run(manifest_path, tests, args.tier)
         if problems:
             print("coverage: FAILED, " + "; ".join(problems))
             return 1
     else:
-        print(f"coverage: data of the last run of the whole suite ({run_tests.relative(manifest_path)})")
+        print(f"coverage: data of the last run of the tier {args.tier}, {len(tests)} tests "
+              f"({run_tests.relative(manifest_path)})")
 
     manifest = json.loads(manifest_path.read_text())
     data_files = []

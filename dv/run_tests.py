@@ -6,6 +6,7 @@ import os
 import re
 import select
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
@@ -33,9 +34,10 @@ VERILATOR_FLAGS = [
     "--timescale", "1ns/1ps",
     "--quiet",
 ]
-# Files are split at 20000 statements and functions at 300. Every file loads the model's precompiled
-# header (about 120 MB at the default build), which cost more CPU time than the code at 3000.
-SPLIT_FLAGS = ["--output-split", "20000", "--output-split-cfuncs", "300"]
+# Files are split at 100000 statements and functions at 300. Every file loads the model's precompiled
+# header (150 MB at the eight-layer build), which took 0.5 s of CPU time per file against 0.8 s for
+# the code of a file of 20000 statements at -O1, so larger files save about a third of a build.
+SPLIT_FLAGS = ["--output-split", "100000", "--output-split-cfuncs", "300"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 # The model's evaluation code and the runtime library are compiled at CXX_OPT (OPT_FAST and
 # OPT_GLOBAL of Verilator's make file). Constructors and initial values run once and are compiled at
@@ -49,6 +51,20 @@ COROUTINE_FILE_BYTES = 1_000_000
 FAILURE_PATTERN = r"%(Error|Fatal)"
 PASS_LINE = "TEST PASSED"
 
+# TIERS
+# A test line may end in tags that start with '@'. '@regress' keeps a test out of CI's tier: CI
+# runs the 'ci' tier, and make regress runs 'all', every line of dv/tests.txt.
+TIERS = ("ci", "all")
+TAGS = ("@regress",)
+
+# CCACHE
+# Every testbench compiles the same runtime library, and a mutant copy compiles the same model
+# files as the unchanged testbench, so builds go through ccache when it is installed, into one
+# cache under build/ that the mutant runner shares. Objects are found again across folders, as the
+# compile commands name their files relative to the build folder.
+CCACHE_DIR = BUILD_ROOT / "ccache"
+CCACHE_MAXSIZE = "20G"
+
 
 class ConfigError(Exception):
     pass
@@ -61,6 +77,11 @@ class Test:
     top: str
     plusargs: list[str]
     seed: int = 0
+    tags: list[str] = field(default_factory=list)
+
+    @property
+    def tiers(self):
+        return ("all",) if "@regress" in self.tags else TIERS
 
 
 @dataclass
@@ -99,8 +120,13 @@ def read_tests(path):
             continue
         words = line.split()
         if len(words) < 3:
-            raise ConfigError(f"{path.name}:{number}: expected <test-name> <tb-dir> <top-module> [+plusargs]")
+            raise ConfigError(f"{path.name}:{number}: expected <test-name> <tb-dir> <top-module> [+plusargs] [@tags]")
         name, directory_word, top, plusargs = words[0], words[1], words[2], words[3:]
+        tags = [word for word in plusargs if word.startswith("@")]
+        plusargs = [word for word in plusargs if not word.startswith("@")]
+        unknown = [tag for tag in tags if tag not in TAGS]
+        if unknown:
+            raise ConfigError(f"{path.name}:{number}: unknown tag {' '.join(unknown)} (known: {' '.join(TAGS)})")
         if name in seen:
             raise ConfigError(f"{path.name}:{number}: test {name} listed twice")
         seen.add(name)
@@ -115,7 +141,7 @@ def read_tests(path):
             bench = benches[directory] = Bench(directory, directory.name)
         if top not in bench.tops:
             bench.tops.append(top)
-        tests.append(Test(name, bench, top, plusargs))
+        tests.append(Test(name, bench, top, plusargs, tags=tags))
     names = {}
     for bench in benches.values():
         if bench.build_name in names:
@@ -241,7 +267,7 @@ class JobSlots:
         os.write(self.write_fd, token)
 
     def make_environment(self):
-        environment = dict(os.environ)
+        environment = ccache_environment(os.environ)
         environment.pop("MFLAGS", None)
         environment.pop("MAKELEVEL", None)
         environment["MAKEFLAGS"] = f"-j{self.slots} --jobserver-auth={self.read_fd},{self.write_fd}"
@@ -388,6 +414,21 @@ def build_usage(bench, build_root):
     return cpu, peak
 
 
+def ccache_environment(environment, directory=CCACHE_DIR, base=ROOT):
+    """The environment of a build that compiles through ccache, when it is installed."""
+    if not shutil.which("ccache"):
+        return environment
+    environment = dict(environment)
+    environment["OBJCACHE"] = "ccache"
+    environment.setdefault("CCACHE_DIR", str(directory))
+    environment.setdefault("CCACHE_BASEDIR", str(base))
+    environment.setdefault("CCACHE_MAXSIZE", CCACHE_MAXSIZE)
+    environment["CCACHE_NOHASHDIR"] = "1"
+    # The models include their precompiled header with -include, which ccache takes with these
+    environment["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+    return environment
+
+
 def build_one(bench, build_root, coverage, jobs, cxx_opt=CXX_OPT):
     """Build one testbench alone with the suite's recipe, for runners that build their own copies."""
     bench.build_ok = False
@@ -396,7 +437,7 @@ def build_one(bench, build_root, coverage, jobs, cxx_opt=CXX_OPT):
                                     build_root / bench.build_name / "bench.mk")
     if bench.build_done:
         return
-    environment = dict(os.environ)
+    environment = ccache_environment(os.environ)
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
         environment.pop(name, None)
     status = subprocess.run(["make", "--no-print-directory", f"-j{jobs}", "-f", relative(makefile), "all"],
@@ -551,8 +592,11 @@ def main():
                         help="parallel builds and tests (default: number of CPUs)")
     parser.add_argument("--seed", type=int, default=0,
                         help="mixed into every test's seed, which is otherwise fixed by its name")
+    parser.add_argument("--tier", choices=TIERS, default="all",
+                        help="'ci' leaves out the lines tagged @regress, 'all' runs every line (default)")
     parser.add_argument("--coverage", action="store_true",
-                        help="build with line and user coverage into build/cov and write one .dat per test")
+                        help="build with line and user coverage into build/cov (build/cov-all for the "
+                             "tier all) and write one .dat per test")
     parser.add_argument("--prune", action="store_true",
                         help="delete each model's C++ files and objects once it is linked "
                              "(saves disk, but the next build compiles everything again)")
@@ -587,6 +631,11 @@ def main():
     for name in known:
         if name not in {test.name for test in tests}:
             print(f"note: known failure {name} is not in {relative(TESTS_FILE)}")
+    listed = len(tests)
+    tests = [test for test in tests if args.tier in test.tiers]
+    if args.tier != "all":
+        print(f"tier {args.tier}: {len(tests)} of the {listed} tests of {relative(TESTS_FILE)}, "
+              f"the {listed - len(tests)} tagged @regress run in the tier all (make regress)")
     if args.filter:
         tests = [test for test in tests if re.search(args.filter, test.name)]
     for test in tests:
@@ -601,8 +650,9 @@ def main():
     elif args.sim_command:
         build_root = BUILD_ROOT / "alt"
     else:
-        build_root = BUILD_ROOT / ("cov" if args.coverage else "")
+        build_root = coverage_root(args.tier) if args.coverage else BUILD_ROOT
     build_root.mkdir(parents=True, exist_ok=True)
+    cache_before = ccache_counts()
     jobs = max(1, args.jobs)
     benches = list({id(test.bench): test.bench for test in tests}.values())
     for bench in benches:
@@ -697,11 +747,39 @@ def main():
         print(f"{len(known_failed)} known failure(s), not counted: {' '.join(known_failed)}")
     if builds_failed:
         print(f"{builds_failed} testbench build(s) failed")
+    cache_after = ccache_counts()
+    if cache_before is not None and cache_after is not None and not args.sim_command:
+        hits = cache_after[0] - cache_before[0]
+        misses = cache_after[1] - cache_before[1]
+        print(f"ccache: {hits} of {hits + misses} compiles found in {relative(CCACHE_DIR)} "
+              f"(counted over every build that shared the cache meanwhile)")
     print(f"{passed} passed, {failed} failed in {time.monotonic() - started:.0f} s")
     status = 1 if failed or builds_failed or passed + len(known_failed) == 0 else 0
     if args.coverage and not args.sim_command:
         write_coverage_manifest(build_root, args, results, known, status)
     return status
+
+
+def coverage_root(tier):
+    """Build folder of an instrumented run of a tier: CI's tier in build/cov, the whole list beside it."""
+    return BUILD_ROOT / ("cov" if tier == "ci" else f"cov-{tier}")
+
+
+def ccache_counts():
+    """Hits and misses of the shared cache so far, or None without ccache."""
+    if not shutil.which("ccache"):
+        return None
+    status = subprocess.run(["ccache", "--print-stats"], capture_output=True, text=True,
+                            env=ccache_environment(os.environ))
+    if status.returncode != 0:
+        return None
+    counts = {}
+    for line in status.stdout.splitlines():
+        key, _, value = line.partition("\t")
+        if value.strip().isdigit():
+            counts[key] = int(value)
+    hits = counts.get("direct_cache_hit", 0) + counts.get("preprocessed_cache_hit", 0)
+    return hits, counts.get("cache_miss", 0)
 
 
 def report_done(futures, report, wait):
@@ -738,6 +816,7 @@ def source_digest():
 def write_coverage_manifest(build_root, args, results, known, status):
     manifest = {
         "digest": source_digest(),
+        "tier": args.tier,
         "whole_suite": not args.filter and args.seed == 0,
         "filter": args.filter,
         "seed": args.seed,
@@ -747,6 +826,7 @@ def write_coverage_manifest(build_root, args, results, known, status):
                 "passed": result.passed,
                 "known_failure": result.test.name in known,
                 "reason": result.reason,
+                "seconds": round(result.seconds, 1),
                 "data": f"{result.test.name}.dat" if (build_root / f"{result.test.name}.dat").exists() else None,
             }
             for result in results
