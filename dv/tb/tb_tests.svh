@@ -1,3 +1,10 @@
+// Every test is a task of its own that Verilator does not inline (no_inline_task), so that each
+// becomes a C++ function that --output-split-cfuncs puts in files of its own. Inlined into the one
+// initial block, the tests made one coroutine of 38 MB of C++ that Verilator took minutes to write
+// and one compiler process took several minutes and 4.8 GB to compile, in every top-level build.
+// The tasks read and write the testbench's variables, which Verilator reports as IMPURE
+// (tb_waivers.vlt); the SUMMARY lines of every top-level test are the same as with inlined tests.
+
 // HELPERS
 function automatic int plusarg_int(string name, int fallback);
   int value;
@@ -147,12 +154,14 @@ endfunction
 
 // TESTS
 task automatic test_smoke();
+  /* verilator no_inline_task */
   knobs.events = plusarg_int("events", 20);
   generated_config();
   traffic(knobs.events, 1);
 endtask
 
 task automatic test_random();
+  /* verilator no_inline_task */
   knobs.events = plusarg_int("events", 200);
   knobs.max_segments = 24;
   knobs.tracks_max = 4;
@@ -171,6 +180,7 @@ task automatic test_random();
 endtask
 
 task automatic test_reconfig();
+  /* verilator no_inline_task */
   int rewrites = plusarg_int("rewrites", 10);
   int scheduled_percent = exchange_map ? plusarg_int("commit_at", 0) : 0;
   int exchange_percent = exchange_map ? plusarg_int("exchange_rewrites", 50) : 0;
@@ -240,6 +250,7 @@ task automatic test_reconfig();
 endtask
 
 task automatic test_broken_links();
+  /* verilator no_inline_task */
   knobs.events = plusarg_int("events", 120);
   knobs.max_segments = 12;
   knobs.parity_error_percent = 3;
@@ -258,6 +269,7 @@ endtask
 
 // A link falls silent in event A while B is pretriggered, with B's words before and after A's timer.
 task automatic test_dr1_silent_link();
+  /* verilator no_inline_task */
   int j = test_link();
   stray_words_expected = 1;
   knobs.max_segments   = 8;
@@ -285,6 +297,7 @@ endtask
 
 // A masked link of A is still sending when a commit unmasks it, B is pretriggered after the swap.
 task automatic test_dr1_mask_change();
+  /* verilator no_inline_task */
   int j = test_link();
   stray_words_expected = 1;
   knobs.max_segments   = 8;
@@ -310,6 +323,7 @@ endtask
 
 // All slots held by events waiting for L2, then events without a slot and their strobes.
 task automatic test_dr2_buffer_full();
+  /* verilator no_inline_task */
   int overflowed = 0;
   knobs.max_segments = 6;
   knobs.pretrigger_gap_min = 250;
@@ -333,6 +347,7 @@ endtask
 
 // L1 and L2 strobes before the input of the event has closed.
 task automatic test_dr2_early_l1();
+  /* verilator no_inline_task */
   knobs.events = plusarg_int("events", 40);
   knobs.max_segments = 10;
   knobs.word_gap_percent = 60;
@@ -346,6 +361,7 @@ task automatic test_dr2_early_l1();
 endtask
 
 task automatic test_dr2_lost_l2();
+  /* verilator no_inline_task */
   knobs.events = plusarg_int("events", 80);
   knobs.l1_skip_percent = 10;
   knobs.l2_skip_percent = 25;
@@ -358,6 +374,7 @@ endtask
 
 // A dense event followed at once by one-segment events, with a slow merger.
 task automatic test_dr3_dense_then_single();
+  /* verilator no_inline_task */
   knobs.merger_ready_percent = 30;
   knobs.pretrigger_gap_min   = 2;
   knobs.pretrigger_gap_max   = 4;
@@ -377,6 +394,7 @@ endtask
 
 // 63 tracks crossing every layer, 32 segments per link.
 task automatic test_dr4_dense_tracks();
+  /* verilator no_inline_task */
   generated_config();
   for (int round = 0; round < 3; round++) begin
     tt_tb_event ev = new_event();
@@ -393,6 +411,7 @@ endtask
 
 // Two events at 32 segments per link back to back, once ignoring busy and once honouring it.
 task automatic test_dr5_back_to_back();
+  /* verilator no_inline_task */
   knobs.word_gap_percent = 0;
   knobs.max_segments = 32;
   knobs.min_segments = 32;
@@ -414,6 +433,7 @@ endtask
 
 // DAQ readout of a full link while the same link takes the next event.
 task automatic test_dr8_daq_rate();
+  /* verilator no_inline_task */
   knobs.word_gap_percent = 0;
   knobs.max_segments = SEGS_PER_LINK;
   knobs.min_segments = SEGS_PER_LINK;
@@ -434,6 +454,7 @@ endtask
 
 // The oldest slot waits for L2 while later events are rejected and their slots reused.
 task automatic test_dr9_oldest_held();
+  /* verilator no_inline_task */
   tt_tb_event held = new_event();
   int overflowed = 0;
   knobs.max_segments = 6;
@@ -464,6 +485,7 @@ endtask
 
 // The merger is stalled across many events, then released.
 task automatic test_dr10_merger_stall();
+  /* verilator no_inline_task */
   knobs.max_segments = 8;
   knobs.pretrigger_gap_min = 4;
   knobs.pretrigger_gap_max = 30;
@@ -484,6 +506,7 @@ task automatic test_dr10_merger_stall();
 endtask
 
 task automatic test_busy_ignored();
+  /* verilator no_inline_task */
   int skipped = 0;
   knobs.events = plusarg_int("events", 100);
   knobs.max_segments = 12;
@@ -497,6 +520,7 @@ task automatic test_busy_ignored();
 endtask
 
 task automatic test_pt_saturation();
+  /* verilator no_inline_task */
   knobs.events = plusarg_int("events", 60);
   knobs.saturate_pt = 1;
   knobs.tracks_max = 6;
@@ -508,6 +532,7 @@ endtask
 
 // Budgets below the latency of ordinary events, so that the late flag is set and clear.
 task automatic test_late_budget();
+  /* verilator no_inline_task */
   int budgets[4] = '{192, 10, 40, 80};
   int late = 0;
   int on_time = 0;
@@ -532,6 +557,7 @@ endtask
 
 // COMMIT in the same cycle as every end-of-event marker of an event.
 task automatic test_commit_at_marker();
+  /* verilator no_inline_task */
   knobs.max_segments = 6;
   generated_config();
   for (int round = 0; round < 8; round++) begin
@@ -552,6 +578,7 @@ endtask
 
 // PRETRIGGER in the access cycle of every even commit and in the cycle after every odd one
 task automatic test_commit_at_pretrigger();
+  /* verilator no_inline_task */
   int rounds = plusarg_int("rounds", 10);
   tt_tb_event pinned[$];
   knobs.max_segments = 16;
@@ -593,6 +620,7 @@ task automatic test_commit_at_pretrigger();
 endtask
 
 task automatic test_reset_mid_traffic();
+  /* verilator no_inline_task */
   knobs.events = plusarg_int("events", 120);
   knobs.max_segments = 12;
   knobs.merger_ready_percent = 70;
@@ -614,6 +642,7 @@ endtask
 
 // Pretrigger, link word and APB access in the first cycle after reset, and an APB read started in reset.
 task automatic test_reset_first_cycle();
+  /* verilator no_inline_task */
   logic [31:0] value;
   knobs.max_segments = 6;
   generated_config();
@@ -656,6 +685,7 @@ task automatic test_reset_first_cycle();
 endtask
 
 task automatic test_case();
+  /* verilator no_inline_task */
   string path;
   tt_tb_case file = new();
   if (!$value$plusargs("case=%s", path)) path = "dv/tests/cases/hand_small.txt";
@@ -728,6 +758,7 @@ endtask
 
 // R2-2: a five-layer track without a segment on the lane-0 reference layer, and a noise segment there.
 task automatic test_r2_lane_noise();
+  /* verilator no_inline_task */
   int dy[$];
   int da[$];
   int rounds = plusarg_int("events", 8);
@@ -765,6 +796,7 @@ endtask
 // move their reference segment to a window corner so that each finds its own candidate, later lanes
 // stay in the middle.
 task automatic test_r2_dense_lanes();
+  /* verilator no_inline_task */
   int dy[$];
   int da[$];
   int per_link = SEGS_PER_LINK < 32 ? SEGS_PER_LINK : 32;
@@ -819,6 +851,7 @@ endtask
 // DR-6: a non-reference layer puts its entries between two consecutive reference windows while two
 // other layers hit every reference entry.
 task automatic test_dr6_turn();
+  /* verilator no_inline_task */
   int dy[$];
   int da[$];
   int others[$];
@@ -888,6 +921,7 @@ endtask
 // Even rounds pause the link past the new timeout and then send its marker, odd rounds let the old
 // timeout close it while the next event's words arrive before the new timeout would expire.
 task automatic test_dr7_unprocessed_commit();
+  /* verilator no_inline_task */
   int j = test_link();
   tt_tb_knobs dense = new();
   tt_tb_knobs sparse = new();
@@ -1036,6 +1070,7 @@ endtask
 // their marker or overrun SEGS_PER_LINK, while the other half carries clean tracks. Odd rounds
 // send L2 after every disabled link has closed, even rounds before the timers expire.
 task automatic test_disabled_link_errors();
+  /* verilator no_inline_task */
   int timeout = 100;
   int limit = 400;
   int rounds = plusarg_int("events", 8);
@@ -1173,6 +1208,7 @@ task automatic expect_held_write(int unsigned addr, logic [31:0] data, tt_tb_eve
 endtask
 
 task automatic test_apb_wait_states();
+  /* verilator no_inline_task */
   int unsigned beyond = LAYERS < MAX_LAYERS ? LAYERS : MAX_LAYERS - 1;
   int unsigned tilt = ADDR_TILT + 64 * 1 + 4 * 5;
   int unsigned fit = ADDR_FIT + 128 * 15 + 4 * FIT_C2;
@@ -1344,6 +1380,7 @@ task automatic pulse_reset(output longint first);
 endtask
 
 task automatic test_apb_after_reset();
+  /* verilator no_inline_task */
   logic [31:0] value;
   longint first;
   tt_apb_item_t items[$];
@@ -1548,6 +1585,7 @@ endtask
 
 // NEW REGISTERS
 task automatic test_xchg_registers();
+  /* verilator no_inline_task */
   int unsigned list[$];
   int unsigned beyond = LAYERS < MAX_LAYERS ? LAYERS : MAX_LAYERS - 1;
   int unsigned unmapped[$] = '{32'h0028, 32'h007C, 32'h033C, 32'h037C, 32'h0380, 32'h101C, 32'h1280};
@@ -1640,6 +1678,7 @@ endtask
 // The shadow is free at the first pretrigger at or after the number, so that event takes the new
 // bank. Odd rounds name a number between two events.
 task automatic test_commit_at_on_time();
+  /* verilator no_inline_task */
   int rounds = plusarg_int("rounds", 6);
   knobs.max_segments = 10;
   knobs.tracks_max = 3;
@@ -1673,6 +1712,7 @@ endtask
 // The number has been sampled when COMMIT_AT is written. Even rounds hold a processed event at or
 // after the number, odd rounds a processed event before it and a not-processed one at it.
 task automatic test_commit_at_late_write();
+  /* verilator no_inline_task */
   int rounds = plusarg_int("rounds", 6);
   int flagged_events = 0;
   knobs.max_segments = 8;
@@ -1721,6 +1761,7 @@ endtask
 // pretrigger to the swap take the old bank with xchg_error. No setting can change between the two,
 // because the shadow does not take writes while it is locked, so the flag tells the banks apart.
 task automatic test_commit_at_locked();
+  /* verilator no_inline_task */
   int j = test_link();
   int rounds = plusarg_int("rounds", 3);
   int flagged_events = 0;
@@ -1771,6 +1812,7 @@ endtask
 // It is not compared. In even rounds its number is the one written, so the write is late and it
 // carries xchg_error, in odd rounds it is one below and the next event lands on time.
 task automatic test_commit_at_access_cycle();
+  /* verilator no_inline_task */
   int rounds = plusarg_int("rounds", 6);
   knobs.max_segments = 10;
   knobs.tracks_max = 3;
@@ -1807,6 +1849,7 @@ endtask
 
 // WHERE COMMIT AND COMMIT_AT MEET
 task automatic test_commit_at_interplay();
+  /* verilator no_inline_task */
   int j = test_link();
   logic [31:0] value;
   knobs.max_segments = 8;
@@ -2003,6 +2046,7 @@ endfunction
 // Rounds cycle through both outputs, each output alone and none, with not-processed events among
 // the processed ones.
 task automatic test_xsend_bands();
+  /* verilator no_inline_task */
   int rounds = plusarg_int("rounds", 4);
   int per_round = plusarg_int("events", 15);
   int unsigned enables[4] = '{4'hC, 4'h4, 4'h8, 4'h0};
@@ -2040,6 +2084,7 @@ endtask
 // XR-1: both links of one layer send band words in the same cycles, so the last forward place
 // falls on a cycle with a word of each half-chamber. The last round disables the output.
 task automatic test_xsend_full_band();
+  /* verilator no_inline_task */
   int rounds = plusarg_int("rounds", 8);
   int same_cycle = 0;
   xchg_checks = 1;
@@ -2080,6 +2125,7 @@ endtask
 // past EDGE_SEGS after the deadline, a last marker in the deadline cycle, a link open at the
 // deadline with no later word, a babbling link, and a zero deadline.
 task automatic test_xsend_deadline();
+  /* verilator no_inline_task */
   int deadline = 150;
   int flagged_markers = 0;
   int unflagged = 0;
@@ -2310,6 +2356,7 @@ task automatic receive_rounds(string kinds[$], int deadline, bit saturate = 0);
 endtask
 
 task automatic test_xrecv_clean();
+  /* verilator no_inline_task */
   xchg_checks = 1;
   neighbour_on = '{1, 1};
   knobs.max_segments = 8;
@@ -2325,17 +2372,20 @@ task automatic test_xrecv_clean();
 endtask
 
 task automatic test_xrecv_parity();
+  /* verilator no_inline_task */
   receive_rounds('{"parity_data", "parity_header", "parity_marker", "bit12_header", "bit12_marker",
                    "parity_data"}, 200);
 endtask
 
 task automatic test_xrecv_framing();
+  /* verilator no_inline_task */
   receive_rounds('{"stray_data", "stray_marker", "header_inside", "count", "capacity", "count"}, 200);
 endtask
 
 // Stale, newer, missing at a newer header, missing at the timeout, and an unawaited exchange
 // event on a disabled input
 task automatic test_xrecv_order();
+  /* verilator no_inline_task */
   receive_rounds('{"stale", "newer", "missing", "dead", "stale", "newer"}, 200);
   wait_settled();
   xchg_config(4'hE, 200);
@@ -2345,6 +2395,7 @@ task automatic test_xrecv_order();
 endtask
 
 task automatic test_xrecv_flags();
+  /* verilator no_inline_task */
   receive_rounds('{"flag_not_processed", "flag_disabled", "flag_truncated", "flag_deadline", "mismatch",
                    "mismatch"}, 300);
 endtask
@@ -2352,17 +2403,20 @@ endtask
 // XR-5: neighbour beats after this block's deadline and before the receiver timeout. XM-4: a
 // marker, a data beat and a newer header in the timeout cycle are handled before the timeout.
 task automatic test_xrecv_late_legal();
+  /* verilator no_inline_task */
   receive_rounds('{"late_legal", "late_legal", "marker_at_timeout", "data_at_timeout", "newer_at_timeout",
                    "late_legal"}, 150);
 endtask
 
 // XR-3: the neighbour stops in mid-event, then sends the next header or nothing
 task automatic test_xrecv_neighbour_reset();
+  /* verilator no_inline_task */
   receive_rounds('{"stopped_header", "stopped", "stopped_header", "stopped"}, 200);
 endtask
 
 // BOTH SIDES UNDER TRAFFIC
 task automatic test_xboth_traffic();
+  /* verilator no_inline_task */
   xchg_checks = 1;
   neighbour_on = '{1, 1};
   knobs.events = plusarg_int("events", 150);
@@ -2393,6 +2447,7 @@ endtask
 // in its first cycle and read the exchange registers at their reset values, while the lanes still
 // carry the neighbours' exchange events. The rest of the round runs with the exchange disabled.
 task automatic test_xreset_traffic();
+  /* verilator no_inline_task */
   int resets = plusarg_int("resets", 3);
   xchg_checks = 1;
   neighbour_on = '{1, 1};
@@ -2570,6 +2625,7 @@ task automatic ring_sector(tt_ring_case ring, int s, int mode);
 endtask
 
 task automatic test_xsector_ring();
+  /* verilator no_inline_task */
   tt_ring_case ring = new();
   string path;
   string modes;
