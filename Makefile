@@ -42,7 +42,13 @@ DEFAULT_BUILD := $(firstword $(BUILDS))
 # Commands that lint, test and elab need; the tools include adds its own
 REQUIRED_COMMANDS := $(PYTHON) verilator verilator_coverage slang
 
-.PHONY: all lint test elab coverage formal mutants mutants-draw model synth pnr clean check-tools
+.PHONY: all lint test elab coverage formal mutants mutants-draw regress model synth pnr clean check-tools
+
+# TIERS
+# CI runs the tier ci of the tests, proofs and mutants, and make regress the tier all: every test of
+# dv/tests.txt, every proof at its full depth and every mutant row with its proof (README.md, "CI
+# and regress"). make test TIER=all runs the whole list alone.
+TIER ?= ci
 
 all: lint test elab
 
@@ -74,25 +80,32 @@ endif
 
 # SIMULATION
 # TEST_ARGS passes options to the runner, for example TEST_ARGS='--filter fifo'.
-# The suite runs once with coverage counters. make coverage reports from the data of that run when
-# it was the whole suite on the current sources, and runs the suite itself otherwise.
+# The suite of the tier runs once with coverage counters, in build/cov (build/cov-all for the tier
+# all). make coverage reports from the data of that run when it was the whole tier on the current
+# sources, and runs the tier itself otherwise.
 test:
 	$(PYTHON) dv/gen/test_gen.py
-	$(PYTHON) dv/run_tests.py --coverage --prune $(TEST_ARGS)
+	$(PYTHON) dv/run_tests.py --tier $(TIER) --coverage --prune $(TEST_ARGS)
 	$(MAKE) --no-print-directory physics-check
 
 # The figures count the RTL alone, against dv/coverage_exclusions.txt (doc/coverage.rst).
 # COVERAGE_ARGS=--no-rerun fails on missing or stale data instead of running the suite, as CI does.
 coverage:
-	$(PYTHON) dv/coverage_report.py $(COVERAGE_ARGS)
+	$(PYTHON) dv/coverage_report.py --tier $(TIER) $(COVERAGE_ARGS)
 
 # FORMAL AND MUTANTS
 # FORMAL_ARGS and MUTANT_ARGS pass options to the scripts, for example MUTANT_ARGS='-j4 --units fifo,meb'.
 formal:
-	$(PYTHON) formal/run.py $(FORMAL_ARGS)
+	$(PYTHON) formal/run.py --tier $(TIER) $(FORMAL_ARGS)
 
 mutants:
-	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
+	$(PYTHON) dv/mutants/run.py --tier $(TIER) $(MUTANT_ARGS)
+
+# The whole regression, run before every change of VERSION: the steps of CI at the tier all, with
+# their logs and times in build/regress. It records the mutants' killing tests in
+# dv/mutants/kills.tsv, which is committed with the run's figures in README.md.
+regress:
+	bash .ci/run --tier all
 
 # MUTANT_SEED names a later draw, which removes the rows whose line is gone and adds the missing ones.
 mutants-draw:
