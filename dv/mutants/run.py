@@ -558,13 +558,13 @@ def main():
             print(f"{outcome.state:<11} {row['id']}  {row['unit']:<17} {outcome.test}  "
                   f"({outcome.detail}; {outcome.seconds:.0f} s)", flush=True)
 
-    if args.tier == "all" or args.record_kills:
-        head = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", "HEAD"],
-                              capture_output=True, text=True).stdout.strip()
-        write_kills(work / KILLS_FILE.name, table, outcomes, kills, head)
-        if args.record_kills:
-            write_kills(KILLS_FILE, table, outcomes, kills, head)
-            print(f"killing tests recorded in {relative(KILLS_FILE)}")
+    # Every run leaves its killing tests in the work folder; --record-kills (make regress) keeps them
+    head = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", "HEAD"],
+                          capture_output=True, text=True).stdout.strip()
+    write_kills(work / KILLS_FILE.name, table, outcomes, kills, head)
+    if args.record_kills:
+        write_kills(KILLS_FILE, table, outcomes, kills, head)
+        print(f"killing tests recorded in {relative(KILLS_FILE)}")
 
     # SUMMARY
     print_table(rows, outcomes)
