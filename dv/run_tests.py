@@ -49,6 +49,10 @@ CXX_OPT_COLD = "-O0"
 # so a model file above this size that holds a coroutine is compiled like the slow files.
 COROUTINE_FILE_BYTES = 1_000_000
 FAILURE_PATTERN = r"%(Error|Fatal)"
+# A testbench whose file list defines SELECTED_TESTS_DEFINE gets TB_TEST_<name> defined for the
+# +test= value of each of its lines in dv/tests.txt (every tier), and compiles only those tests.
+SELECTED_TESTS_DEFINE = "+define+TB_SELECTED_TESTS"
+DEFAULT_TEST = "smoke"
 PASS_LINE = "TEST PASSED"
 
 # TIERS
@@ -89,6 +93,8 @@ class Bench:
     directory: Path
     build_name: str
     tops: list[str] = field(default_factory=list)
+    # Values of +test= of every line of the testbench, for builds that compile only those tests
+    selected: set = field(default_factory=set)
     build_ok: bool = False
     build_done: bool = False
     build_log: Path | None = None
@@ -141,6 +147,8 @@ def read_tests(path):
             bench = benches[directory] = Bench(directory, directory.name)
         if top not in bench.tops:
             bench.tops.append(top)
+        chosen = [word.split("=", 1)[1] for word in plusargs if word.startswith("+test=")]
+        bench.selected.add(chosen[-1] if chosen else DEFAULT_TEST)
         tests.append(Test(name, bench, top, plusargs, tags=tags))
     names = {}
     for bench in benches.values():
@@ -218,10 +226,17 @@ def bench_sources(bench):
     waivers += [entry for entry in listed if is_waiver(entry)]
     others = [entry for entry in listed if not is_waiver(entry)]
     ordered = []
-    for entry in waivers + others + own:
+    for entry in waivers + others + selected_tests(bench, others) + own:
         if entry not in ordered:
             ordered.append(entry)
     return ordered
+
+
+def selected_tests(bench, listed):
+    """The defines of the tests that a testbench compiles, when its file list asks for them."""
+    if SELECTED_TESTS_DEFINE not in listed:
+        return []
+    return [f"+define+TB_TEST_{name}" for name in sorted(bench.selected)]
 
 
 def is_waiver(entry):

@@ -2688,60 +2688,214 @@ task automatic test_xsector_ring();
 endtask
 `endif
 
+// A build whose file list defines TB_SELECTED_TESTS compiles only the tests that its lines of
+// dv/tests.txt run, for which dv/run_tests.py defines TB_TEST_<name> (the +test= plusarg). The
+// sweep builds run four to six of the tests, and the code of the others took most of their
+// compile time. Every other build compiles every test.
+`ifndef TB_SELECTED_TESTS
+`define TB_TEST_smoke
+`define TB_TEST_random
+`define TB_TEST_reconfig
+`define TB_TEST_broken_links
+`define TB_TEST_dr1_silent_link
+`define TB_TEST_dr1_mask_change
+`define TB_TEST_dr2_buffer_full
+`define TB_TEST_dr2_early_l1
+`define TB_TEST_dr2_lost_l2
+`define TB_TEST_dr3_dense_then_single
+`define TB_TEST_dr4_dense_tracks
+`define TB_TEST_dr5_back_to_back
+`define TB_TEST_dr8_daq_rate
+`define TB_TEST_dr9_oldest_held
+`define TB_TEST_dr10_merger_stall
+`define TB_TEST_busy_ignored
+`define TB_TEST_pt_saturation
+`define TB_TEST_late_budget
+`define TB_TEST_commit_at_marker
+`define TB_TEST_commit_at_pretrigger
+`define TB_TEST_reset_mid_traffic
+`define TB_TEST_reset_first_cycle
+`define TB_TEST_case
+`define TB_TEST_r2_lane_noise
+`define TB_TEST_r2_dense_lanes
+`define TB_TEST_dr6_turn
+`define TB_TEST_dr7_unprocessed_commit
+`define TB_TEST_disabled_link_errors
+`define TB_TEST_apb_wait_states
+`define TB_TEST_apb_after_reset
+`define TB_TEST_xchg_registers
+`define TB_TEST_commit_at_on_time
+`define TB_TEST_commit_at_late_write
+`define TB_TEST_commit_at_locked
+`define TB_TEST_commit_at_access_cycle
+`define TB_TEST_commit_at_interplay
+`define TB_TEST_xsend_bands
+`define TB_TEST_xsend_full_band
+`define TB_TEST_xsend_deadline
+`define TB_TEST_xrecv_clean
+`define TB_TEST_xrecv_parity
+`define TB_TEST_xrecv_framing
+`define TB_TEST_xrecv_order
+`define TB_TEST_xrecv_flags
+`define TB_TEST_xrecv_late_legal
+`define TB_TEST_xrecv_neighbour_reset
+`define TB_TEST_xboth_traffic
+`define TB_TEST_xreset_traffic
+`define TB_TEST_xsector_ring
+`endif
+
 task automatic run_test();
   wait_cycles(5);
   check_identity();
   case (test_name)
+`ifdef TB_TEST_smoke
     "smoke": test_smoke();
+`endif
+`ifdef TB_TEST_random
     "random": test_random();
+`endif
+`ifdef TB_TEST_reconfig
     "reconfig": test_reconfig();
+`endif
+`ifdef TB_TEST_broken_links
     "broken_links": test_broken_links();
+`endif
+`ifdef TB_TEST_dr1_silent_link
     "dr1_silent_link": test_dr1_silent_link();
+`endif
+`ifdef TB_TEST_dr1_mask_change
     "dr1_mask_change": test_dr1_mask_change();
+`endif
+`ifdef TB_TEST_dr2_buffer_full
     "dr2_buffer_full": test_dr2_buffer_full();
+`endif
+`ifdef TB_TEST_dr2_early_l1
     "dr2_early_l1": test_dr2_early_l1();
+`endif
+`ifdef TB_TEST_dr2_lost_l2
     "dr2_lost_l2": test_dr2_lost_l2();
+`endif
+`ifdef TB_TEST_dr3_dense_then_single
     "dr3_dense_then_single": test_dr3_dense_then_single();
+`endif
+`ifdef TB_TEST_dr4_dense_tracks
     "dr4_dense_tracks": test_dr4_dense_tracks();
+`endif
+`ifdef TB_TEST_dr5_back_to_back
     "dr5_back_to_back": test_dr5_back_to_back();
+`endif
+`ifdef TB_TEST_dr8_daq_rate
     "dr8_daq_rate": test_dr8_daq_rate();
+`endif
+`ifdef TB_TEST_dr9_oldest_held
     "dr9_oldest_held": test_dr9_oldest_held();
+`endif
+`ifdef TB_TEST_dr10_merger_stall
     "dr10_merger_stall": test_dr10_merger_stall();
+`endif
+`ifdef TB_TEST_busy_ignored
     "busy_ignored": test_busy_ignored();
+`endif
+`ifdef TB_TEST_pt_saturation
     "pt_saturation": test_pt_saturation();
+`endif
+`ifdef TB_TEST_late_budget
     "late_budget": test_late_budget();
+`endif
+`ifdef TB_TEST_commit_at_marker
     "commit_at_marker": test_commit_at_marker();
+`endif
+`ifdef TB_TEST_commit_at_pretrigger
     "commit_at_pretrigger": test_commit_at_pretrigger();
+`endif
+`ifdef TB_TEST_reset_mid_traffic
     "reset_mid_traffic": test_reset_mid_traffic();
+`endif
+`ifdef TB_TEST_reset_first_cycle
     "reset_first_cycle": test_reset_first_cycle();
+`endif
+`ifdef TB_TEST_case
     "case": test_case();
+`endif
+`ifdef TB_TEST_r2_lane_noise
     "r2_lane_noise": test_r2_lane_noise();
+`endif
+`ifdef TB_TEST_r2_dense_lanes
     "r2_dense_lanes": test_r2_dense_lanes();
+`endif
+`ifdef TB_TEST_dr6_turn
     "dr6_turn": test_dr6_turn();
+`endif
+`ifdef TB_TEST_dr7_unprocessed_commit
     "dr7_unprocessed_commit": test_dr7_unprocessed_commit();
+`endif
+`ifdef TB_TEST_disabled_link_errors
     "disabled_link_errors": test_disabled_link_errors();
+`endif
+`ifdef TB_TEST_apb_wait_states
     "apb_wait_states": test_apb_wait_states();
+`endif
+`ifdef TB_TEST_apb_after_reset
     "apb_after_reset": test_apb_after_reset();
+`endif
+`ifdef TB_TEST_xchg_registers
     "xchg_registers": test_xchg_registers();
+`endif
+`ifdef TB_TEST_commit_at_on_time
     "commit_at_on_time": test_commit_at_on_time();
+`endif
+`ifdef TB_TEST_commit_at_late_write
     "commit_at_late_write": test_commit_at_late_write();
+`endif
+`ifdef TB_TEST_commit_at_locked
     "commit_at_locked": test_commit_at_locked();
+`endif
+`ifdef TB_TEST_commit_at_access_cycle
     "commit_at_access_cycle": test_commit_at_access_cycle();
+`endif
+`ifdef TB_TEST_commit_at_interplay
     "commit_at_interplay": test_commit_at_interplay();
+`endif
 `ifndef TB_NO_LANE_TESTS
+`ifdef TB_TEST_xsend_bands
     "xsend_bands": test_xsend_bands();
+`endif
+`ifdef TB_TEST_xsend_full_band
     "xsend_full_band": test_xsend_full_band();
+`endif
+`ifdef TB_TEST_xsend_deadline
     "xsend_deadline": test_xsend_deadline();
+`endif
+`ifdef TB_TEST_xrecv_clean
     "xrecv_clean": test_xrecv_clean();
+`endif
+`ifdef TB_TEST_xrecv_parity
     "xrecv_parity": test_xrecv_parity();
+`endif
+`ifdef TB_TEST_xrecv_framing
     "xrecv_framing": test_xrecv_framing();
+`endif
+`ifdef TB_TEST_xrecv_order
     "xrecv_order": test_xrecv_order();
+`endif
+`ifdef TB_TEST_xrecv_flags
     "xrecv_flags": test_xrecv_flags();
+`endif
+`ifdef TB_TEST_xrecv_late_legal
     "xrecv_late_legal": test_xrecv_late_legal();
+`endif
+`ifdef TB_TEST_xrecv_neighbour_reset
     "xrecv_neighbour_reset": test_xrecv_neighbour_reset();
+`endif
+`ifdef TB_TEST_xboth_traffic
     "xboth_traffic": test_xboth_traffic();
+`endif
+`ifdef TB_TEST_xreset_traffic
     "xreset_traffic": test_xreset_traffic();
+`endif
+`ifdef TB_TEST_xsector_ring
     "xsector_ring": test_xsector_ring();
+`endif
 `endif
     default: $fatal(1, "unknown test %s", test_name);
   endcase
