@@ -202,11 +202,12 @@ def read_kills(path=KILLS_FILE):
     return kills
 
 
-def write_kills(path, rows, outcomes, previous, commit):
-    lines = ["# The test that killed each row of dv/mutants/mutants.tsv in the last run of the whole",
-             "# table (make regress, dv/mutants/run.py --tier all --record-kills). The tier ci runs this",
-             "# test first and the row's other tests only when it does not kill.",
-             f"# recorded on commit {commit or 'unknown'}"]
+def write_kills(path, rows, outcomes, previous, commit, tier):
+    lines = ["# The test that killed each row of dv/mutants/mutants.tsv, written by dv/mutants/run.py",
+             "# (make regress records it with --record-kills). The tier ci runs this test first and the",
+             "# row's other tests only when it does not kill. Rows without a line run every named test,",
+             "# fastest first.",
+             f"# recorded on commit {commit or 'unknown'}, tier {tier}"]
     for row in rows:
         outcome = outcomes.get(row["id"])
         if outcome and outcome.state == "killed":
@@ -561,9 +562,9 @@ def main():
     # Every run leaves its killing tests in the work folder; --record-kills (make regress) keeps them
     head = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", "HEAD"],
                           capture_output=True, text=True).stdout.strip()
-    write_kills(work / KILLS_FILE.name, table, outcomes, kills, head)
+    write_kills(work / KILLS_FILE.name, table, outcomes, kills, head, args.tier)
     if args.record_kills:
-        write_kills(KILLS_FILE, table, outcomes, kills, head)
+        write_kills(KILLS_FILE, table, outcomes, kills, head, args.tier)
         print(f"killing tests recorded in {relative(KILLS_FILE)}")
 
     # SUMMARY
