@@ -220,6 +220,8 @@ def write_kills(path, rows, outcomes, previous, commit, tier):
 # BASELINE
 # Every named test must pass on the unchanged RTL, or a failure under a fault says nothing.
 
+# The copies build into the folder of the test step of their tier (build/cov for CI, build/cov-all
+# for make regress), so that their compile commands are those that filled the cache.
 BUILD_DIR = "build/cov"
 
 
@@ -491,6 +493,8 @@ def main():
         return 0 if args.rows == "changed" else 1
     work = args.work_dir.resolve()
     work.mkdir(parents=True, exist_ok=True)
+    global BUILD_DIR
+    BUILD_DIR = str(root_runner.coverage_root(args.tier).relative_to(ROOT))
     environment = build_environment(root_runner)
     os.environ.update(environment)
     jobs = max(1, args.jobs)
