@@ -56,6 +56,12 @@ the whole suite at seed 0 and the digest still matches, and otherwise runs the s
 A run with ``--filter`` or ``--seed`` never stands for the suite. CI calls ``make test`` and then
 ``make coverage``, so the suite runs once.
 
+Both targets take the tier of the run, ``TIER=ci`` by default. CI's tier leaves out the 21 tests
+tagged ``@regress`` in ``dv/tests.txt`` (README.md, "CI and regress"), and its coverage is measured
+on that run in ``build/cov`` against the same 90% and every cover point. ``make regress`` runs the
+tier ``all`` into ``build/cov-all`` and reports its own figures from there, beside CI's. The
+manifest names its tier, and ``make coverage`` does not take the run of one tier for the other.
+
 ``make coverage`` merges the data files with ``verilator_coverage`` and prints the figures per RTL
 file, the four figures of the requirement, every RTL point that was hit in no instance and is not
 excluded, and the cover points. It also writes the RTL records alone to ``build/cov/rtl.dat``, an

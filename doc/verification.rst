@@ -1270,7 +1270,17 @@ The runner builds each testbench folder once and runs the lines of ``dv/tests.tx
 
     python3 dv/run_tests.py --filter '^top_'
 
-``make test`` runs the whole list the same way, with coverage counters (``doc/coverage.rst``).
+``make test`` runs CI's tier the same way, with coverage counters (``doc/coverage.rst``): every line
+of ``dv/tests.txt`` except the 21 tagged ``@regress``, which ``make test TIER=all`` and ``make
+regress`` run as well. README.md, section "CI and regress", names them and gives the reasons. Both
+tiers build the same binaries, and the seeds are fixed by the test names, so a test runs the same
+stimulus in either tier.
+
+Each top-level test is a task that Verilator does not inline (``no_inline_task``), so its C++ is a
+function of its own in files of its own. The five sweep builds define ``TB_SELECTED_TESTS`` in their
+file lists, and the runner then defines ``TB_TEST_<name>`` for the ``+test=`` value of each of their
+lines (every tier), so a sweep build compiles only the four or five tests that it runs. The default
+build ``dv/tb`` compiles every test.
 
 Mutants
 -------
@@ -1282,6 +1292,31 @@ test. A failing check, an assertion or the cycle watchdog of a testbench counts 
 error or a test stopped by the wall clock does not. A surviving row must be proved equivalent by an
 eqy job, which the runner repeats on every run, or carry a written waiver, and the table holds at
 most two waivers (m03 and m29).
+
+The copies are built with the flags of the test step, coverage counters included, into the same
+relative folder (``build/cov``), and every build compiles through ccache into ``build/ccache``. A
+mutant therefore compiles only the files of its testbench that its fault changed, and finds the
+others in the cache that the test step filled. The baseline, every named test on the unchanged
+RTL, is taken from the test step's run when that run was on the same sources, and only the tests it
+did not run are run again.
+
+``make regress`` runs the whole table at the tier ``all``: every named test of a row, fastest first,
+until one kills it, and every proof again. It records the killing test of each row in
+``dv/mutants/kills.tsv``. CI runs every row at the tier ``ci``:
+
+* A row with a recorded killing test runs that test alone first, on the row's testbench. Only when
+  it does not kill does the row run its other tests, fastest first, so a row is never reported
+  killed by a test that does not kill it, and never left untested.
+* A row with a proof whose eqy job, harness, proof script, the RTL files that the job reads and the
+  assertion stripping of ``formal/run.py`` are all unchanged since the reference commit of
+  ``dv/mutants/reference.txt`` (the release 1.1 commit, where the proof last ran) keeps that proof
+  without a run, because the proof would read the same files. Otherwise it runs its tests and its
+  proof as in ``make regress``.
+* A waived row runs all its tests.
+
+``dv/mutants/run.py --rows changed`` runs only the rows whose testbench sources differ from the
+reference commit. CI does not use it, because the whole table fits its time (README.md, "CI and
+regress").
 
 Exchange rows
 ~~~~~~~~~~~~~
