@@ -1,12 +1,4 @@
 #!/usr/bin/env python3
-"""Run a command and report its wall time, CPU time and peak memory.
-
-The peak is the largest sum of the resident sets of the command and all its descendants, sampled
-every half second from /proc, which is what a step holds of the machine's memory at once. The CPU
-time is the user and system time of every descendant that was waited for (getrusage), like the
-figures of /usr/bin/time. The report goes to standard error, or with --output to a file, as one
-line: 'wall W s, cpu C s, peak P MB (largest process L MB)'.
-"""
 import argparse
 import os
 import resource
