@@ -45,7 +45,7 @@ def tree_rss_kb(root):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(description="Run a command and report its wall time, CPU time and peak memory.")
     parser.add_argument("--output", type=Path, help="write the report line here as well")
     parser.add_argument("--label", default="", help="word put in front of the report line")
     parser.add_argument("command", nargs=argparse.REMAINDER)
