@@ -235,7 +235,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | mutants | 52 rows, 26 of them in control logic: 46 killed, m09, m35, m44 and m52 proved equivalent by eqy (m44 at a reduced build), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, and 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic; m57 replaced m14, whose line left the register file's read mux with the address decode, and is killed by `cfg_schedule`; no rows yet for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision` | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`, 1,326 s) |
 | synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate; `tt_dedup` +165 ps (estimate 0 ps) with the import claims and a pool of 276 slots; `tt_zsel` +303 ps (estimate +56 ps) with the import queue, streams of 142 entries and its own front-end bank and link enables; `tt_cfg` +291.7 ps (estimate +167 ps) with the APB address decoded in the setup phase; `tt_outfmt` +1,007.4 ps (estimate +851 ps); `tt_event_seq` +311 ps (estimate +210 ps) with the close rule and the receivers' open registers; `tt_fit` +360 ps (estimate +440 ps) with the line-fit products in carry-save form; `tt_xchg_out` +649 ps, `tt_xchg_in` +45 ps (estimate +7 ps) with the transform product in carry-save form; others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`NUM_CORES=2` for `tt_dedup`, `tt_zsel`, `tt_cfg`, `tt_event_seq`, `tt_fit`, `tt_xchg_out`, `tt_xchg_in`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +441.1 ps in the report and +29 ps in the estimate, with its track records in 45 register files and a copy of the record read address per file (-68.1 ps before the copies); `tt_link_input` +437 ps (estimate +574 ps) with the edge path of the exchange; `tt_finder` +158 ps (estimate +20 ps) with the padded stream of imports | 2,600 ps | `make synth-unit-tt_decision NUM_CORES=2`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
-| synthesis of the whole default build at the slow corner, release 1.1 (commit `603bd53`) | 3,799,248 cells, 408,815 registers, 570,771 um2, no latch; -756.9 ps in the report with 574 failing endpoints (81 from the formatter into the decision's record files across a kept boundary, 358 from the sequencer into the selectors' import queues, 24 into the receivers, 90 in the fit's products, 20 in the receivers' products, 1 in the register file), layout estimate met with 26 ps to spare; release 1.0 gave -80.4 ps and +18 ps (`syn/README.rst`) | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables tt_decision tt_xchg_in tt_xchg_out"` |
+| synthesis of the whole default build at the slow corner | 3,805,607 cells, 410,521 registers, 572,669 um2, no latch; -126.5 ps in the report with 1,284 failing endpoints (1,244 from the finders' walk flag through the top's front-end done into the clear of the selectors' sorters, 22 from the active bank of the register file into the receivers, 18 in the fit's q/pt add), layout estimate met with 22 ps to spare; 14 minutes at a peak of 18.9 GB on three cores; release 1.1 as first built gave -756.9 ps with 574 endpoints (`syn/README.rst`, section "Whole build with the copies and the carry-save products") | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables tt_decision tt_xchg_in tt_xchg_out"` |
 | layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build) and `tt_zsel` (small build), RTL before the allocator, APB and strobe-match changes; `tt_dedup` (small build) on the current remover | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_dedup_small` with the allocator of registered prefix sums and the delayed generation raise at +823.0 ps setup and +32.1 ps hold slack at the slow corner and +907.0 ps and +17.5 ps at the fast one; `tt_event_seq` and `tt_zsel_small` laid out again with the sequencer's register copies, at +250.1 ps and +932.4 ps setup and +31.9 ps and +41.4 ps hold slack at the slow corner; `tt_cfg` and `tt_outfmt` laid out again after the record read change, at +415.9 ps and +1,251.9 ps setup slack at the slow corner (`syn/README.rst`, section "Layout after the record read change") | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_event_seq`, `tt_zsel_small`, `tt_dedup_small` with `NUM_CORES=2`), then `make equiv` (`PNR_TOP=tt_dedup_small`) |
 | layout of the exchange units `tt_xchg_out` and `tt_xchg_in` (default build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_xchg_in` with the carry-save transform product at +297.8 ps setup and +18.2 ps hold slack at the slow corner and +1,070.4 ps and +16.9 ps at the fast one; synthesis +649 ps and +45 ps in the report | routed, no DRC violation, setup and hold met at both corners; 2,600 ps | `make synth-unit-tt_xchg_out`, `make synth-unit-tt_xchg_in`, `make pnr PNR_TOP=tt_xchg_out`, `make pnr PNR_TOP=tt_xchg_in` (`syn/README.rst`) |
 | exchange at the top level, neighbour models on both inputs, default build | 13 lane tests pass (`top_xsend_*`, `top_xrecv_*`, `top_xboth_traffic`, `top_xreset_traffic`) against the model of tracking with imports, with the ceded-track counter checked; latency at most 75 cycles over 138 processed events with both sides enabled, counted from the last link word of the block or of a neighbour model | 192 | `make test` |
@@ -251,22 +251,24 @@ Each figure names the target that measured it. Targets of the requirements are g
 
 ## Known issues
 
-- The whole default build of release 1.1 misses 2,600 ps in the synthesis report by 756.9 ps with
-  574 failing endpoints, while the layout estimate meets it with 26 ps to spare (`make synth
-  NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables
-  tt_decision tt_xchg_in tt_xchg_out"`, `syn/README.rst`, section "Exchange in the top"). The
-  worst 81 ends are the record files of the decision, reached from one register of the formatter
-  that drives all nine ports across the kept boundary. 358 ends run from the sequencer's front-end
-  bank into the import queues of the selectors, 24 from its event count into the receivers, and
-  the rest are the products of the fit (90, as in release 1.0, -72.2 ps) and of the receivers'
-  transform (20). The record read address is now copied per record file inside the decision, the
-  register file decodes the APB address into registers (`syn/README.rst`, section "Record read
-  path"), the products of the fit and of the receivers end in carry-save form, which meets the
-  clock in both units alone and in the `small` build, the selectors take the front-end bank and
-  link enables at the front-end open, and each receiver takes the open from flops of its own in
-  the sequencer. The whole build has not been synthesized again with these changes. Release 1.0
-  missed by 80.4 ps (commit `e55bfc5`). The whole build now needs about 18 GB of memory, so it runs
-  only on a machine without other large jobs; two runs beside the tests were stopped by the kernel.
+- The whole default build misses 2,600 ps in the synthesis report by 126.5 ps with 1,284 failing
+  endpoints, while the layout estimate meets it with 22 ps to spare (`make synth NUM_CORES=3
+  SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables tt_decision tt_xchg_in
+  tt_xchg_out"`, `syn/README.rst`, section "Whole build with the copies and the carry-save
+  products"). Release 1.1 as first built missed by 756.9 ps. The record read copies, the address
+  decode of the register file, the carry-save products and the copies of the sequencer and the
+  selectors removed every group of that run. Three groups are left, each from a register whose net
+  crosses into a unit that the run keeps apart: the finders' walk flag through the top's
+  front-end done into the clear of every sorter entry of the selectors (1,244 ends, -126.5 ps,
+  `tt_finder` into `tt_zsel`), the active bank of `tt_cfg` into the receivers' awaited status (22,
+  -95.5 ps) and the q/pt add of the fit (18, -25.9 ps). A second attempt, with a copy of the
+  pending walks in each selector, a bank flop per receiver and the q/pt product in carry-save form,
+  removed the first group but gave -322.8 ps with 744 ends, from slower logic inside the kept
+  receiver and fit and from the projection valid of the link inputs into the selectors' import
+  queues, so it was not kept. The next steps are a registered select of the receivers' bank
+  settings, a registered projection valid per selector, the selectors' own clear, and runs that
+  keep the units' inner logic fixed so that one change can be measured alone. The whole build
+  needs about 19 GB of memory, so it runs only on a machine without other large jobs.
 - The remover's proofs of the claims and of the survivor set at final are bounded, `dedup_claims` at
   depth 8 (9 before its harness sent imports of both sides, where depth 9 did not finish in 11
   minutes) and `dedup_survivors` at depth 9, which reaches one event per bank and no slot reused
