@@ -102,24 +102,28 @@ plan `doc/verification.rst`. Software uses `sw/tt_regs.h`.
 ## Build and test
 
 The test command is `make test`. CI runs `.ci/run`, which installs what it needs and runs
-`make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. Every step
-runs, and any failing step fails the run. Known failures are listed with their reason in
-`dv/known_failures.txt` and do not fail the run.
+`make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants` at the tier
+`ci`. `make regress` runs the same steps at the tier `all` (`.ci/run --tier all`): every test of
+`dv/tests.txt`, every proof at its full depth and every mutant row with its proof. Every step runs,
+and any failing step fails the run. Known failures are listed with their reason in
+`dv/known_failures.txt` and do not fail the run. Section "CI and regress" below says what each tier
+runs and why, and gives the times.
 
 The coverage step reads the counters of the test step and fails when the RTL's lines or branches are
 below 90%, when a cover point is not hit, when an exclusion has no reason or matches no point, and
-when the data is missing or stale (CI passes `COVERAGE_ARGS=--no-rerun`, so the suite never runs
-twice). The mutant step fails on a mutant that is neither killed, proved equivalent nor one of at
-most two waivers, and on a table that does not hold 52 rows.
+when the data is missing, stale or of the other tier (CI passes `COVERAGE_ARGS=--no-rerun`, so the
+suite never runs twice). The mutant step fails on a mutant that is neither killed, proved equivalent
+nor one of at most two waivers, and on a table that does not hold 52 rows.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the six shipped builds (4 to 8 layers) |
-| `make test` | generator self-check, every unit and top-level test of `dv/tests.txt` in one run with coverage counters, then the accuracy and efficiency checks |
-| `make coverage` | line and branch coverage of the RTL |
+| `make test` | generator self-check, the tests of the tier (`TIER=ci` by default, 239 of the 260 of `dv/tests.txt`; `TIER=all` for all) in one run with coverage counters, then the accuracy and efficiency checks |
+| `make coverage` | line and branch coverage of the RTL from the run of the tier (`build/cov`, `build/cov-all` for `TIER=all`) |
 | `make elab` | synthesis lint with the chip rules (no latch, loop, undriven or multiply driven net) |
-| `make formal` | SymbiYosys proofs of `formal/` at small sizes |
-| `make mutants` | the 52 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests |
+| `make formal` | SymbiYosys proofs of `formal/` at small sizes; at `TIER=ci` five of the 18 jobs as bounded checks (`formal/README.rst`, "Tiers") |
+| `make mutants` | the 52 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests; at `TIER=ci` the recorded killing test first and unchanged proofs carried over |
+| `make regress` | all of the above at the tier `all`, logs and times in `build/regress`; it records the killing tests in `dv/mutants/kills.tsv` |
 | `make sim-alt` | the tests in the second simulator (outside CI) |
 | `make physics` | the two physics cases and their accuracy and efficiency checks alone |
 | `make model` | the Murphi models of the event lifecycle, the commit pipeline, the exchange lane and the exchange receiver pipeline (outside CI) |
@@ -128,94 +132,141 @@ most two waivers, and on a table that does not hold 52 rows.
 
 The tools behind each step, their versions and their options are listed in `tools/README.rst`.
 Debian's `rumur` is needed for `make model` only. The Python scripts use the standard library and
-NumPy 2.4.6, which `.ci/run` installs when it is missing. `.ci/run` also installs `ccache`, which
-the mutant runner uses when it is there.
+NumPy 2.4.6, which `.ci/run` installs when it is missing. `.ci/run` also installs `ccache`, through
+which every testbench build compiles when it is there, and `time`, which times each build.
 The synthesis and layout flow is described in `syn/README.rst`.
 
-### CI
+### CI and regress
 
-The test runner builds every testbench in one make run whose job slots (one per core by default,
-`-j N` to change) are shared with the tests. Verilator's C++ output is split into files of about
-20,000 statements and functions of 300 (`--output-split 20000 --output-split-cfuncs 300`), so the
-C++ of all testbenches compiles side by side, and the tests of a testbench start as soon as it is
-built. Each testbench is built once, with coverage counters, and shared by all its tests. The
-coverage step reads the counters of that run, so the suite runs once per CI run.
+CI must pass within 120 minutes on a machine of 24 GB with as few as two cores, and we aim at half
+an hour on eight. CI therefore runs the tier `ci` and `make regress` the tier `all`, which keeps
+every test, proof and mutant row of the project. `make regress` is run before every change of
+`VERSION`, and its result, date and core count are recorded in the table of runs below.
 
-The evaluation code is compiled at `-O1`. Constructors and initial values run once and are
-compiled at `-O0`, as are C++ files above 1 MB that hold a coroutine. Verilator cannot split a
-coroutine, and the initial block of the top-level testbench, with every task it calls inlined, is
-one function of 72,000 lines. At `-O1` that one file took longer than the rest of its build. We
-built `dv/tb/l4s16e4` both ways at `-j2` on a loaded machine, so only the CPU times compare well:
+| step | CI (`.ci/run`, tier `ci`) | `make regress` (`.ci/run --tier all`) |
+|---|---|---|
+| lint, elab | all six builds and both exchange units | the same |
+| test | 239 of the 260 tests of `dv/tests.txt`, on fixed seeds, with assertions, coverage counters and the random initial state (`+verilator+rand+reset+2`) of every run; the generator self-check and the physics checks | all 260 tests, the same way |
+| coverage | of CI's run (`build/cov`): 90% of lines and branches and every cover point | of the regress run (`build/cov-all`), reported beside CI's |
+| formal | all 18 jobs, five of them as bounded checks at a smaller depth (`formal/README.rst`, "Tiers") | all 18 jobs as written |
+| mutants | all 52 rows: the recorded killing test first and the row's other tests only when it does not kill; a proof kept without a run when its job and every file it reads are unchanged since release 1.1 (`dv/mutants/reference.txt`); waived rows against all their tests | all 52 rows against every named test, fastest first, and every proof again; the killing tests recorded in `dv/mutants/kills.tsv` |
 
-| build of `dv/tb/l4s16e4` | CPU time | wall time | measured by |
-|---|---|---|---|
-| everything at `-O1` | 1,205 s | 2,911 s | `dv/run_tests.py` build flags |
-| constructors and the coroutine file at `-O0` | 720 s | 1,796 s | `dv/run_tests.py` build flags |
+CI keeps every unit testbench, every shipped build, every test that measures a stated target
+(latency, momentum accuracy, efficiency, DAQ rate, remover intake, the 2,000-event reconfiguration
+run, the dense-edge latency, the exchange's efficiency and exactly-once), the error, backpressure and
+reset-under-traffic tests, and the known failure `top_reconfig_commit_at`. Only `make regress` runs
+these 21 tests, tagged `@regress` in `dv/tests.txt`:
 
-Both builds wrote the same coverage data for `top_l4_smoke` and `top_l4_random_bp`, and the slower
-test ran about 8% longer on the second. The six top-level builds differ in their parameters, so
-they cannot share one testbench.
+- `top_reconfig_quick`: the reconfiguration test with 300 events and 10 rewrites, which
+  `top_reconfig_acceptance` runs with 2,000 events and 50 rewrites in CI.
+- 20 remover tests at four and eight layers, `dedup_l4_*` and `dedup_l8_*` for `chain`, `random`,
+  `reuse`, `ports`, `banks`, `exhaust`, `back_to_back`, `reset_open`, `clear_twice` and
+  `clear_after_final`: the same scenarios as the six-layer tests that CI runs, on the same
+  testbench binary. CI keeps the dense tests at four and eight layers, which measure the remover's
+  intake, and both import tests at each build.
 
-The builds take most of the test step, not the tests. We built five testbenches alone at `-j2`
-with coverage counters, each with one short test, and then ran all their tests on that build.
-The 34 tests of `dv/tb` took 423 s of CPU time against 1,037 s for its build, and 151 s of the 423
-went to `top_reconfig_acceptance`. The six tests of `dv/tb/l8s128e32` took 304 s against 2,394 s,
-the 21 tests of `dv/unit/dedup` 52 s against 528 s, and the three tests of `dv/tb/l4s16e4` 4 s
-against 404 s.
+The tests themselves are a small part of the time, so CI leaves out only tests that repeat others.
+Most of the time went into the builds, and that is where the run changed.
 
-Every C++ file of a model is compiled with the model's precompiled header, which is 119 MB for
-`dv/tb` and 150 MB for `dv/tb/l8s128e32`. A file of `dv/tb` that held only the include took 0.6 s
-of CPU time to compile, and a file of 200 kB split at 3,000 statements took 0.66 s, so the header
-load took more CPU time than the code. The files are now split at 20,000 statements, and the
-functions still at 300. A split at 100,000 statements gave `dv/tb` 130 files and saved another
-5 s, but larger files hold up the end of a build, so we kept 20,000.
-The model ran at the same speed (`top_reconfig_quick` took 26 s of CPU time on both builds of
-`dv/tb`).
+#### Where the time went
 
-| testbench, with the short test | C++ files | CPU time at 3,000 | CPU time at 20,000 | measured by |
-|---|---|---|---|---|
-| `dv/tb` (`top_smoke`) | 1,266, then 284 | 1,037 s | 506 s | `/usr/bin/time python3 dv/run_tests.py --coverage -j 2 --filter '^top_smoke$'` |
-| `dv/tb/l8s128e32` (`top_l8_smoke`) | 2,642, then 511 | 2,394 s | 1,036 s | the same with `'^top_l8_smoke$'` |
-| `dv/tb/l4s16e4` (`top_l4_smoke`) | 394, then 139 | 404 s | 225 s | the same with `'^top_l4_smoke$'` |
-| `dv/unit/dedup` (`dedup_chain`) | 487, then 110 | 528 s | 337 s | the same with `'^dedup_chain$'` |
-| `dv/unit/common` (`common_fifo`) | 16, then 8 | 41 s | 35 s | the same with `'^common_fifo$'` |
-| all five | | 4,404 s | 2,139 s | |
+We timed every testbench build of the test step on two cores (`taskset -c 0,1`) with the runner's
+new build report, which gives the CPU time (user and system time of Verilator and of the compile
+make, with every compiler it started) and the largest resident set of one process
+(`/usr/bin/time`). The first column is the build before this change, from a `make test` of commit
+`32b2774` that we stopped once four of the six top-level builds were done (`dv/tb` had been
+verilating for more than 20 minutes). The top-level builds took most of the step, and in each of
+them Verilator and one compiler process spent most of it on the tests: Verilator inlined every test
+task into the one initial block of the testbench, a coroutine of 38 MB of C++ (at `l4s32e8`) that
+it cannot split, and one compiler process took several minutes and 4.8 GB for that file alone.
 
-The CPU time is the user and system time of the runner and of everything it started. Both columns
-were built from the same sources. Other jobs shared the machine (load average 3 to 15), so the wall
-times do not compare and are left out. The build of `dv/tb/l4s16e4` at 3,000 statements took 404 s
-here against the 720 s of the table above, so CPU times of separate runs compare only roughly.
+| build of the test step, with coverage counters | before | tests not inlined, files of 20,000 statements | files of 100,000 statements | and only the build's own tests (the two-core CI run below) | measured by |
+|---|---|---|---|---|---|
+| `dv/tb/l4s16e4` | 732 s (Verilator 167 s), 4.8 GB | 484 s (Verilator 31 s), 0.7 GB | 325 s (Verilator 30 s), 0.8 GB | 229 s (Verilator 23 s), 0.8 GB | `dv/run_tests.py --coverage -j 2` on cores 0 and 1 |
+| `dv/tb/l4s32e8` | 777 s (Verilator 213 s), 4.8 GB | | 350 s, 0.9 GB | 243 s, 0.6 GB | the same |
+| `dv/tb/l5s32e8` | 734 s (Verilator 121 s), 5.2 GB | | 408 s, 0.9 GB | 295 s, 0.8 GB | the same |
+| `dv/tb/l8s128e32` | 1,773 s (Verilator 526 s), 6.2 GB | 1,315 s (Verilator 236 s), 2.9 GB | 1,042 s (Verilator 231 s), 2.9 GB | 859 s (Verilator 192 s), 2.6 GB | the same |
 
-No test was shortened. Apart from `top_reconfig_acceptance`, whose 2,000 events and 50 rewrites
-are the acceptance target of the requirements, every test of these testbenches took at most 67 s,
-so shorter tests would have saved little next to the builds. The clean-clone run below measured
-the test step after the change.
+In the two-core CI run below, the 30 builds of the test step took 5,076 s of CPU time and its 239
+tests 1,931 s (1,561 s of it in top-level tests, 235 s in `top_reconfig_acceptance`), 7,050 s in
+all for a step of 3,619 s. The other builds took, in CPU time and largest process: `dv/tb` 537 s
+and 1.8 GB, `dv/tb/l7s32e8` 399 s and 1.2 GB, `dv/xlat/xlat_l8s32e8` 412 s, `dv/xlat` 362 s,
+`dv/xlat/xlat_l4s32e8` 133 s, `dv/ring` 256 s, `dv/unit/dedup` 564 s and 4.0 GB, `dv/unit/formal`
+115 s, and every other unit testbench less than 100 s. The remover's testbench, which holds its environments at
+four, six and eight layers, is now the second-largest build and has the largest compiler process;
+we have not yet looked at where its time goes, and it is the next build to split. The
+`make test` of the release 1.1 run took 2,805 s on eight cores; the step of this run took 3,619 s on
+two.
 
-The mutant step builds the unit testbenches of the table without counters, runs every named test
-on the unchanged RTL, then rebuilds one testbench per mutant through `ccache`, one mutant per core.
-The runner follows a row's line through the history of the RTL when it has moved, and falls back
-to the row's text when the history is shallow.
+Three changes made the builds smaller:
 
-We ran `.ci/run` in a clean clone with an empty HOME on commit `08b1e22` (release 1.1, with the
-exchange complete). Later commits change documents only. A whole-build synthesis ran beside its
-test step until the kernel stopped it for want of memory, so the machine was shared.
+1. Every top-level test is a task that Verilator does not inline (`no_inline_task`), so each
+   becomes a C++ function, and `--output-split-cfuncs` puts the functions in files of their own,
+   which compile in parallel. The tasks read and write the testbench's variables, which Verilator
+   reports as `IMPURE` (waived in `dv/tb/tb_waivers.vlt`), a warning that the scheduling of such a
+   task may differ from inlined code. The `SUMMARY` lines of `top_l4_smoke` and `top_l4_random_bp`
+   are the same as with inlined tests, and in the CI run below every figure that the README records
+   from the release 1.1 run came out the same: 108 cycles of latency at most, 101 cycles for the
+   dense lanes at all five builds, 292 cycles at 128 segments per link, 146, 132 and 126 cycles of
+   dense-edge latency and 93.13% three-sector efficiency with the exchange on.
+2. Every C++ file loads the model's precompiled header, 150 MB at `l8s128e32`. A file that held
+   only the include took 0.5 s of CPU time to compile, twelve files of 20,000 statements 16.8 s
+   one by one and 9.7 s as one file, so files are now split at 100,000 statements.
+3. The five sweep builds compile only the tests that their lines of `dv/tests.txt` run
+   (`TB_SELECTED_TESTS`, `doc/verification.rst`, "Running"). No test runs differently: the tests
+   they leave out were never run on them.
 
-| step | result | time | measured by |
-|---|---|---|---|
-| lint, six builds and the exchange units | passed | 233 s | `.ci/run` |
-| test, with coverage counters | 257 tests passed, `top_reconfig_commit_at` counted as a known failure, with the generator self-check and the physics checks | 2,805 s | `.ci/run` |
-| coverage | 100.0% of lines and 99.9% of branches (97.4% and 93.1% counted per instance), 8 points excluded with reasons, 50 of 50 cover points; the one branch not hit is `rtl/tt_xchg_out.sv:64` | 13 s | `.ci/run` |
-| elab | passed | 12 s | `.ci/run` |
-| formal, 18 jobs | passed, `dedup_slots` the longest at 844 s | 844 s | `.ci/run` |
-| mutants, 52 rows | 46 killed, 4 proved (m09, m35, m44, m52), 2 waived (m03, m29) | 1,326 s | `.ci/run` |
-| all | | 5,234 s | `.ci/run` |
+Every build compiles through ccache into `build/ccache` (`CCACHE_MAXSIZE` 20 GB). In a clean clone
+the cache starts empty, so it saves the runtime library that every testbench compiles (150 of the
+2,372 compiles of the test step were found in it), and above all the mutants' builds, which find
+every object that their fault did not change (below). The cache held 1.1 GB after the run. The evaluation code stays at `-O1`, and
+constructors, initial values and files above 1 MB that hold a coroutine at `-O0`. We compiled twelve
+files of the eight-layer build at `-O0` as well: 11.2 s against 16.8 s at `-O1`, a third less, but
+that build's tests are the longest of the sweep and the saving on the build is smaller than the
+extra run time we would expect at `-O0`, so we did not lower it without a measurement of the tests.
 
-The release 1.0 run took 3,588 s in all and the last run before the exchange was complete
-3,254 s. The exchange added the ring, replay and dense-edge testbenches, the collector and
-receiver tests at three builds, 16 mutant rows, of which the remover's take longest, and the
-remover's proofs with imports.
-`make test` also deletes each model's C++ files and objects once it is linked (`--prune`), after a
-run in which the disk of the machine filled up, so a whole run keeps about 2 GB in `build/`.
+#### Mutants at two cores
+
+The mutant step runs every row, so CI does not depend on which units differ from the release.
+Other engineers are changing the RTL of `tt_decision_records`, `tt_outfmt`, `tt_cfg`,
+`tt_event_seq`, `tt_zsel`, `tt_top`, `tt_fit` and `tt_xchg_in`, and on that tree most rows would be
+selected by a diff anyway. What a row costs is what matters: it verilates its unit testbench with
+the flags of the test step, compiles through the test step's ccache only the files that its fault
+changed, links and runs its recorded killing test. In the two-core CI run below there was no
+record yet, so every row ran its tests fastest first, with the baseline of all 98 named tests taken
+from the test step: 52 rows in 695 s of wall time and 1,375 s of CPU time, 46 killed, the four
+proofs kept (m09, m35, m44, m52, none of whose files changed since release 1.1) and the two waived
+rows (m03, m29) surviving all their tests. 51 rows took at most 81 s each and 823 s together. The
+remover's row m54 took 562 s, about as long as the whole build of its testbench, so a fault in
+`tt_dedup` found almost nothing of that build in the cache; that row alone sets the step's length
+on two cores. The run's killing tests are now recorded in `dv/mutants/kills.tsv`, which later runs
+take first.
+
+The proofs are kept when nothing they read has changed. When `tt_outfmt` and `tt_fit` change, the
+proofs of m09 and m52 run again in CI (m52 took 148 s at release 1.1). A change of the remover
+would bring back the proof of m44, which took 1,283 s with its 39 tests at release 1.1 (697 s of it
+in eqy).
+
+#### Runs
+
+| run | cores | commit | result | time | measured by |
+|---|---|---|---|---|---|
+| clean clone, empty HOME, `.ci/run` (tier `ci`) | 2 (`taskset -c 0,1`, 2 jobs) | `22fa2d4` | passed: lint 222 s, test 3,619 s (238 passed, `top_reconfig_commit_at` a known failure), coverage 4 s (100.0% of lines, 99.9% of branches, 50 of 50 cover points), elab 5 s, formal 349 s (18 of 18), mutants 695 s (46 killed, 4 proved, 2 waived); peak memory 4.3 GB (mutants), 4.1 GB (test), 3.0 GB (lint), 1.6 GB (formal) | 4,894 s (81.6 minutes) | `env -i PATH=$PATH HOME= taskset -c 0,1 .ci/run` in `git clone` of the branch, on 2026-12-22, other engineers' jobs on the other six cores |
+| clean clone, empty HOME, tier `ci` | 8 | | **not measured yet: to be measured by the integrator on the merged tree** | | `env -i PATH=$PATH HOME= .ci/run` |
+| `make regress` (tier `all`) | | | **not run yet on this structure**; it runs before the next change of `VERSION`, and its result, date and core count go here | | `make regress` |
+
+Peak memory is the largest sum of the resident sets of a step's processes, sampled every half
+second by `tools/stepstat.py`, which `.ci/run` puts around every step and whose figures its summary
+prints (files `build/ci/STEP.stat`).
+
+#### Earlier runs
+
+The release 1.1 run, on commit `08b1e22` with eight cores and a whole-build synthesis beside its
+test step, took 5,234 s: lint 233 s, test 2,805 s (257 tests passed, `top_reconfig_commit_at` a
+known failure), coverage 13 s (100.0% of lines and 99.9% of branches, 50 of 50 cover points), elab
+12 s, formal 844 s (18 jobs, `dedup_slots` the longest) and mutants 1,326 s (46 killed, 4 proved,
+2 waived). The release 1.0 run took 3,588 s. `make test` deletes each model's C++ files and objects
+once it is linked (`--prune`), so a whole run keeps a few GB in `build/` besides the cache.
 
 ## Measured results
 
@@ -231,8 +282,8 @@ Each figure names the target that measured it. Targets of the requirements are g
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL, release 1.1 | 100.0% of lines and 99.9% of branches (97.4% and 93.1% counted per instance), 8 points excluded with reasons, 50 of 50 cover points; the one branch not hit is in `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
-| formal proofs | 18 jobs pass: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, the remover's slot bookkeeping and final flag (unbounded, with the slot allocator replaced by its proved contract) and its claims and survivor set (bounded, depth 8 and 9), all with imports of both sides among the candidates, configuration lock (bounded, depth 10), the slot allocator itself (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces; `dedup_slots` takes 762 s alone | | `make formal` (`formal/README.rst`) |
-| mutants | 52 rows, 26 of them in control logic: 46 killed, m09, m35, m44 and m52 proved equivalent by eqy (m44 at a reduced build), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, and 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic; no rows yet for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision` | 30 drawn, at most 2 waived, new units add rows | `make mutants` (in `.ci/run`, 1,326 s) |
+| formal proofs | 18 jobs pass: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, the remover's slot bookkeeping and final flag (unbounded, with the slot allocator replaced by its proved contract) and its claims and survivor set (bounded, depth 8 and 9), all with imports of both sides among the candidates, configuration lock (bounded, depth 10), the slot allocator itself (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces; `dedup_slots` takes 762 s alone; CI runs `cfg_lock` and the four remover jobs as bounded checks at smaller depths (`formal/README.rst`, "Tiers") | | `make regress` (`make formal TIER=all`, `formal/README.rst`) |
+| mutants | 52 rows, 26 of them in control logic: 46 killed, m09, m35, m44 and m52 proved equivalent by eqy (m44 at a reduced build), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, and 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic; no rows yet for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision` | 30 drawn, at most 2 waived, new units add rows | `make mutants` in the release 1.1 run of `.ci/run` (1,326 s), now `make regress`; CI runs every row against its recorded killing test |
 | synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate except `tt_decision` (next row); `tt_dedup` +165 ps (estimate 0 ps) with the import claims and a pool of 276 slots; `tt_zsel` +262 ps (estimate +122 ps) with the import queue and streams of 142 entries; `tt_cfg` +159 ps (estimate +88 ps); `tt_event_seq` +265 ps (estimate +211 ps) with the close rule; `tt_fit` +293 ps (estimate +447 ps) with the imported hits; `tt_xchg_out` +649 ps, `tt_xchg_in` +96 ps; others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`NUM_CORES=2` for `tt_dedup`, `tt_zsel`, `tt_cfg`, `tt_event_seq`, `tt_fit`, `tt_xchg_out`, `tt_xchg_in`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` -68.1 ps in the report (18 endpoints from the port `rec_rd_slot_i` into the read enables of its record files), estimate met by 17 ps, with its track records in 45 register files; `tt_link_input` +437 ps (estimate +574 ps) with the edge path of the exchange; `tt_finder` +158 ps (estimate +20 ps) with the padded stream of imports | 2,600 ps | `make synth-unit-tt_decision NUM_CORES=2`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
 | synthesis of the whole default build at the slow corner, release 1.1 (commit `603bd53`) | 3,799,248 cells, 408,815 registers, 570,771 um2, no latch; -756.9 ps in the report with 574 failing endpoints (81 from the formatter into the decision's record files across a kept boundary, 358 from the sequencer into the selectors' import queues, 24 into the receivers, 90 in the fit's products, 20 in the receivers' products, 1 in the register file), layout estimate met with 26 ps to spare; release 1.0 gave -80.4 ps and +18 ps (`syn/README.rst`) | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables tt_decision tt_xchg_in tt_xchg_out"` |
@@ -330,9 +381,13 @@ Each figure names the target that measured it. Targets of the requirements are g
   build.
 - The top-level forwarding bound is relaxed for an event pretriggered against busy, which the
   specification's bound does not cover.
-- A clean-clone `.ci/run` takes about 87 minutes (5,234 s), within the 120-minute limit of CI but
-  far above the half hour we aim at. The test step (2,805 s) is mostly builds, the mutant step
-  (1,326 s) and the remover's longest proof (844 s) follow.
+- A clean-clone `.ci/run` took 87 minutes (5,234 s) on eight cores at release 1.1 and could not
+  finish on two. It now takes 81.6 minutes (4,894 s) on two cores (`taskset -c 0,1`, commit
+  `22fa2d4`, section "CI and regress"), within the 100 minutes we allow there, and has not yet been
+  measured on eight cores against the 35 minutes aimed at. The test step (3,619 s on two cores) is
+  still mostly builds. The next levers are the remover's testbench (564 s of CPU
+  time and a 4.0 GB process, and 562 s for its mutant row m54) and the eight-layer build (859 s). CI runs five proofs as bounded checks at smaller depths and
+  leaves 21 repeating tests to `make regress`, which has not yet been run on this structure.
 - The exchange reference model and the three-sector generator come from one reading of the
   specification, so their agreement is weaker evidence than two independent implementations
   would give. The generated cases do not exercise the rank position (a model that ranked by stream
