@@ -20,7 +20,6 @@ REQUIRED = ("sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "bitwuzla
 # ("Tiers") lists them with their times. Every other job runs in CI as in make regress.
 TIERS = ("ci", "all")
 CI_TIER = {
-    "cfg_lock": {"depth": "6"},
     "dedup_slots": {"mode": "bmc", "depth": "5", "engines": "smtbmc yices"},
     "dedup_claims": {"depth": "5", "engines": "smtbmc yices"},
     "dedup_final": {"mode": "bmc", "depth": "5", "engines": "smtbmc yices"},
