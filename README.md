@@ -121,7 +121,7 @@ nor one of at most two waivers, and on a table that does not hold 52 rows.
 | `make test` | generator self-check, the tests of the tier (`TIER=ci` by default, 239 of the 260 of `dv/tests.txt`; `TIER=all` for all) in one run with coverage counters, then the accuracy and efficiency checks |
 | `make coverage` | line and branch coverage of the RTL from the run of the tier (`build/cov`, `build/cov-all` for `TIER=all`) |
 | `make elab` | synthesis lint with the chip rules (no latch, loop, undriven or multiply driven net) |
-| `make formal` | SymbiYosys proofs of `formal/` at small sizes; at `TIER=ci` five of the 18 jobs as bounded checks (`formal/README.rst`, "Tiers") |
+| `make formal` | SymbiYosys proofs of `formal/` at small sizes; at `TIER=ci` the remover's four jobs as bounded checks (`formal/README.rst`, "Tiers") |
 | `make mutants` | the 52 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests; at `TIER=ci` the recorded killing test first and unchanged proofs carried over |
 | `make regress` | all of the above at the tier `all`, logs and times in `build/regress`; it records the killing tests in `dv/mutants/kills.tsv` |
 | `make sim-alt` | the tests in the second simulator (outside CI) |
@@ -148,7 +148,7 @@ every test, proof and mutant row of the project. `make regress` is run before ev
 | lint, elab | all six builds and both exchange units | the same |
 | test | 239 of the 260 tests of `dv/tests.txt`, on fixed seeds, with assertions, coverage counters and the random initial state (`+verilator+rand+reset+2`) of every run; the generator self-check and the physics checks | all 260 tests, the same way |
 | coverage | of CI's run (`build/cov`): 90% of lines and branches and every cover point | of the regress run (`build/cov-all`), reported beside CI's |
-| formal | all 18 jobs, five of them as bounded checks at a smaller depth (`formal/README.rst`, "Tiers") | all 18 jobs as written |
+| formal | all 18 jobs, the remover's four as bounded checks at a smaller depth (`formal/README.rst`, "Tiers") | all 18 jobs as written |
 | mutants | all 52 rows: the recorded killing test first and the row's other tests only when it does not kill; a proof kept without a run when its job and every file it reads are unchanged since release 1.1 (`dv/mutants/reference.txt`); waived rows against all their tests | all 52 rows against every named test, fastest first, and every proof again; the killing tests recorded in `dv/mutants/kills.tsv` |
 
 CI keeps every unit testbench, every shipped build, every test that measures a stated target
@@ -251,9 +251,14 @@ in eqy).
 
 | run | cores | commit | result | time | measured by |
 |---|---|---|---|---|---|
-| clean clone, empty HOME, `.ci/run` (tier `ci`) | 2 (`taskset -c 0,1`, 2 jobs) | `22fa2d4` | passed: lint 222 s, test 3,619 s (238 passed, `top_reconfig_commit_at` a known failure), coverage 4 s (100.0% of lines, 99.9% of branches, 50 of 50 cover points), elab 5 s, formal 349 s (18 of 18), mutants 695 s (46 killed, 4 proved, 2 waived); peak memory 4.3 GB (mutants), 4.1 GB (test), 3.0 GB (lint), 1.6 GB (formal) | 4,894 s (81.6 minutes) | `env -i PATH=$PATH HOME= taskset -c 0,1 .ci/run` in `git clone` of the branch, on 2026-12-22, other engineers' jobs on the other six cores |
+| clean clone, empty HOME, `.ci/run` (tier `ci`) | 2 (`taskset -c 0,1`, 2 jobs) | `22fa2d4` | passed: lint 222 s, test 3,619 s (238 passed, `top_reconfig_commit_at` a known failure), coverage 4 s (100.0% of lines, 99.9% of branches, 50 of 50 cover points), elab 5 s, formal 349 s (18 of 18, `cfg_lock` then at depth 6), mutants 695 s (46 killed, 4 proved, 2 waived); peak memory 4.3 GB (mutants), 4.1 GB (test), 3.0 GB (lint), 1.6 GB (formal) | 4,894 s (81.6 minutes) | `env -i PATH=$PATH HOME= taskset -c 0,1 .ci/run` in `git clone` of the branch, on 2026-12-22, other engineers' jobs on the other six cores |
 | clean clone, empty HOME, tier `ci` | 8 | | **not measured yet: to be measured by the integrator on the merged tree** | | `env -i PATH=$PATH HOME= .ci/run` |
 | `make regress` (tier `all`) | | | **not run yet on this structure**; it runs before the next change of `VERSION`, and its result, date and core count go here | | `make regress` |
+
+The commits after `22fa2d4` change CI in three ways, none of them measured in a whole run: the
+mutant step takes each row's recorded killing test first (`dv/mutants/kills.tsv`, from that run),
+`cfg_lock` runs at its full depth of 10 in CI (23 s of CPU time alone), and `make regress` builds its
+mutant copies in `build/cov-all`. The rest are documents.
 
 Peak memory is the largest sum of the resident sets of a step's processes, sampled every half
 second by `tools/stepstat.py`, which `.ci/run` puts around every step and whose figures its summary
@@ -282,7 +287,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | DAQ readout rate while the same link is written | 1.00 beat per cycle | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL, release 1.1 | 100.0% of lines and 99.9% of branches (97.4% and 93.1% counted per instance), 8 points excluded with reasons, 50 of 50 cover points; the one branch not hit is in `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
-| formal proofs | 18 jobs pass: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, the remover's slot bookkeeping and final flag (unbounded, with the slot allocator replaced by its proved contract) and its claims and survivor set (bounded, depth 8 and 9), all with imports of both sides among the candidates, configuration lock (bounded, depth 10), the slot allocator itself (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces; `dedup_slots` takes 762 s alone; CI runs `cfg_lock` and the four remover jobs as bounded checks at smaller depths (`formal/README.rst`, "Tiers") | | `make regress` (`make formal TIER=all`, `formal/README.rst`) |
+| formal proofs | 18 jobs pass: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, the remover's slot bookkeeping and final flag (unbounded, with the slot allocator replaced by its proved contract) and its claims and survivor set (bounded, depth 8 and 9), all with imports of both sides among the candidates, configuration lock (bounded, depth 10), the slot allocator itself (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces; `dedup_slots` takes 762 s alone; CI runs the four remover jobs as bounded checks at smaller depths (`formal/README.rst`, "Tiers") | | `make regress` (`make formal TIER=all`, `formal/README.rst`) |
 | mutants | 52 rows, 26 of them in control logic: 46 killed, m09, m35, m44 and m52 proved equivalent by eqy (m44 at a reduced build), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, and 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic; no rows yet for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision` | 30 drawn, at most 2 waived, new units add rows | `make mutants` in the release 1.1 run of `.ci/run` (1,326 s), now `make regress`; CI runs every row against its recorded killing test |
 | synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate except `tt_decision` (next row); `tt_dedup` +165 ps (estimate 0 ps) with the import claims and a pool of 276 slots; `tt_zsel` +262 ps (estimate +122 ps) with the import queue and streams of 142 entries; `tt_cfg` +159 ps (estimate +88 ps); `tt_event_seq` +265 ps (estimate +211 ps) with the close rule; `tt_fit` +293 ps (estimate +447 ps) with the imported hits; `tt_xchg_out` +649 ps, `tt_xchg_in` +96 ps; others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`NUM_CORES=2` for `tt_dedup`, `tt_zsel`, `tt_cfg`, `tt_event_seq`, `tt_fit`, `tt_xchg_out`, `tt_xchg_in`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` -68.1 ps in the report (18 endpoints from the port `rec_rd_slot_i` into the read enables of its record files), estimate met by 17 ps, with its track records in 45 register files; `tt_link_input` +437 ps (estimate +574 ps) with the edge path of the exchange; `tt_finder` +158 ps (estimate +20 ps) with the padded stream of imports | 2,600 ps | `make synth-unit-tt_decision NUM_CORES=2`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
@@ -386,7 +391,7 @@ Each figure names the target that measured it. Targets of the requirements are g
   `22fa2d4`, section "CI and regress"), within the 100 minutes we allow there, and has not yet been
   measured on eight cores against the 35 minutes aimed at. The test step (3,619 s on two cores) is
   still mostly builds. The next levers are the remover's testbench (564 s of CPU
-  time and a 4.0 GB process, and 562 s for its mutant row m54) and the eight-layer build (859 s). CI runs five proofs as bounded checks at smaller depths and
+  time and a 4.0 GB process, and 562 s for its mutant row m54) and the eight-layer build (859 s). CI runs the remover's four proofs as bounded checks at smaller depths and
   leaves 21 repeating tests to `make regress`, which has not yet been run on this structure.
 - The exchange reference model and the three-sector generator come from one reading of the
   specification, so their agreement is weaker evidence than two independent implementations
