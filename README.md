@@ -118,7 +118,7 @@ nor one of at most two waivers, and on a table that does not hold 52 rows.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the six shipped builds (4 to 8 layers) |
-| `make test` | generator self-check, the tests of the tier (`TIER=ci` by default, 239 of the 260 of `dv/tests.txt`; `TIER=all` for all) in one run with coverage counters, then the accuracy and efficiency checks |
+| `make test` | generator self-check, the tests of the tier (`TIER=ci` by default, 259 of the 280 of `dv/tests.txt`; `TIER=all` for all) in one run with coverage counters, then the accuracy and efficiency checks |
 | `make coverage` | line and branch coverage of the RTL from the run of the tier (`build/cov`, `build/cov-all` for `TIER=all`) |
 | `make elab` | synthesis lint with the chip rules (no latch, loop, undriven or multiply driven net) |
 | `make formal` | SymbiYosys proofs of `formal/` at small sizes; at `TIER=ci` the remover's four jobs as bounded checks (`formal/README.rst`, "Tiers") |
@@ -146,7 +146,7 @@ every test, proof and mutant row of the project. `make regress` is run before ev
 | step | CI (`.ci/run`, tier `ci`) | `make regress` (`.ci/run --tier all`) |
 |---|---|---|
 | lint, elab | all six builds and both exchange units | the same |
-| test | 239 of the 260 tests of `dv/tests.txt`, on fixed seeds, with assertions, coverage counters and the random initial state (`+verilator+rand+reset+2`) of every run; the generator self-check and the physics checks | all 260 tests, the same way |
+| test | 259 of the 280 tests of `dv/tests.txt`, on fixed seeds, with assertions, coverage counters and the random initial state (`+verilator+rand+reset+2`) of every run; the generator self-check and the physics checks | all 280 tests, the same way |
 | coverage | of CI's run (`build/cov`): 90% of lines and branches and every cover point | of the regress run (`build/cov-all`), reported beside CI's |
 | formal | all 18 jobs, the remover's four as bounded checks at a smaller depth (`formal/README.rst`, "Tiers") | all 18 jobs as written |
 | mutants | all 52 rows: the recorded killing test first and the row's other tests only when it does not kill; a proof kept without a run when its job and every file it reads are unchanged since release 1.1 (`dv/mutants/reference.txt`); waived rows against all their tests | all 52 rows against every named test, fastest first, and every proof again; the killing tests recorded in `dv/mutants/kills.tsv` |
@@ -154,7 +154,7 @@ every test, proof and mutant row of the project. `make regress` is run before ev
 CI keeps every unit testbench, every shipped build, every test that measures a stated target
 (latency, momentum accuracy, efficiency, DAQ rate, remover intake, the 2,000-event reconfiguration
 run, the dense-edge latency, the exchange's efficiency and exactly-once), the error, backpressure and
-reset-under-traffic tests, and the known failure `top_reconfig_commit_at`. Only `make regress` runs
+reset-under-traffic tests, and the reconfiguration test with scheduled commits. Only `make regress` runs
 these 21 tests, tagged `@regress` in `dv/tests.txt`:
 
 - `top_reconfig_quick`: the reconfiguration test with 300 events and 10 rewrites, which
@@ -228,9 +228,8 @@ extra run time we would expect at `-O0`, so we did not lower it without a measur
 #### Mutants at two cores
 
 The mutant step runs every row, so CI does not depend on which units differ from the release.
-Other engineers are changing the RTL of `tt_decision_records`, `tt_outfmt`, `tt_cfg`,
-`tt_event_seq`, `tt_zsel`, `tt_top`, `tt_fit` and `tt_xchg_in`, and on that tree most rows would be
-selected by a diff anyway. What a row costs is what matters: it verilates its unit testbench with
+The RTL of `tt_decision_records`, `tt_outfmt`, `tt_cfg`, `tt_event_seq`, `tt_zsel`, `tt_top`,
+`tt_fit` and `tt_xchg_in` changed in the same release work, so a diff would select most rows anyway. What a row costs is what matters: it verilates its unit testbench with
 the flags of the test step, compiles through the test step's ccache only the files that its fault
 changed, links and runs its recorded killing test. In the two-core CI run below there was no
 record yet, so every row ran its tests fastest first, with the baseline of all 98 named tests taken
@@ -251,7 +250,7 @@ in eqy).
 
 | run | cores | commit | result | time | measured by |
 |---|---|---|---|---|---|
-| clean clone, empty HOME, `.ci/run` (tier `ci`) | 2 (`taskset -c 0,1`, 2 jobs) | `22fa2d4` | passed: lint 222 s, test 3,619 s (238 passed, `top_reconfig_commit_at` a known failure), coverage 4 s (100.0% of lines, 99.9% of branches, 50 of 50 cover points), elab 5 s, formal 349 s (18 of 18, `cfg_lock` then at depth 6), mutants 695 s (46 killed, 4 proved, 2 waived); peak memory 4.3 GB (mutants), 4.1 GB (test), 3.0 GB (lint), 1.6 GB (formal) | 4,894 s (81.6 minutes) | `env -i PATH=$PATH HOME= taskset -c 0,1 .ci/run` in `git clone` of the branch, on 2026-12-22, other engineers' jobs on the other six cores |
+| clean clone, empty HOME, `.ci/run` (tier `ci`) | 2 (`taskset -c 0,1`, 2 jobs) | `22fa2d4` | passed: lint 222 s, test 3,619 s (238 passed, `top_reconfig_commit_at` a known failure), coverage 4 s (100.0% of lines, 99.9% of branches, 50 of 50 cover points), elab 5 s, formal 349 s (18 of 18, `cfg_lock` then at depth 6), mutants 695 s (46 killed, 4 proved, 2 waived); peak memory 4.3 GB (mutants), 4.1 GB (test), 3.0 GB (lint), 1.6 GB (formal) | 4,894 s (81.6 minutes) | `env -i PATH=$PATH HOME= taskset -c 0,1 .ci/run` in `git clone` of the branch, on 2026-12-22, with other jobs on the other six cores |
 | clean clone, empty HOME, tier `ci` | 8 | | **not measured yet: to be measured by the integrator on the merged tree** | | `env -i PATH=$PATH HOME= .ci/run` |
 | `make regress` (tier `all`) | | | **not run yet on this structure**; it runs before the next change of `VERSION`, and its result, date and core count go here | | `make regress` |
 
@@ -261,7 +260,7 @@ mutant step takes each row's recorded killing test first (`dv/mutants/kills.tsv`
 mutant copies in `build/cov-all`. The rest are documents.
 
 Peak memory is the largest sum of the resident sets of a step's processes, sampled every half
-second by `tools/stepstat.py`, which `.ci/run` puts around every step and whose figures its summary
+second by `.ci/stepstat.py`, which `.ci/run` puts around every step and whose figures its summary
 prints (files `build/ci/STEP.stat`).
 
 #### Earlier runs
