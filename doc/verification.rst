@@ -1377,10 +1377,14 @@ until one kills it, and every proof again. It records the killing test of each r
   it does not kill does the row run its other tests, fastest first, so a row is never reported
   killed by a test that does not kill it, and never left untested.
 * A row with a proof whose eqy job, harness, proof script, the RTL files that the job reads and the
-  assertion stripping of ``formal/run.py`` are all unchanged since the reference commit of
-  ``dv/mutants/reference.txt`` (the release 1.1 commit, where the proof last ran) keeps that proof
-  without a run, because the proof would read the same files. Otherwise it runs its tests and its
-  proof as in ``make regress``.
+  assertion stripping of ``formal/run.py`` are all unchanged since the commit on which the proof
+  last passed keeps that proof without a run, because the proof would read the same files.
+  ``dv/mutants/proofs.tsv`` names that commit per row, and ``--record-kills`` writes it for every
+  proof that passes on committed files. A row without a line there uses the reference commit of
+  ``dv/mutants/reference.txt`` (the release 1.1 commit). Otherwise the row runs its tests and its
+  proof as in ``make regress``. A proof that does not finish within its limit of 1,800 s fails the
+  step, so a change to the files of a proof must be proved before it lands and its commit entered
+  in ``dv/mutants/proofs.tsv``.
 * A waived row runs all its tests.
 
 ``dv/mutants/run.py --rows changed`` runs only the rows whose testbench sources differ from the

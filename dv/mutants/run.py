@@ -23,6 +23,7 @@ HERE = ROOT / "dv" / "mutants"
 REFERENCE_FILE = HERE / "reference.txt"
 # The test that killed each row in the last run of the whole table (make regress)
 KILLS_FILE = HERE / "kills.tsv"
+PROOFS_FILE = HERE / "proofs.tsv"
 # A proof depends on its job, its harnesses, the proof script, the files the job reads and the
 # function of the formal flow that strips the assertions from them
 PROOF_FILES = ("dv/mutants/prove.py",)
@@ -200,6 +201,26 @@ def read_kills(path=KILLS_FILE):
                 if len(words) >= 2:
                     kills[words[0]] = words[1]
     return kills
+
+
+def read_proofs(path=PROOFS_FILE):
+    """The commit on which each proof row was last proved, by row id."""
+    proofs = {}
+    if path.exists():
+        for raw in path.read_text().splitlines():
+            words = raw.split("#", 1)[0].split()
+            if len(words) >= 2:
+                proofs[words[0]] = words[1]
+    return proofs
+
+
+def write_proofs(path, proofs):
+    lines = ["# The commit on which the proof of each row of dv/mutants/mutants.tsv last passed, written by",
+             "# dv/mutants/run.py --record-kills when the row's eqy job and every file it reads were",
+             "# committed. The tier ci carries a proof over without a run while all of these are unchanged",
+             "# since its commit; a row without a line uses dv/mutants/reference.txt."]
+    lines += [f"{key}\t{proofs[key]}" for key in sorted(proofs)]
+    path.write_text("\n".join(lines) + "\n")
 
 
 def write_kills(path, rows, outcomes, previous, commit, tier):
@@ -501,21 +522,24 @@ def main():
 
     # PLANS
     kills = read_kills()
+    proofs = read_proofs()
     plans = {}
     for row in rows:
         plan = plans[row["id"]] = Plan()
         if args.tier != "ci":
             continue
         if is_proof(row):
-            if proof_unchanged(row, reference):
-                plan.carried = (f"proved on {reference[:10]}, and its eqy job and every file it reads are "
+            proved_on = proofs.get(row["id"], reference)
+            if proved_on and proof_unchanged(row, proved_on):
+                plan.carried = (f"proved on {proved_on[:10]}, and its eqy job and every file it reads are "
                                 f"unchanged since")
         elif not is_waiver(row):
             plan.first = kills.get(row["id"])
     carried = sum(bool(plan.carried) for plan in plans.values())
     first = sum(bool(plan.first) for plan in plans.values())
     print(f"tier {args.tier}: {len(rows)} row(s); {first} against the killing test of "
-          f"{relative(KILLS_FILE)} first, {carried} proof(s) carried over from {(reference or 'no reference')[:10]}, "
+          f"{relative(KILLS_FILE)} first, {carried} proof(s) carried over ({relative(PROOFS_FILE)}, else "
+          f"{(reference or 'no reference')[:10]}), "
           f"{len(rows) - first - carried} against all their tests", flush=True)
 
     # BASELINE
@@ -570,6 +594,14 @@ def main():
     if args.record_kills:
         write_kills(KILLS_FILE, table, outcomes, kills, head, args.tier)
         print(f"killing tests recorded in {relative(KILLS_FILE)}")
+        full_head = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "HEAD"],
+                                   capture_output=True, text=True).stdout.strip()
+        for row in table:
+            outcome = outcomes.get(row["id"])
+            if outcome and outcome.state == "proved" and proof_unchanged(row, full_head):
+                proofs[row["id"]] = full_head
+        write_proofs(PROOFS_FILE, proofs)
+        print(f"proof commits recorded in {relative(PROOFS_FILE)}")
 
     # SUMMARY
     print_table(rows, outcomes)

@@ -149,7 +149,7 @@ every test, proof and mutant row of the project. `make regress` is run before ev
 | test | 259 of the 280 tests of `dv/tests.txt`, on fixed seeds, with assertions, coverage counters and the random initial state (`+verilator+rand+reset+2`) of every run; the generator self-check and the physics checks | all 280 tests, the same way |
 | coverage | of CI's run (`build/cov`): 90% of lines and branches and every cover point | of the regress run (`build/cov-all`), reported beside CI's |
 | formal | all 18 jobs, the remover's four as bounded checks at a smaller depth (`formal/README.rst`, "Tiers") | all 18 jobs as written |
-| mutants | all 52 rows: the recorded killing test first and the row's other tests only when it does not kill; a proof kept without a run when its job and every file it reads are unchanged since release 1.1 (`dv/mutants/reference.txt`); waived rows against all their tests | all 52 rows against every named test, fastest first, and every proof again; the killing tests recorded in `dv/mutants/kills.tsv` |
+| mutants | all 52 rows: the recorded killing test first and the row's other tests only when it does not kill; a proof kept without a run when its job and every file it reads are unchanged since the commit on which it last passed (`dv/mutants/proofs.tsv`, else release 1.1 in `dv/mutants/reference.txt`); waived rows against all their tests | all 52 rows against every named test, fastest first, and every proof again; the killing tests recorded in `dv/mutants/kills.tsv` |
 
 CI keeps every unit testbench, every shipped build, every test that measures a stated target
 (latency, momentum accuracy, efficiency, DAQ rate, remover intake, the 2,000-event reconfiguration
@@ -241,17 +241,22 @@ remover's row m54 took 562 s, about as long as the whole build of its testbench,
 on two cores. The run's killing tests are now recorded in `dv/mutants/kills.tsv`, which later runs
 take first.
 
-The proofs are kept when nothing they read has changed. When `tt_outfmt` and `tt_fit` change, the
-proofs of m09 and m52 run again in CI (m52 took 148 s at release 1.1). A change of the remover
-would bring back the proof of m44, which took 1,283 s with its 39 tests at release 1.1 (697 s of it
-in eqy).
+The proofs are kept when nothing they read has changed since the commit on which they last passed,
+which `dv/mutants/proofs.tsv` names per row. A proof whose files change runs again in CI, and it
+can take long: m52 took 148 s at release 1.1, 796 s on the carry-save fit, and did not finish within
+its limit of 1,800 s in an eight-core CI run on a loaded machine (commit `4f44579` below), which failed
+the run. A change to the files of a proof, `rtl/tt_pkg.sv` included, is therefore proved before it
+lands (`dv/mutants/run.py --ids ID --record-kills`, or `dv/mutants/prove.py`) and its commit entered
+in `dv/mutants/proofs.tsv`. m09 passed in that run and m52 on commit `be10000`, with the files they
+read unchanged since.
 
 #### Runs
 
 | run | cores | commit | result | time | measured by |
 |---|---|---|---|---|---|
 | clean clone, empty HOME, `.ci/run` (tier `ci`) | 2 (`taskset -c 0,1`, 2 jobs) | `22fa2d4` | passed: lint 222 s, test 3,619 s (238 passed, `top_reconfig_commit_at` a known failure), coverage 4 s (100.0% of lines, 99.9% of branches, 50 of 50 cover points), elab 5 s, formal 349 s (18 of 18, `cfg_lock` then at depth 6), mutants 695 s (46 killed, 4 proved, 2 waived); peak memory 4.3 GB (mutants), 4.1 GB (test), 3.0 GB (lint), 1.6 GB (formal) | 4,894 s (81.6 minutes) | `env -i PATH=$PATH HOME= taskset -c 0,1 .ci/run` in `git clone` of the branch, on 2026-12-22, with other jobs on the other six cores |
-| clean clone, empty HOME, tier `ci` | 8 | | **not measured yet: to be measured by the integrator on the merged tree** | | `env -i PATH=$PATH HOME= .ci/run` |
+| clean clone, empty HOME, tier `ci` | 8 | `46dd942` | failed in coverage only: two exclusions of `dv/coverage_exclusions.txt` named lines that the register copies had moved (fixed in `4f44579`); lint 187 s, test 696 s (259 passed), coverage 3 s (99.7% of lines and branches, 50 of 50 cover points), elab 3 s, formal 63 s (18 of 18), mutants 422 s; peak memory 7.6 GB (test) | 1,374 s (22.9 minutes) | `env -i PATH=$PATH HOME= .ci/run` in `git clone` of the branch, on 2026-12-22, nothing else on the machine |
+| clean clone, empty HOME, tier `ci` | 8 | `4f44579` | failed in mutants only: the proof of m52, which runs again because `tt_fit` changed since release 1.1, stopped at its limit of 1,800 s on the loaded machine; lint 408 s, test 2,283 s (259 passed), coverage 16 s (100.0% of lines, 99.9% of branches, 50 of 50 cover points), elab 15 s, formal 928 s (18 of 18), mutants 2,048 s (46 killed, 3 proved with m09 proved again, 2 waived); peak memory 7.5 GB (test) | 5,704 s | the same, on 2026-12-22, with eight other jobs on the machine (load about 20), so its times are no eight-core figure |
 | `make regress` (tier `all`) | | | **not run yet on this structure**; it runs before the next change of `VERSION`, and its result, date and core count go here | | `make regress` |
 
 The commits after `22fa2d4` change CI in three ways, none of them measured in a whole run: the
@@ -388,9 +393,11 @@ Each figure names the target that measured it. Targets of the requirements are g
 - The top-level forwarding bound is relaxed for an event pretriggered against busy, which the
   specification's bound does not cover.
 - A clean-clone `.ci/run` took 87 minutes (5,234 s) on eight cores at release 1.1 and could not
-  finish on two. It now takes 81.6 minutes (4,894 s) on two cores (`taskset -c 0,1`, commit
-  `22fa2d4`, section "CI and regress"), within the 100 minutes we allow there, and has not yet been
-  measured on eight cores against the 35 minutes aimed at. The test step (3,619 s on two cores) is
+  finish on two. It took 81.6 minutes (4,894 s) on two cores (`taskset -c 0,1`, commit `22fa2d4`)
+  and 22.9 minutes (1,374 s) on eight (commit `46dd942`), section "CI and regress". The two-core
+  run came before the 20 exchange model tests and the register copies and carry-save products were
+  merged, so it has not been repeated on the tree as it stands, and with 81.6 minutes it leaves
+  little room under the 100 minutes we allow there. The test step (3,619 s on two cores) is
   still mostly builds. The next levers are the remover's testbench (564 s of CPU
   time and a 4.0 GB process, and 562 s for its mutant row m54) and the eight-layer build (859 s). CI runs the remover's four proofs as bounded checks at smaller depths and
   leaves 21 repeating tests to `make regress`, which has not yet been run on this structure.
