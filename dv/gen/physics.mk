@@ -47,7 +47,7 @@ cases:
 # THREE-SECTOR EXCHANGE CASE
 RING_GEN := dv/gen/tt_ring.py
 RING_CASES := exchange_ring exchange_ring_window exchange_ring_noise200 ring_heron ring_plover ring_noise200_wren \
-  ring_noise200_l4_finch ring_noise200_l8_robin ring_crossing8_lark
+  ring_noise200_l4_finch ring_noise200_l8_robin ring_crossing8_lark ring_loaded_dunlin
 CASE_exchange_ring := --events 7 --tracks 3 --noise 40 --crossing 4 --dense-event 2 --late-event 4 --busy-event 3 \
   --limit-event 0 --open-event 6 --closing-event 5 --first-event 11259902
 CASE_exchange_ring_window := --events 40 --tracks 3 --noise 40 --crossing 6 --first-event 16777200
@@ -64,6 +64,10 @@ CASE_ring_noise200_l8_robin := --layers 8 --buffer-events 16 --events 24 --track
   --pt-power 1.5 --first-event 8000
 CASE_ring_crossing8_lark := --events 24 --tracks 10 --noise 200 --crossing 8 --pt-min 2.0 --pt-power 1.5 \
   --first-event 10000
+# The small build holds 16 words per link, so the noise between the bands is thinned and the bands keep
+# the occupancy of 200 noise segments per sector
+CASE_ring_loaded_dunlin := --layers 4 --segs-per-link 16 --buffer-events 4 --events 48 --tracks 10 --noise 200 \
+  --pt-min 2.0 --pt-power 1.5 --first-event 12280 --outer --thin-inner --commit-event 24
 
 define ring_case_rule
 	$(PYTHON) $(RING_GEN) --seed-name $(1) $(CASE_$(1)) --out $(PHYSICS_CASE_DIR)/$(1).txt

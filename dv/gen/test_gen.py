@@ -446,7 +446,7 @@ def check_ring_geometry():
     """Transform coefficients against the rotation, and the edge capacity of every layer count."""
     for layers in range(4, 9):
         geometry = tt_gen.Geometry(layers)
-        options = argparse.Namespace(band=800, deadline=160, cfg_id=0)
+        options = argparse.Namespace(band=800, deadline=160, cfg_id=0, outer=False)
         assert tt_ring.forward_bound(layers) + 7 + tt_ring.edge_segs(layers) < 192
         for sector in range(tt_ring.SECTORS):
             settings = tt_ring.ring_settings(geometry, options, sector)

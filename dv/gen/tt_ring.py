@@ -57,6 +57,13 @@ BEAT_DELAY = 5
 FIRST_PRETRIGGER = 100
 GENERATOR = "dv/gen/tt_ring.py"
 
+# Outer neighbours, below sector 0 and above the last sector, sending on the side that faces the ring
+OUTER = {-1: UPPER, SECTORS: LOWER}
+
+# Scheduled commit, the same settings in every sector
+COMMIT_TILT_LAYER = 1
+COMMIT_TILT_STEP = 3
+
 
 EDGE_SEGS = {4: 12, 5: 9, 6: 7, 7: 5, 8: 4}  # doc/interface.rst, section "Edge capacity"
 
@@ -164,11 +171,33 @@ def ring_settings(geometry, options, sector):
         edge = round(boundary_y(geometry, layer))
         bands.append((-edge + options.band, edge - options.band))
     enable = 0xF
-    if sector == 0:
+    if sector == 0 and not options.outer:
         enable &= ~INPUT_ENABLE[LOWER]
-    if sector == SECTORS - 1:
+    if sector == SECTORS - 1 and not options.outer:
         enable &= ~(INPUT_ENABLE[UPPER] | OUTPUT_ENABLE[UPPER])
     return Settings(options.cfg_id, enable, options.deadline, bands, transform_coefficients(geometry, options.band))
+
+
+def committed_settings(settings, options):
+    """Settings after the scheduled commit: a new CFG_ID and bands narrower on both sides."""
+    bands = [(low - options.commit_band, high + options.commit_band) for low, high in settings.bands]
+    return Settings(options.cfg_id + 1, settings.enable, settings.deadline, bands, settings.transform)
+
+
+def commit_writes(geometry, tables, options, settings):
+    """Writes of the scheduled commit, which every sector and both outer neighbours take."""
+    writes = [(tt_gen.ADDR_CFG_ID, settings.cfg_id)]
+    for layer, (low, high) in enumerate(settings.bands):
+        writes.append((ADDR_EDGE + 4 * layer, tt_gen.field_bits(low, 14) | tt_gen.field_bits(high, 14) << 16))
+    for row in range(tt_gen.PADROWS):
+        tilt = tables.tilt[COMMIT_TILT_LAYER][row] + COMMIT_TILT_STEP
+        writes.append((tt_gen.ADDR_TILT + 64 * COMMIT_TILT_LAYER + 4 * row, tt_gen.field_bits(tilt, 16)))
+    return writes
+
+
+def ring_sectors(options):
+    """Sectors of an event, the outer neighbours after the ring."""
+    return list(range(SECTORS)) + (list(OUTER) if options.outer else [])
 
 
 def transform(word, side, coefficients):
@@ -468,8 +497,13 @@ class RingEvent:
     pretrigger: int
     sectors: list
     tracks: list  # (track, hits as (sector, link, index))
+    settings: dict  # by sector, outer neighbours included
+    outer: dict = field(default_factory=dict)  # sector: SectorEvent of an outer neighbour
     owners: dict = field(default_factory=dict)  # tid: sectors that keep it
     guaranteed: dict = field(default_factory=dict)
+
+    def sector(self, number):
+        return self.sectors[number] if 0 <= number < SECTORS else self.outer[number]
 
 
 def frame_track(track, sector):
@@ -477,21 +511,21 @@ def frame_track(track, sector):
                         track.z0, track.eta, track.electron)
 
 
-def hit_sector(geometry, track, layer):
-    for sector in range(SECTORS):
+def hit_sector(geometry, track, layer, sectors):
+    for sector in sectors:
         point = tt_gen.crossing(frame_track(track, sector), geometry.x[layer])
         if point is not None and abs(point[0]) <= boundary_y(geometry, layer) * tt_gen.Y_STEP:
             return sector
     return None
 
 
-def crossing_track(rng, geometry, tid, options, side):
-    """Track that meets the lower or upper boundary of the centre sector between two layers."""
+def crossing_track(rng, geometry, tid, options, side, sector=CENTRE):
+    """Track that meets the lower or upper boundary of a sector between two layers."""
     track = tt_gen.random_track(rng, tid, options)
     radius = track.pt / (tt_gen.PT_CONSTANT * tt_gen.FIELD_T)
     first, last = geometry.x[0], geometry.x[-1]
     chord = rng.uniform(first + 0.5 * tt_gen.X_PITCH, last - 0.5 * tt_gen.X_PITCH) / math.cos(tt_gen.PHI_MAX)
-    boundary = (1 if side == UPPER else -1) * tt_gen.PHI_MAX
+    boundary = (1 if side == UPPER else -1) * tt_gen.PHI_MAX + (sector - CENTRE) * SECTOR_PITCH
     track.phi0 = boundary + track.charge * math.asin(min(1.0, chord / (2 * radius)))
     return track
 
@@ -603,11 +637,30 @@ def make_sector_links(rng, options, settings, segments, crossed, pretrigger, lat
     return ordered, markers
 
 
+def thin_inner(rng, options, settings, segments, crossed):
+    """Drops noise words between the bands, and band noise only when that is not enough, until every
+    link holds at most SEGS_PER_LINK words with the crossed band words that it takes."""
+    dropped = [0, 0]
+    for link, items in enumerate(segments):
+        room = options.segs_per_link - sum(1 for item in crossed if item.target == link)
+        for band in (False, True):
+            while len(items) > room:
+                noise = [n for n, segment in enumerate(items) if segment.track < 0
+                         and (edge_side_of(settings, link // 2, segment.y) is not None) == band]
+                if not noise:
+                    break
+                items.pop(noise[int(rng.integers(0, len(noise)))])
+                dropped[band] += 1
+    return dropped
+
+
 def make_event(rng, geometry, options, settings, number, evnum, next_tid):
     pretrigger = FIRST_PRETRIGGER + number * options.spacing
     limit = edge_segs(geometry.layers)
+    everywhere = ring_sectors(options)
 
-    # Tracks around every sector and across both boundaries of the centre
+    # Tracks around every sector and across both boundaries of the centre, then around the outer
+    # neighbours and across the outer boundaries
     tracks = []
     for sector in range(SECTORS):
         for _ in range(options.tracks):
@@ -619,11 +672,21 @@ def make_event(rng, geometry, options, settings, number, evnum, next_tid):
         for _ in range(options.crossing):
             tracks.append(crossing_track(rng, geometry, next_tid, options, side))
             next_tid += 1
+    if options.outer:
+        for sector, facing in OUTER.items():
+            for _ in range(options.tracks):
+                track = tt_gen.random_track(rng, next_tid, options)
+                track.phi0 += (sector - CENTRE) * SECTOR_PITCH
+                tracks.append(track)
+                next_tid += 1
+            for _ in range(options.crossing):
+                tracks.append(crossing_track(rng, geometry, next_tid, options, facing, sector))
+                next_tid += 1
 
-    segments = [[[] for _ in range(2 * geometry.layers)] for _ in range(SECTORS)]
+    segments = {sector: [[] for _ in range(2 * geometry.layers)] for sector in everywhere}
     for track in tracks:
         for layer in range(geometry.layers):
-            sector = hit_sector(geometry, track, layer)
+            sector = hit_sector(geometry, track, layer, everywhere)
             if sector is None:
                 continue
             segment = tt_gen.measure(geometry, frame_track(track, sector), layer, rng, options)
@@ -631,11 +694,12 @@ def make_event(rng, geometry, options, settings, number, evnum, next_tid):
                 segments[sector][segment.link].append(segment)
 
     # Noise inside each chamber, crossed band words and the planned cases
-    crossed = [[] for _ in range(SECTORS)]
-    late_links = [None] * SECTORS
-    marker_at = [{} for _ in range(SECTORS)]
-    overfill = [{} for _ in range(SECTORS)]
-    for sector in range(SECTORS):
+    crossed = {sector: [] for sector in everywhere}
+    late_links = {sector: None for sector in everywhere}
+    marker_at = {sector: {} for sector in everywhere}
+    overfill = {sector: {} for sector in everywhere}
+    thinned = [0, 0]
+    for sector in everywhere:
         for _ in range(options.noise):
             layer = int(rng.integers(0, geometry.layers))
             segment = sector_noise(rng, geometry, layer, int(rng.integers(0, 2)), options)
@@ -644,6 +708,9 @@ def make_event(rng, geometry, options, settings, number, evnum, next_tid):
             layer = int(rng.integers(0, geometry.layers))
             segment = band_noise(rng, geometry, options, settings[sector], layer, int(rng.integers(0, 2)))
             crossed[sector].append(Crossed(segment, int(rng.integers(0, limit))))
+        if options.thin_inner:
+            dropped = thin_inner(rng, options, settings[sector], segments[sector], crossed[sector])
+            thinned = [thinned[n] + dropped[n] for n in (0, 1)]
 
     if number == options.dense_event:
         layer = options.dense_layer
@@ -685,26 +752,29 @@ def make_event(rng, geometry, options, settings, number, evnum, next_tid):
         # The last link marker is at its port in the deadline cycle
         marker_at[CENTRE][2 * options.late_layer + 1] = pretrigger + settings[CENTRE].deadline
 
-    sectors = []
-    for sector in range(SECTORS):
+    made = {}
+    for sector in everywhere:
         processed = not (number == options.busy_event and sector == 0)
         words, markers = make_sector_links(rng, options, settings[sector], segments[sector], crossed[sector],
                                            pretrigger, late_links[sector], overfill[sector], marker_at[sector])
-        sectors.append(SectorEvent(processed, words, markers))
+        made[sector] = SectorEvent(processed, words, markers)
 
+    # Tracks seen by the ring only, with their hits in the outer neighbours
     hits = []
     for track in tracks:
-        found = [(sector, word.link, word.index) for sector, item in enumerate(sectors) for word in item.words
+        found = [(sector, word.link, word.index) for sector in everywhere for word in made[sector].words
                  if word.track == track.tid]
         layers = [link // 2 for _, link, _ in found]
         assert len(layers) == len(set(layers)), f"track {track.tid} has two hits on a layer"
-        if found:
+        if any(0 <= sector < SECTORS for sector, _, _ in found):
             hits.append((track, found))
-    return RingEvent(evnum, pretrigger, sectors, hits), next_tid
+    event = RingEvent(evnum, pretrigger, [made[sector] for sector in range(SECTORS)], hits, settings,
+                      {sector: made[sector] for sector in everywhere if not 0 <= sector < SECTORS})
+    return event, next_tid, thinned
 
 
 # RING RUN
-def run_exchange(geometry, options, settings, events):
+def run_exchange(geometry, options, events):
     """Sends every event on both sides of every sector, and receives it at the neighbours."""
     layers = geometry.layers
     limit = edge_segs(layers)
@@ -714,28 +784,38 @@ def run_exchange(geometry, options, settings, events):
     for event in events:
         for sector, item in enumerate(event.sectors):
             close_cycle = max(item.markers.values())
-            item.sent = [send(settings[sector], layers, options.segs_per_link, side, event.evnum, item.processed,
-                              event.pretrigger, item.words, close_cycle) for side in (LOWER, UPPER)]
+            item.sent = [send(event.settings[sector], layers, options.segs_per_link, side, event.evnum,
+                              item.processed, event.pretrigger, item.words, close_cycle) for side in (LOWER, UPPER)]
             for side in (LOWER, UPPER):
                 sent = item.sent[side]
                 counters[sector][side][SENT] += len(sent.forwarded)
                 counters[sector][side][LEFT_TRUNCATED] += sum(1 for _, reason in sent.cut if reason == "t")
                 counters[sector][side][LEFT_DEADLINE] += sum(1 for _, reason in sent.cut if reason == "d")
 
+        # An outer neighbour sends only on the side that faces the ring
+        for sector, facing in OUTER.items():
+            if sector in event.outer:
+                item = event.outer[sector]
+                item.sent = [None, None]
+                item.sent[facing] = send(event.settings[sector], layers, options.segs_per_link, facing,
+                                         event.evnum, item.processed, event.pretrigger, item.words,
+                                         max(item.markers.values()))
+
     # Every lane is wired port to port and takes the whole run in cycle order
     by_event = {event.evnum: event for event in events}
     for sector in range(SECTORS):
         for side, neighbour, their_side in ((LOWER, sector - 1, UPPER), (UPPER, sector + 1, LOWER)):
-            if not 0 <= neighbour < SECTORS:
+            if not 0 <= neighbour < SECTORS and neighbour not in events[0].outer:
                 continue
-            enabled = settings[sector].enable & INPUT_ENABLE[side]
+            enabled = events[0].settings[sector].enable & INPUT_ENABLE[side]
             for layer in range(layers):
                 awaited = [Awaited(event.evnum, event.pretrigger,
-                                   event.pretrigger + settings[sector].deadline + d_max, settings[sector].cfg_id)
+                                   event.pretrigger + event.settings[sector].deadline + d_max,
+                                   event.settings[sector].cfg_id)
                            for event in events if enabled and event.sectors[sector].processed]
-                lane = Lane(side, limit, settings[sector].transform[side][layer], awaited)
+                lane = Lane(side, limit, events[0].settings[sector].transform[side][layer], awaited)
                 for event in events:
-                    for beat in event.sectors[neighbour].sent[their_side].lanes[layer]:
+                    for beat in event.sector(neighbour).sent[their_side].lanes[layer]:
                         lane.receive(beat)
                 lane.finish()
                 for index in RECEIVE_COUNTERS:
@@ -746,12 +826,13 @@ def run_exchange(geometry, options, settings, events):
                     by_event[item.evnum].sectors[sector].imports[side].append((layer, item))
 
     for event in events:
-        event_outputs(settings, event)
-        ownership(settings, event)
+        event_outputs(event)
+        ownership(event)
     return counters
 
 
-def event_outputs(settings, event):
+def event_outputs(event):
+    settings = event.settings
     for sector, item in enumerate(event.sectors):
         item.status = [0, 0]
         if not item.processed:
@@ -768,7 +849,7 @@ def event_outputs(settings, event):
         item.xchg_error = int(bool(item.status[LOWER] | item.status[UPPER]))
 
 
-def ownership(settings, event):
+def ownership(event):
     for track, hits in event.tracks:
         keepers = []
         for sector, item in enumerate(event.sectors):
@@ -793,12 +874,16 @@ def ownership(settings, event):
             else:
                 item.ceded += 1
         event.owners[track.tid] = keepers
-        event.guaranteed[track.tid] = exactly_once_holds(settings, event, hits)
+        event.guaranteed[track.tid] = exactly_once_holds(event, hits)
 
 
-def exactly_once_holds(settings, event, hits):
-    """The conditions of exactly-once reporting that the truth can show."""
+def exactly_once_holds(event, hits):
+    """The conditions of exactly-once reporting that the truth can show, which the outer neighbours
+    never meet because they report nothing."""
+    settings = event.settings
     sectors = sorted({sector for sector, _, _ in hits})
+    if not all(0 <= sector < SECTORS for sector in sectors):
+        return False
     for sector in sectors:
         if not event.sectors[sector].processed:
             return False
@@ -1019,6 +1104,9 @@ def lane_cases(rng, geometry, options, settings):
 #   build LAYERS SEGS_PER_LINK EVENTS, sectors 3
 #   apb ADDRESS DATA            written to every sector
 #   config SECTOR, then apb     written to that sector only (the exchange registers)
+#   neighbour NUMBER, then apb  settings of an outer neighbour besides the common ones
+#   commit EVENT, then apb      settings that every sector and neighbour takes from that event on,
+#                               by a scheduled commit
 # Per event, after "event EVNUM PRETRIGGER_CYCLE", one block per sector opened by
 # "sector SECTOR PROCESSED":
 #   w LINK WORD PARITY CYCLE                       word or marker at the link port
@@ -1027,33 +1115,42 @@ def lane_cases(rng, geometry, options, settings):
 #   import SIDE LAYER INDEX WORD HALF Y DEFL SAT   expected import, word with its y sign restored
 #   close SIDE LAYER CYCLE STATUS                  how the lane closed the awaited event (CLOSE_* bits)
 #   status LOWER UPPER XCHG_ERROR CEDED            side status bits, error flag, ceded truth tracks
+# With outer neighbours, one block per neighbour follows, opened by "outer NUMBER PROCESSED" (0 below
+# sector 0, 1 above sector 2), with its w, x and cut lines for the side that faces the ring,
 # then the truth of the event, with PHI0 in the frame of sector 1:
 #   truth TID CHARGE PT PHI0 LAYERS OWNERS GUARANTEED   owners are the keeping sectors, - for none
-#   hit TID SECTOR LINK INDEX
-# GUARANTEED is 1 when the event meets the conditions of exactly-once reporting that the truth can
-# show. Owners count only sectors that see at least four hits of the track.
+#   hit TID SECTOR LINK INDEX                           sector -1 and 3 for the outer neighbours
+# LAYERS counts the layers with a hit in the three sectors. GUARANTEED is 1 when the event meets the
+# conditions of exactly-once reporting that the truth can show. Owners count only sectors that see at
+# least four hits of the track.
 # and "end". After the events, "counters SECTOR SIDE" with the 15 exchange counters, and the lane
 # cases, each "lane NAME SIDE LAYER DEADLINE A B K C" with await, b, close, import and counters lines
 # (receive counters 0 to 10 and 14)
 # and "endlane". A lane close adds the status bits that it alone gives its side. Sides are 0 (lower)
 # and 1 (upper), and every number is decimal except words.
-def event_lines(event, settings):
+def port_lines(item, sides):
+    lines = []
+    links = sorted({word.link for word in item.words} | set(item.markers))
+    for link in links:
+        words = [word for word in item.words if word.link == link]
+        for word in words:
+            lines.append(f"w {link} {word.word:08x} {word.parity} {word.cycle}")
+        marker = len(words) << 16 | tt_gen.MARKER_Y
+        lines.append(f"w {link} {marker:08x} {tt_gen.parity_bit(marker)} {item.markers[link]}")
+    for side in sides:
+        for layer, beats in enumerate(item.sent[side].lanes):
+            for beat in beats:
+                lines.append(f"x {side} {layer} {beat.kind} {beat.word:08x} {beat.half} {beat.parity} {beat.cycle}")
+        for word, reason in item.sent[side].cut:
+            lines.append(f"cut {side} {word.link} {word.index} {reason}")
+    return lines
+
+
+def event_lines(event):
     lines = [f"event {event.evnum} {event.pretrigger}"]
     for sector, item in enumerate(event.sectors):
         lines.append(f"sector {sector} {int(item.processed)}")
-        links = sorted({word.link for word in item.words} | set(item.markers))
-        for link in links:
-            words = [word for word in item.words if word.link == link]
-            for word in words:
-                lines.append(f"w {link} {word.word:08x} {word.parity} {word.cycle}")
-            marker = len(words) << 16 | tt_gen.MARKER_Y
-            lines.append(f"w {link} {marker:08x} {tt_gen.parity_bit(marker)} {item.markers[link]}")
-        for side in (LOWER, UPPER):
-            for layer, beats in enumerate(item.sent[side].lanes):
-                for beat in beats:
-                    lines.append(f"x {side} {layer} {beat.kind} {beat.word:08x} {beat.half} {beat.parity} {beat.cycle}")
-            for word, reason in item.sent[side].cut:
-                lines.append(f"cut {side} {word.link} {word.index} {reason}")
+        lines.extend(port_lines(item, (LOWER, UPPER)))
         for side in (LOWER, UPPER):
             for layer, entry in item.imports[side]:
                 lines.append(f"import {side} {layer} {entry.index} {entry.word:08x} {entry.half} {entry.y} "
@@ -1061,9 +1158,13 @@ def event_lines(event, settings):
             for layer, close in sorted(item.closes[side], key=lambda pair: pair[0]):
                 lines.append(f"close {side} {layer} {close.cycle} {close.status}")
         lines.append(f"status {item.status[LOWER]} {item.status[UPPER]} {item.xchg_error} {item.ceded}")
+    for number, (sector, facing) in enumerate(OUTER.items()):
+        if sector in event.outer:
+            lines.append(f"outer {number} {int(event.outer[sector].processed)}")
+            lines.extend(port_lines(event.outer[sector], (facing,)))
     for track, hits in event.tracks:
         owners = ",".join(str(sector) for sector in event.owners[track.tid]) or "-"
-        layers = len({link // 2 for _, link, _ in hits})
+        layers = len({link // 2 for sector, link, _ in hits if 0 <= sector < SECTORS})
         lines.append(f"truth {track.tid} {track.charge:+d} {track.pt:.5f} {track.phi0:.6f} {layers} {owners} "
                      f"{int(event.guaranteed[track.tid])}")
         lines.extend(f"hit {track.tid} {sector} {link} {index}" for sector, link, index in hits)
@@ -1089,8 +1190,10 @@ def lane_lines(case):
 
 # COMMAND LINE
 def parse_args(argv):
+    # Without abbreviations, so that --out of tt_gen.py is not taken for --outer
     parser = argparse.ArgumentParser(
-        description="Writes a three-sector exchange case. Options not listed here are those of tt_gen.py.")
+        description="Writes a three-sector exchange case. Options not listed here are those of tt_gen.py.",
+        allow_abbrev=False)
     parser.add_argument("--band", type=int, default=800, help="edge band width in y steps")
     parser.add_argument("--deadline", type=int, default=160, help="XCHG_DEADLINE in cycles")
     parser.add_argument("--spacing", type=int, default=400, help="cycles between pretriggers")
@@ -1113,6 +1216,15 @@ def parse_args(argv):
     parser.add_argument("--limit-event", type=int, default=-1,
                         help="event with words on both band limits of the limit layer in every sector")
     parser.add_argument("--limit-layer", type=int, default=1)
+    parser.add_argument("--outer", action="store_true",
+                        help="add the neighbours below sector 0 and above sector 2, and enable every input and "
+                             "output of the ring")
+    parser.add_argument("--thin-inner", action="store_true",
+                        help="drop noise between the bands until every link fits its capacity, keeping the bands")
+    parser.add_argument("--commit-event", type=int, default=-1,
+                        help="event at which a scheduled commit lands in every sector, with a new CFG_ID, a "
+                             "changed tilt table and narrower bands")
+    parser.add_argument("--commit-band", type=int, default=100, help="y steps each band narrows by at the commit")
     ring, rest = parser.parse_known_args(argv)
     options = tt_gen.parse_args(rest)
     vars(options).update(vars(ring))
@@ -1123,25 +1235,39 @@ def generate(options, command):
     rng = np.random.default_rng(tt_gen.stable_seed(options.seed_name))
     geometry = tt_gen.Geometry(options.layers)
     tables = tt_gen.build_tables(geometry, options)
-    settings = [ring_settings(geometry, options, sector) for sector in range(SECTORS)]
+    settings = {sector: ring_settings(geometry, options, sector) for sector in ring_sectors(options)}
+    committed = {sector: committed_settings(item, options) for sector, item in settings.items()}
     events = []
     next_tid = 0
+    thinned = [0, 0]
     for number in range(options.events):
-        event, next_tid = make_event(rng, geometry, options, settings, number, options.first_event + number,
-                                     next_tid)
+        current = committed if 0 <= options.commit_event <= number else settings
+        event, next_tid, dropped = make_event(rng, geometry, options, current, number,
+                                              options.first_event + number, next_tid)
         events.append(event)
-    counters = run_exchange(geometry, options, settings, events)
+        thinned = [thinned[n] + dropped[n] for n in (0, 1)]
+    counters = run_exchange(geometry, options, events)
     lanes = lane_cases(rng, geometry, options, settings)
 
-    lines = [f"# generated by {command}; do not edit",
-             f"build {options.layers} {options.segs_per_link} {options.buffer_events}",
-             f"sectors {SECTORS}"]
+    lines = [f"# generated by {command}; do not edit"]
+    if options.thin_inner:
+        lines.append(f"# {thinned[0]} noise words between the bands and {thinned[1]} in them were dropped so that "
+                     f"every link holds at most {options.segs_per_link} words")
+    lines.extend([f"build {options.layers} {options.segs_per_link} {options.buffer_events}", f"sectors {SECTORS}"])
     lines.extend(f"apb {address:08x} {data:08x}" for address, data in tt_gen.config_writes(geometry, tables, options))
     for sector in range(SECTORS):
         lines.append(f"config {sector}")
         lines.extend(f"apb {address:08x} {data:08x}" for address, data in settings[sector].writes())
+    for number, sector in enumerate(OUTER):
+        if options.outer:
+            lines.append(f"neighbour {number}")
+            lines.extend(f"apb {address:08x} {data:08x}" for address, data in settings[sector].writes())
+    if options.commit_event >= 0:
+        lines.append(f"commit {options.commit_event}")
+        lines.extend(f"apb {address:08x} {data:08x}"
+                     for address, data in commit_writes(geometry, tables, options, committed[CENTRE]))
     for event in events:
-        lines.extend(event_lines(event, settings))
+        lines.extend(event_lines(event))
     for sector in range(SECTORS):
         for side in (LOWER, UPPER):
             lines.append(f"counters {sector} {side} " + " ".join(str(value) for value in counters[sector][side]))
