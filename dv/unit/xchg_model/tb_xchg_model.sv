@@ -3,6 +3,7 @@ module tb_xchg_model;
   import tt_model_pkg::*;
   import tt_xchg_model_pkg::*;
   import tt_track_xchg_model_pkg::*;
+  import tt_tb_pkg::tt_apb_write_t;
 
   localparam int Sectors = 3;
   localparam int ReportLimit = 20;
@@ -57,18 +58,27 @@ module tb_xchg_model;
     tt_xchg_import_t received[SIDES][MAX_LAYERS][$];  // imports of the model's lanes
     tt_xchg_closed_t lane_closes[SIDES][$];
     tt_xchg_result tracked[2];  // exchange off, exchange on
+    tt_xchg_config cfg;  // settings of the event, exchange on
+    tt_xchg_config cfg_off;
   endclass
 
   class ring_event;
     int unsigned evnum;
     longint pretrigger;
     ring_sector sectors[$];
+    ring_sector outer[2];  // neighbours below sector 0 and above the last sector, null without them
     int tids[$];
     string owners[$];
     real pts[$];
     int crossed[$];  // layers with a hit over the three sectors
     bit guaranteed[$];
     ring_hit_t hits[$];
+
+    // Sectors -1 and Sectors are the outer neighbours
+    function ring_sector sector(int number);
+      if (number >= 0 && number < Sectors) return sectors[number];
+      return outer[number < 0 ? 0 : 1];
+    endfunction
   endclass
 
   class lane_case;
@@ -91,6 +101,9 @@ module tb_xchg_model;
   int segs_per_link;
   int build_events;
   tt_xchg_config cfg[Sectors];
+  tt_xchg_config neighbour_cfg[2];
+  tt_apb_write_t commit_writes[$];
+  int commit_event = -1;  // event from which the scheduled commit of the case applies
   ring_event events[$];
   int unsigned expected_counters[Sectors][SIDES][XCHG_SIDE_COUNTERS];
   lane_case lanes[$];
@@ -117,6 +130,8 @@ module tb_xchg_model;
     ring_event event_item;
     ring_sector sector_item;
     lane_case lane;
+    int neighbour = -1;
+    bit in_commit = 0;
     if (fd == 0) begin
       $display("ERROR: cannot open case file %s", path);
       return 0;
@@ -138,16 +153,38 @@ module tb_xchg_model;
             return 0;
           end
           foreach (cfg[s]) cfg[s] = new(layers);
+          foreach (neighbour_cfg[n]) neighbour_cfg[n] = new(layers);
         end
-        "config": void'($sscanf(line, "config %d", config_sector));
+        "config": begin
+          void'($sscanf(line, "config %d", config_sector));
+          neighbour = -1;
+        end
+        "neighbour": void'($sscanf(line, "neighbour %d", neighbour));
+        "commit": begin
+          void'($sscanf(line, "commit %d", commit_event));
+          in_commit = 1;
+        end
         "apb": begin
           void'($sscanf(line, "apb %h %h", a, b));
-          foreach (cfg[s]) if (config_sector < 0 || config_sector == s) cfg[s].write(a, b);
+          if (in_commit) commit_writes.push_back('{a, b});
+          else if (neighbour >= 0) neighbour_cfg[neighbour].write(a, b);
+          else if (config_sector >= 0) cfg[config_sector].write(a, b);
+          else begin
+            foreach (cfg[s]) cfg[s].write(a, b);
+            foreach (neighbour_cfg[n]) neighbour_cfg[n].write(a, b);
+          end
         end
         "event": begin
           event_item = new();
           void'($sscanf(line, "event %d %d", event_item.evnum, event_item.pretrigger));
           events.push_back(event_item);
+          in_commit = 0;
+        end
+        "outer": begin
+          sector_item = new();
+          void'($sscanf(line, "outer %d %d", a, b));
+          sector_item.processed = b[0];
+          event_item.outer[a] = sector_item;
         end
         "sector": begin
           sector_item = new();
@@ -341,15 +378,53 @@ module tb_xchg_model;
   endfunction
 
   // SENDING
+  // An outer neighbour sends only on the side that faces the ring
+  function automatic void check_neighbour(int e, int n);
+    ring_sector item = events[e].outer[n];
+    int facing = n == 0 ? SIDE_UPPER : SIDE_LOWER;
+    bit cut[string];
+    tt_xchg_output out = send(item.cfg, segs_per_link, facing, events[e].evnum, item.processed,
+                              events[e].pretrigger, last_close(item.cfg, item.port), item.port);
+    item.out[facing] = out;
+    if (!replay) return;
+    for (int layer = 0; layer < layers; layer++) begin
+      string where = $sformatf("event %0d outer neighbour %0d layer %0d", events[e].evnum, n, layer);
+      if (out.lanes[layer].size() != item.beats[facing][layer].size()) begin
+        mismatch($sformatf("%s: %0d beats, the case has %0d", where, out.lanes[layer].size(),
+                           item.beats[facing][layer].size()));
+        continue;
+      end
+      foreach (out.lanes[layer][k]) begin
+        tt_xchg_beat_t got = out.lanes[layer][k];
+        ring_beat_t want = item.beats[facing][layer][k];
+        compared_beats++;
+        if (got.data !== want.data || got.half !== want.half || got.parity !== want.parity ||
+            want.cycle > got.latest)
+          mismatch($sformatf("%s beat %0d: %08h half %0d parity %0d bound %0d, the case has %08h %0d %0d in cycle %0d",
+                             where, k, got.data, got.half, got.parity, got.latest, want.data, want.half,
+                             want.parity, want.cycle));
+      end
+    end
+    foreach (out.cut[k])
+    cut[$sformatf("%0d %0d %0d %s", facing, out.cut[k].link, out.cut[k].index, out.cut[k].deadline ? "d" : "t")] = 1;
+    if (cut != item.cut)
+      mismatch($sformatf("event %0d outer neighbour %0d: %0d words left out, the case has %0d", events[e].evnum, n,
+                         cut.size(), item.cut.size()));
+  endfunction
+
   function automatic void check_sending();
+    foreach (events[e]) begin
+      foreach (events[e].outer[n])
+      if (events[e].outer[n] != null) check_neighbour(e, n);
+    end
     foreach (events[e])
     foreach (events[e].sectors[s]) begin
       ring_sector item = events[e].sectors[s];
-      longint closed = last_close(cfg[s], item.port);
+      longint closed = last_close(item.cfg, item.port);
       bit cut[string];
       for (int side = 0; side < SIDES; side++) begin
         tt_xchg_output out = send(
-            cfg[s],
+            item.cfg,
             segs_per_link,
             side,
             events[e].evnum,
@@ -423,23 +498,24 @@ module tb_xchg_model;
     for (int s = 0; s < Sectors; s++)
     for (int side = 0; side < SIDES; side++) begin
       int neighbour = side == SIDE_LOWER ? s - 1 : s + 1;
-      if (neighbour < 0 || neighbour >= Sectors) continue;
+      if (events[0].sector(neighbour) == null) continue;
       for (int layer = 0; layer < layers; layer++) begin
         tt_xchg_lane lane = new(cfg[s], side, layer);
         tt_xchg_beat_t beats[$];
         longint cycles[$];
         int taken[int unsigned];
         foreach (events[e]) begin
-          tt_xchg_beat_t sent[$] = events[e].sectors[neighbour].out[1-side].lanes[layer];
-          ring_beat_t timed[$] = events[e].sectors[neighbour].beats[1-side][layer];
-          if (events[e].sectors[s].processed && cfg[s].input_enabled(side))
-            lane.await_event(events[e].evnum, events[e].pretrigger, build_events);
+          tt_xchg_beat_t sent[$] = events[e].sector(neighbour).out[1-side].lanes[layer];
+          ring_beat_t timed[$] = events[e].sector(neighbour).beats[1-side][layer];
+          tt_xchg_config own = events[e].sectors[s].cfg;
+          if (events[e].sectors[s].processed && own.input_enabled(side))
+            lane.await_event(events[e].evnum, events[e].pretrigger, build_events, own.cfg_id());
           // Another collector sends its words after the deadline, well before the lane timeout
           foreach (sent[n]) begin
             beats.push_back(sent[n]);
             if (replay) cycles.push_back(n < timed.size() ? timed[n].cycle : cycles[cycles.size()-1] + 1);
             else if (n == 0) cycles.push_back(events[e].pretrigger + 3);
-            else cycles.push_back(events[e].pretrigger + cfg[neighbour].deadline() + n);
+            else cycles.push_back(events[e].pretrigger + events[e].sector(neighbour).cfg.deadline() + n);
           end
         end
         lane.run(beats, cycles);
@@ -524,9 +600,9 @@ module tb_xchg_model;
         tt_xchg_closed_t none[$];
         if (closes.exists(events[e].evnum))
           bits[side] = side_status(
-              cfg[s], side, item.processed, closes[events[e].evnum][s][side], item.out[side]
+              item.cfg, side, item.processed, closes[events[e].evnum][s][side], item.out[side]
           );
-        else bits[side] = side_status(cfg[s], side, item.processed, none, item.out[side]);
+        else bits[side] = side_status(item.cfg, side, item.processed, none, item.out[side]);
       end
       error = xchg_error(item.processed, bits[0], bits[1], 0);
       if (int'(bits[0]) != item.status[0] || int'(bits[1]) != item.status[1] ||
@@ -608,7 +684,8 @@ module tb_xchg_model;
             if (hit.sector == s - 1) side = SIDE_LOWER;
             else if (hit.sector == s + 1) side = SIDE_UPPER;
             else continue;
-            number = beat_number(item.sectors[hit.sector].out[1-side], layer, hit.link, hit.index);
+            if (item.sector(hit.sector) == null) continue;
+            number = beat_number(item.sector(hit.sector).out[1-side], layer, hit.link, hit.index);
             if (number < 0) continue;
             foreach (sector_item.imports[n])
             if (sector_item.imports[n].side == side && sector_item.imports[n].layer == layer &&
@@ -660,7 +737,6 @@ module tb_xchg_model;
   localparam int ModeOff = 0;
   localparam int ModeOn = 1;
 
-  tt_xchg_config cfg_off[Sectors];
   tt_track_xchg_model block_models[2][Sectors];
   int compared_records = 0;
 
@@ -677,12 +753,14 @@ module tb_xchg_model;
     int neighbour;
     int way;
     int number = 0;
+    tt_xchg_output out;
     if (source < SOURCE_LOWER) return global_key(s, 2 * layer + source, index);
     neighbour = source == SOURCE_LOWER ? s - 1 : s + 1;
     way = source == SOURCE_LOWER ? SIDE_UPPER : SIDE_LOWER;
-    if (neighbour < 0 || neighbour >= Sectors) return -1;
-    foreach (item.sectors[neighbour].out[way].lanes[layer][b]) begin
-      tt_xchg_beat_t beat = item.sectors[neighbour].out[way].lanes[layer][b];
+    if (item.sector(neighbour) == null) return -1;
+    out = item.sector(neighbour).out[way];
+    foreach (out.lanes[layer][b]) begin
+      tt_xchg_beat_t beat = out.lanes[layer][b];
       if (beat.link < 0) continue;
       if (number == index) return global_key(neighbour, beat.link, beat.index);
       number++;
@@ -777,12 +855,8 @@ module tb_xchg_model;
   endfunction
 
   function automatic void run_blocks();
-    for (int s = 0; s < Sectors; s++) begin
-      cfg_off[s] = new(layers);
-      cfg_off[s].regs = cfg[s].regs;
-      cfg_off[s].write(ADDR_XCHG_ENABLE, 0);
+    for (int s = 0; s < Sectors; s++)
       for (int mode = 0; mode < 2; mode++) block_models[mode][s] = new(layers, segs_per_link);
-    end
 
     foreach (events[e])
     foreach (events[e].sectors[s]) begin
@@ -799,7 +873,7 @@ module tb_xchg_model;
       end
       for (int mode = 0; mode < 2; mode++) begin
         tt_xchg_event xev = new();
-        ev.cfg = mode == ModeOn ? cfg[s] : cfg_off[s];
+        ev.cfg = mode == ModeOn ? item.cfg : item.cfg_off;
         if (mode == ModeOn) begin
           xev.out = item.out;
           xev.imports = item.received;
@@ -954,7 +1028,7 @@ module tb_xchg_model;
     bit alpha_ok[$];
     int hit = -1;
     entries.delete();
-    block_models[ModeOn][s].window(cfg[s], x.stream[channel][layer], rf, layer, members, alpha_ok);
+    block_models[ModeOn][s].window(item.sectors[s].cfg, x.stream[channel][layer], rf, layer, members, alpha_ok);
     for (int k = 0; k < members.size() && k < 2; k++) begin
       tt_entry_t e = x.stream[channel][layer][members[k]].segment;
       int key = segment_origin(item, s, layer, e.half, e.index);
@@ -1029,7 +1103,7 @@ module tb_xchg_model;
         if (word.link != item.hits[h].link || is_marker(word.data)) continue;
         if (count == item.hits[h].index) begin
           int side = item.hits[h].sector == low ? SIDE_UPPER : SIDE_LOWER;
-          marks = edge_marks(cfg[item.hits[h].sector], word.link / 2, word.data);
+          marks = edge_marks(item.sectors[item.hits[h].sector].cfg, word.link / 2, word.data);
           in_band = marks[side];
           // Behind a cut the word is no longer in the band of the event
           if (collector == COLLECT_CUT && as_cut && in_band)
@@ -1107,6 +1181,7 @@ module tb_xchg_model;
     int outside = 0;
     int unexplained = 0;
     int spanning[4] = '{0, 0, 0, 0};  // once, lost, doubled, found by neither
+    int outer = 0;
     foreach (events[e]) begin
       ring_event item = events[e];
       foreach (item.tids[t]) begin
@@ -1127,6 +1202,10 @@ module tb_xchg_model;
           if (item.hits[h].sector > high) high = item.hits[h].sector;
         end
         if (high != low + 1) continue;
+        if (low < 0 || high >= Sectors) begin
+          outer++;
+          continue;
+        end
         if (!item.sectors[low].processed || !item.sectors[high].processed ||
             item.sectors[low].tracked[ModeOn].contrib[CONTRIB_XCHG_ERROR] ||
             item.sectors[high].tracked[ModeOn].contrib[CONTRIB_XCHG_ERROR]) begin
@@ -1190,8 +1269,8 @@ module tb_xchg_model;
     end
     $display("exactly once: %0d boundary tracks with every hit in the bands in events without xchg_error, %0d reported once, %0d lost, %0d doubled, %0d found by neither block",
              counted, once, lost, doubled, unfound);
-    $display("  not counted: %0d boundary tracks in events with xchg_error or not processed, %0d with a hit outside the bands",
-             flagged, off_band);
+    $display("  not counted: %0d boundary tracks in events with xchg_error or not processed, %0d with a hit outside the bands, %0d at the outer boundaries",
+             flagged, off_band, outer);
     $display("  of the %0d lost and doubled, %0d have a window test or order that the frames decide differently (%0d only between segments of one sector), %0d are outside the conditions and %0d are unexplained",
              lost + doubled, explained, one_sector, outside, unexplained);
     $display("  lost and doubled boundary tracks: %.2f%% of %0d", counted == 0 ? 0.0 :
@@ -1290,6 +1369,47 @@ module tb_xchg_model;
     end
   endfunction
 
+  // SETTINGS OF EACH EVENT
+  function automatic tt_xchg_config with_writes(tt_xchg_config from, tt_apb_write_t writes[$],
+                                               bit policy = 1);
+    tt_xchg_config c = new(layers);
+    c.regs = from.regs;
+    if (policy) begin
+      c.set_collector(from.collector);
+      c.need_limit = from.need_limit;
+      c.count_seen = from.count_seen;
+    end
+    foreach (writes[n]) c.write(writes[n].addr, writes[n].data);
+    return c;
+  endfunction
+
+  // Every sector and neighbour takes the scheduled commit of the case at its event, and the
+  // neighbours the collector of the ring
+  function automatic void assign_configs();
+    tt_apb_write_t none[$];
+    tt_apb_write_t off[$] = '{'{ADDR_XCHG_ENABLE, 0}};
+    tt_xchg_config settings[2][Sectors + 2];  // before and after the commit, neighbours last
+    foreach (neighbour_cfg[n]) begin
+      neighbour_cfg[n].set_collector(cfg[0].collector);
+      neighbour_cfg[n].need_limit = cfg[0].need_limit;
+      neighbour_cfg[n].count_seen = cfg[0].count_seen;
+    end
+    for (int s = 0; s < Sectors + 2; s++) begin
+      settings[0][s] = s < Sectors ? cfg[s] : neighbour_cfg[s-Sectors];
+      settings[1][s] = with_writes(settings[0][s], commit_writes);
+    end
+    foreach (events[e]) begin
+      bit after = commit_event >= 0 && e >= commit_event;
+      foreach (events[e].sectors[s]) begin
+        events[e].sectors[s].cfg = settings[after][s];
+        events[e].sectors[s].cfg_off = with_writes(settings[after][s], off, 0);
+      end
+      foreach (events[e].outer[n]) if (events[e].outer[n] != null) events[e].outer[n].cfg = settings[after][Sectors+n];
+    end
+    if (commit_event >= 0)
+      $display("scheduled commit of %0d writes at event %0d", commit_writes.size(), events[commit_event].evnum);
+  endfunction
+
   // Needed width of every layer as the |y| from which on a band word is needed, comma separated,
   // or none, where no cut flags the event
   function automatic void read_need(string text);
@@ -1339,6 +1459,7 @@ module tb_xchg_model;
       foreach (cfg[s]) cfg[s].count_seen = 1;
       $display("ownership counts only the local hits that the neighbour sees");
     end
+    assign_configs();
 
     check_sending();
     check_receiving();
