@@ -24,6 +24,13 @@ module tb_ring;
   localparam int SHARED_MIN = 3;  // a found track holds a truth track with three of its hits
   localparam int FOREIGN_MAX = 1;
   localparam int MAX_ERRORS = 40;
+  localparam int COMMIT_LEAD = 3;  // events pretriggered while the scheduled commit is written
+  localparam int PRETRIGGER_GAP = 6;  // least cycles between pretriggers in flight
+  localparam int PRETRIGGER_JITTER = 8;
+  localparam int OUTER_HEADER_DELAY = 2;
+  localparam int OUTER_BEAT_DELAY = 5;  // most cycles from a word of an outer neighbour to its beat
+  localparam real EFFICIENCY_PT_MIN = 3.0;
+  localparam int EFFICIENCY_LAYERS_MIN = 5;
 
   // DUT SIGNALS
   logic                   clk_i;
@@ -184,7 +191,14 @@ module tb_ring;
     ring_word_t words[SECTORS][$];
     int tids[$];
     real pts[$];
+    int layers[$];  // layers with a hit in the three sectors
     ring_hit_t hits[$];
+
+    // Outer neighbours, [0] below sector 0 and [1] above the last sector
+    bit outer_case;
+    ring_word_t outer_words[2][$];
+    tt_xchg_output outer_out[2];
+    longint outer_closed[2];
   endclass
 
   // BLOCK STATE
@@ -231,6 +245,17 @@ module tb_ring;
   tt_xchg_config outer_cfg;
   tt_lane_beat_t outer_queue[2][MAX_LAYERS][$];
   longint outer_last_planned[2][MAX_LAYERS];
+  bit neighbours;  // the case holds both outer neighbours
+  tt_apb_write_t neighbour_writes[2][$];
+  tt_xchg_config neighbour_cfg[2][2];  // by side, before and after the scheduled commit
+  longint outer_marker_planned[2][MAX_LAYERS][int];
+  bit outer_data_planned[2][MAX_LAYERS][int];
+  int outer_beats;
+
+  // collector policy of the models
+  int collector;
+  bit count_seen;
+  longint need_limit[MAX_LAYERS];
 
   // models
   tt_track_xchg_model models[SECTORS];
@@ -253,6 +278,7 @@ module tb_ring;
   longint xout_previous_marker[SECTORS][2][MAX_LAYERS];
   int unsigned xsend_counts[SECTORS][2][3];
   int xout_compared;
+  int xout_queued;  // headers that found an earlier exchange event queued on their lane
 
   // outputs
   int contrib_next[SECTORS];
@@ -279,6 +305,12 @@ module tb_ring;
   int landing[3];  // events of the on-time commit, the filler and the late commit
   int landing_id[3];
   int late_expected[SECTORS];
+  bit in_flight;  // pretriggers as soon as every block allows, with the commit of the case
+  tt_apb_write_t commit_writes[$];
+  int commit_event;  // case event at which the commit of the case lands, -1 for none
+  bit commit_written;
+  int commit_index;
+  int overlapped;  // events pretriggered before the previous one's last contribution word
 
   // REPORTING
   function automatic void fail(string message);
@@ -292,10 +324,59 @@ module tb_ring;
     return $sformatf("sector %0d event %0d (%0d)", s, events[e].evnum, e);
   endfunction
 
-  function automatic tt_xchg_config config_copy(tt_config from);
+  function automatic tt_xchg_config config_copy(tt_xchg_config from);
     tt_xchg_config c = new(LAYERS);
     c.regs = from.regs;
+    c.set_collector(from.collector);
+    c.need_limit = from.need_limit;
+    c.count_seen = from.count_seen;
     return c;
+  endfunction
+
+  // Collector and ownership rule that the models apply (+collector, +need, +count_seen)
+  function automatic tt_xchg_config policy_config();
+    tt_xchg_config c = new(LAYERS);
+    c.set_collector(collector);
+    foreach (need_limit[i]) c.need_limit[i] = need_limit[i];
+    c.count_seen = count_seen;
+    return c;
+  endfunction
+
+  function automatic void read_policy();
+    string name;
+    string text;
+    string rule;
+    bit given;
+    collector = COLLECT_ARRIVAL;
+    if ($value$plusargs("collector=%s", name))
+      case (name)
+        "arrival": collector = COLLECT_ARRIVAL;
+        "all": collector = COLLECT_ALL;
+        "nearest": collector = COLLECT_NEAREST;
+        "cut": collector = COLLECT_CUT;
+        default: $fatal(1, "unknown collector %s", name);
+      endcase
+    count_seen = $test$plusargs("count_seen");
+    foreach (need_limit[i]) need_limit[i] = 64'd1 << 14;
+    given = $value$plusargs("need=%s", text);
+    if (given && text != "none") begin
+      int layer = 0;
+      int start = 0;
+      for (int n = 0; n <= text.len(); n++) begin
+        if (n < text.len() && text[n] != ",") continue;
+        if (layer >= LAYERS || n == start) $fatal(1, "+need=%s does not give one value per layer", text);
+        need_limit[layer] = text.substr(start, n - 1).atoi();
+        layer++;
+        start = n + 1;
+      end
+      if (layer != LAYERS) $fatal(1, "+need=%s gives %0d values for %0d layers", text, layer, LAYERS);
+    end else if (!given && collector == COLLECT_CUT)
+      $fatal(1, "the cut collector needs +need=<|y| per layer> or +need=none");
+    if (name.len() == 0) name = "arrival";
+    rule = "of the specification";
+    if (count_seen) rule = "by the hits the neighbour sees";
+    $display("collector %s of the models, EDGE_SEGS %0d, ownership %s", name,
+             collector == COLLECT_ALL ? UNBOUNDED_EDGE : edge_segs(LAYERS), rule);
   endfunction
 
   // CASE READER
@@ -303,7 +384,10 @@ module tb_ring;
     int fd = $fopen(path, "r");
     string line;
     int sector = -1;
+    int outer = -1;
     int config_sector = -1;
+    int neighbour = -1;
+    bit in_commit = 0;
     bit in_lane = 0;
     ring_event item;
     if (fd == 0) begin
@@ -338,13 +422,26 @@ module tb_ring;
             return 0;
           end
         end
-        "config": void'($sscanf(line, "config %d", config_sector));
+        "config": begin
+          void'($sscanf(line, "config %d", config_sector));
+          neighbour = -1;
+        end
+        "neighbour": begin
+          void'($sscanf(line, "neighbour %d", neighbour));
+          neighbours = 1;
+        end
+        "commit": begin
+          void'($sscanf(line, "commit %d", commit_event));
+          in_commit = 1;
+        end
         "apb": begin
           tt_apb_write_t w;
           void'($sscanf(line, "apb %h %h", a, b));
           w.addr = a;
           w.data = b;
-          if (config_sector < 0) common_writes.push_back(w);
+          if (in_commit) commit_writes.push_back(w);
+          else if (neighbour >= 0) neighbour_writes[neighbour].push_back(w);
+          else if (config_sector < 0) common_writes.push_back(w);
           else sector_writes[config_sector].push_back(w);
         end
         "event": begin
@@ -353,29 +450,40 @@ module tb_ring;
           item.case_index = case_events.size();
           item.pre_cycle = at;
           case_events.push_back(item);
+          in_commit = 0;
         end
-        "sector": void'($sscanf(line, "sector %d", sector));
+        "sector": begin
+          void'($sscanf(line, "sector %d", sector));
+          outer = -1;
+        end
+        "outer": begin
+          void'($sscanf(line, "outer %d", outer));
+          item.outer_case = 1;
+        end
         "w": begin
           ring_word_t word;
           void'($sscanf(line, "w %d %h %d %d", word.link, word.data, a, at));
           word.parity = a[0];
           word.offset = at - item.pre_cycle;
-          item.words[sector].push_back(word);
+          if (outer >= 0) item.outer_words[outer].push_back(word);
+          else item.words[sector].push_back(word);
         end
         "truth": begin
           string charge;
           string phi;
           real pt;
-          void'($sscanf(line, "truth %d %s %f", a, charge, pt));
+          void'($sscanf(line, "truth %d %s %f %s %d", a, charge, pt, phi, b));
           item.tids.push_back(a);
           item.pts.push_back(pt);
+          item.layers.push_back(b);
         end
         "hit": begin
           ring_hit_t hit;
           void'($sscanf(line, "hit %d %d %d %d", hit.tid, hit.sector, hit.link, hit.index));
           item.hits.push_back(hit);
         end
-        "x", "cut", "import", "close", "status", "counters", "end": ;
+        "x", "cut", "import", "close", "status", "counters": ;
+        "end": outer = -1;
         default: begin
           $display("ERROR: unknown case line: %s", line);
           return 0;
@@ -506,7 +614,10 @@ module tb_ring;
       string where = $sformatf("%s: %s output lane %0d, %s", event_name(s, e), side_name(side), i,
                                kind);
       longint bound;
-      if (want.link < 0 && !want.data[31]) xout_extra[s][side][i] = queued_ahead(s, side, i, e);
+      if (want.link < 0 && !want.data[31]) begin
+        xout_extra[s][side][i] = queued_ahead(s, side, i, e);
+        xout_queued += int'(xout_extra[s][side][i] > 0);
+      end
       bound = want.latest + xout_extra[s][side][i];
       // A header can follow the marker of an event still open on the lane, and a marker without
       // data follows its header
@@ -1009,8 +1120,10 @@ module tb_ring;
   // each link after the words it already holds.
   task automatic pretrigger_event(ring_event ev, longint earliest, bit honour_busy);
     longint pre;
+    bit idle;
     do @(negedge clk_i); while (cycle + 1 < earliest || (honour_busy && !ring_idle()));
     pre = cycle + 1;
+    idle = ring_idle();
     ev.pre_cycle = pre;
     ev.pretriggered = 1;
     pretrigger = 1;
@@ -1029,7 +1142,7 @@ module tb_ring;
           plan_word(s, word.link, at, word.data, word.parity);
         end
     end
-    plan_outer(ev, pre);
+    plan_outer(ev, pre, idle);
     l1_queue.push_back(ev.index);
     l1_due.push_back(pre + L1_DELAY);
     @(negedge clk_i);
@@ -1045,10 +1158,14 @@ module tb_ring;
   endfunction
 
   // OUTER NEIGHBOURS
-  // Each sends one exchange event per pretrigger on every lane, from an output disabled in its
-  // configuration, as the case gives the upper output of the last sector.
-  function automatic void plan_outer(ring_event ev, longint pre);
+  // Without neighbours in the case, each sends one exchange event per pretrigger on every lane,
+  // from an output disabled in its configuration.
+  function automatic void plan_outer(ring_event ev, longint pre, bit processed);
     tt_xchg_port_t none[$];
+    if (neighbours && ev.outer_case) begin
+      for (int side = 0; side < 2; side++) plan_neighbour(ev, side, pre, processed);
+      return;
+    end
     for (int side = 0; side < 2; side++) begin
       tt_xchg_output out = send(outer_cfg, SEGS_PER_LINK, 1 - side, ev.evnum, 1, pre, pre, none);
       for (int i = 0; i < LAYERS; i++)
@@ -1058,6 +1175,76 @@ module tb_ring;
         outer_last_planned[side][i] = at;
         outer_queue[side][i].push_back('{out.lanes[i][k].data, out.lanes[i][k].half,
                                          out.lanes[i][k].parity, at});
+      end
+    end
+  endfunction
+
+  // Settings of an outer neighbour for an event, which takes the scheduled commit of the case at
+  // the same event as the ring
+  function automatic tt_xchg_config neighbour_config(int side, ring_event ev);
+    return neighbour_cfg[side][commit_event >= 0 && ev.case_index >= commit_event];
+  endfunction
+
+  // Beats of an outer neighbour from its words in the case, on the side that faces the ring. A data
+  // beat or marker leaves one to OUTER_BEAT_DELAY cycles after its word or close and the header
+  // two cycles after the pretrigger, and a beat planned past its bound fails the test.
+  function automatic void plan_neighbour(ring_event ev, int side, longint pre, bit processed);
+    tt_xchg_config cfg = neighbour_config(side, ev);
+    int facing = side == 0 ? SIDE_UPPER : SIDE_LOWER;
+    tt_xchg_port_t port[$];
+    longint word_cycle[MAX_LINKS][$];
+    tt_xchg_output out;
+
+    foreach (ev.outer_words[side][n]) begin
+      ring_word_t word = ev.outer_words[side][n];
+      port.push_back('{word.link, pre + word.offset, word.data, word.parity});
+      if (!is_marker(word.data)) word_cycle[word.link].push_back(pre + word.offset);
+    end
+    ev.outer_closed[side] = last_close(cfg, port);
+    out = send(cfg, SEGS_PER_LINK, facing, ev.evnum, processed, pre, ev.outer_closed[side], port);
+    ev.outer_out[side] = out;
+
+    for (int i = 0; i < LAYERS; i++) begin
+      longint previous = -1;
+      int extra = 0;
+      bit data_ahead = 0;
+      bit data = 0;
+
+      // Earlier exchange events still queued on the lane at the pretrigger
+      foreach (outer_marker_planned[side][i][k])
+      if (outer_marker_planned[side][i][k] >= pre) begin
+        extra += 2;
+        if (outer_data_planned[side][i][k]) data_ahead = 1;
+      end
+      if (data_ahead) extra += edge_segs(LAYERS);
+
+      foreach (out.lanes[i][k]) begin
+        tt_xchg_beat_t beat = out.lanes[i][k];
+        bit marker = beat.link < 0 && beat.data[31];
+        longint at;
+        if (beat.link >= 0) begin
+          at = word_cycle[beat.link][beat.index] + $urandom_range(1, OUTER_BEAT_DELAY);
+          data = 1;
+        end else if (!marker) at = pre + OUTER_HEADER_DELAY;
+        else if (beat.data[7:0] == 0 && (!processed || !cfg.output_enabled(facing))) at = previous + 1;
+        else begin
+          longint deadline = pre + cfg.deadline();
+          at = (ev.outer_closed[side] < deadline ? ev.outer_closed[side] : deadline) +
+              $urandom_range(1, OUTER_BEAT_DELAY);
+        end
+        if (at <= previous) at = previous + 1;
+        if (at <= outer_last_planned[side][i]) at = outer_last_planned[side][i] + 1;
+        if (at > beat.latest + extra)
+          fail($sformatf("event %0d: the outer neighbour %0d plans a beat of lane %0d in cycle %0d, past its bound %0d",
+                         ev.evnum, side, i, at, beat.latest + extra));
+        previous = at;
+        outer_last_planned[side][i] = at;
+        outer_queue[side][i].push_back('{beat.data, beat.half, beat.parity, at});
+        outer_beats++;
+        if (marker) begin
+          outer_marker_planned[side][i][ev.index] = at;
+          outer_data_planned[side][i][ev.index] = data;
+        end
       end
     end
   endfunction
@@ -1160,6 +1347,57 @@ module tb_ring;
     end
   endtask
 
+  // EVENTS IN FLIGHT
+  // Each event is pretriggered as soon as every block has had busy_o low for three cycles, so the
+  // front end of one event runs beside the back end of the one before. The commit of the case is
+  // written to all three blocks while the events ahead of its lander run, and the lander waits for
+  // the COMMIT_AT writes.
+  task automatic run_in_flight();
+    longint next = 200;
+    foreach (case_events[n]) begin
+      ring_event ev = add_event(case_events[n]);
+      if (commit_event >= 0 && n == (commit_event > COMMIT_LEAD ? commit_event - COMMIT_LEAD : 0)) begin
+        int unsigned lander = (case_events[0].case_evnum + commit_event) & 24'hFF_FFFF;
+        fork
+          begin
+            for (int s = 0; s < SECTORS; s++) begin
+              foreach (commit_writes[k]) queued_writes[s].push_back(commit_writes[k]);
+              queued_writes[s].push_back('{ADDR_COMMIT_AT, lander});
+            end
+            ring_writes();
+            commit_written = 1;
+          end
+        join_none
+        commit_lander.push_back(lander);
+      end
+      if (n == commit_event) begin
+        wait (commit_written);
+        commit_index = ev.index;
+      end
+      pretrigger_event(ev, next, 1);
+      for (int s = 0; s < SECTORS; s++)
+      if (ev.index > 0 && contrib_next[s] < ev.index) begin
+        overlapped++;
+        break;
+      end
+      next = ev.pre_cycle + PRETRIGGER_GAP + $urandom_range(0, PRETRIGGER_JITTER);
+    end
+  endtask
+
+  // The commit of the case landed at its event in every block, which was processed on the new
+  // settings while the event before it kept the old ones
+  function automatic void check_in_flight_commit();
+    int cfg_id = -1;
+    foreach (commit_writes[k]) if (commit_writes[k].addr == ADDR_CFG_ID) cfg_id = int'(commit_writes[k].data[7:0]);
+    for (int s = 0; s < SECTORS; s++) begin
+      logic [63:0] word = blocks[s][commit_index].port.contrib;
+      logic [63:0] previous = blocks[s][commit_index - 1].port.contrib;
+      if (int'(word[31:24]) != cfg_id || int'(previous[31:24]) == cfg_id || word[53])
+        fail($sformatf("%s, the lander of COMMIT_AT: contribution %016h after %016h, expected CFG_ID %02h and processed",
+                       event_name(s, commit_index), word, previous, cfg_id));
+    end
+  endfunction
+
   // DRAIN AND FINAL CHECKS
   task automatic drain();
     longint start = cycle;
@@ -1246,7 +1484,8 @@ module tb_ring;
   endtask
 
   // RING LATENCY
-  // From the last word or marker of the event on an enabled link of any of the three sectors
+  // From the last word or marker of the event on an enabled link of any of the three sectors and
+  // of the outer neighbours
   function automatic void ring_latency();
     int worst = -1;
     string worst_name = "none";
@@ -1261,6 +1500,11 @@ module tb_ring;
           last = ev.close_cycle[j];
           from = $sformatf("%0d:%0d", s, j);
         end
+      end
+      for (int side = 0; side < 2; side++)
+      if (events[e].outer_out[side] != null && events[e].outer_closed[side] > last) begin
+        last = events[e].outer_closed[side];
+        from = side == 0 ? "outer below" : "outer above";
       end
       for (int s = 0; s < SECTORS; s++) begin
         tt_tb_event ev = blocks[s][e].port;
@@ -1291,17 +1535,21 @@ module tb_ring;
     return 0;
   endfunction
 
-  // Word that a stream segment of sector s stands for, -1 when no such word was sent
+  // Word that a stream segment of sector s stands for, -1 when no such word was sent. The outer
+  // neighbours are sectors -1 and SECTORS.
   function automatic int segment_origin(int e, int s, int layer, int source, int index);
     int neighbour;
     int way;
     int number = 0;
+    tt_xchg_output out;
     if (source < SOURCE_LOWER) return global_key(s, 2 * layer + source, index);
     neighbour = source == SOURCE_LOWER ? s - 1 : s + 1;
     way = source == SOURCE_LOWER ? SIDE_UPPER : SIDE_LOWER;
-    if (neighbour < 0 || neighbour >= SECTORS) return -1;
-    foreach (blocks[neighbour][e].out[way].lanes[layer][k]) begin
-      tt_xchg_beat_t beat = blocks[neighbour][e].out[way].lanes[layer][k];
+    if (neighbour >= 0 && neighbour < SECTORS) out = blocks[neighbour][e].out[way];
+    else out = events[e].outer_out[neighbour < 0 ? 0 : 1];
+    if (out == null) return -1;
+    foreach (out.lanes[layer][k]) begin
+      tt_xchg_beat_t beat = out.lanes[layer][k];
       if (beat.link < 0) continue;
       if (number == index) return global_key(neighbour, beat.link, beat.index);
       number++;
@@ -1341,6 +1589,7 @@ module tb_ring;
     tt_xchg_result x = blocks[s][e].result;
     int best = -1;
     int best_shared = 0;
+    string verb = "removes";
     foreach (x.found[n]) begin
       int shared = 0;
       for (int i = 0; i < LAYERS; i++)
@@ -1352,8 +1601,9 @@ module tb_ring;
       end
     end
     if (best < 0) return $sformatf(" sector %0d has no candidate", s);
-    return $sformatf(" sector %0d %s a candidate with %0d of its hits", s,
-                     x.kept[best] ? "keeps" : x.survives[best] ? "cedes" : "removes", best_shared);
+    if (x.kept[best]) verb = "keeps";
+    else if (x.survives[best]) verb = "cedes";
+    return $sformatf(" sector %0d %s a candidate with %0d of its hits", s, verb, best_shared);
   endfunction
 
   // Words of the two bands at the boundary between sectors low and low + 1
@@ -1505,7 +1755,8 @@ module tb_ring;
     end
   endfunction
 
-  // Stored index of a case hit is its place among the words of its link
+  // Stored index of a case hit is its place among the words of its link. Behind a cut of the
+  // cut-distance collector a word is no longer in the band of the event.
   function automatic bit in_band(int e, int s, int link, int index, int side);
     tt_tb_event ev = blocks[s][e].port;
     int number = 0;
@@ -1514,6 +1765,8 @@ module tb_ring;
       if (is_marker(ev.words[link][n])) continue;
       if (number == index) begin
         marks = edge_marks(blocks[s][e].cfg, link / 2, ev.words[link][n]);
+        if (marks[side] && blocks[s][e].cfg.collector == COLLECT_CUT)
+          return local_fate(blocks[s][e].out[side], link, index) >= 0;
         return marks[side];
       end
       number++;
@@ -1530,9 +1783,20 @@ module tb_ring;
     int off_band = 0;
     int model_limit = 0;
     int unfound = 0;
+    int outer = 0;
     foreach (events[e]) begin
       ring_event item = events[e];
       if (item.case_index < 0) continue;
+
+      // Neighbours on different settings must flag the event
+      for (int low = 0; low + 1 < SECTORS; low++) begin
+        logic [63:0] words[2] = '{blocks[low][e].port.contrib, blocks[low+1][e].port.contrib};
+        if (!words[0][53] && !words[1][53] && !words[0][CONTRIB_XCHG_ERROR] &&
+            !words[1][CONTRIB_XCHG_ERROR] && words[0][31:24] != words[1][31:24])
+          fail($sformatf("event %0d: sectors %0d and %0d ran on CFG_ID %02h and %02h without xchg_error",
+                         item.evnum, low, low + 1, words[0][31:24], words[1][31:24]));
+      end
+
       foreach (item.tids[t]) begin
         int truth[$];
         int low = SECTORS;
@@ -1549,6 +1813,10 @@ module tb_ring;
         end
         // A track needs four layers, and the case has at most one hit per layer
         if (high != low + 1 || truth.size() < TRACK_LAYERS) continue;
+        if (low < 0 || high >= SECTORS) begin
+          outer++;
+          continue;
+        end
         if (blocks[low][e].port.contrib[53] || blocks[high][e].port.contrib[53] ||
             blocks[low][e].port.contrib[CONTRIB_XCHG_ERROR] || blocks[high][e].port.contrib[CONTRIB_XCHG_ERROR]) begin
           flagged++;
@@ -1613,9 +1881,61 @@ module tb_ring;
              blocks[0][e].port.contrib[CONTRIB_XCHG_ERROR], blocks[1][e].port.contrib[CONTRIB_XCHG_ERROR],
              blocks[2][e].port.contrib[CONTRIB_XCHG_ERROR], blocks[0][e].port.contrib[53],
              blocks[1][e].port.contrib[53], blocks[2][e].port.contrib[53]);
-    $display("EXACTLY ONCE counted=%0d once=%0d lost=%0d doubled=%0d window_limit=%0d found_by_neither=%0d flagged=%0d outside_bands=%0d",
-             counted, once, lost, doubled, model_limit, unfound, flagged, off_band);
+    $display("EXACTLY ONCE counted=%0d once=%0d lost=%0d doubled=%0d window_limit=%0d found_by_neither=%0d flagged=%0d outside_bands=%0d outer_boundaries=%0d",
+             counted, once, lost, doubled, model_limit, unfound, flagged, off_band, outer);
     if (counted == 0) fail("no boundary track met the exactly-once conditions");
+  endfunction
+
+  // THREE-SECTOR EFFICIENCY
+  // Truth tracks with pt of at least 3 GeV/c on five or more layers of the three sectors, or on all
+  // four at four layers, that some block reports. The share of processed sector events with
+  // xchg_error and the lanes that carried EDGE_SEGS data beats are printed with it.
+  function automatic void efficiency();
+    int layers_min = LAYERS < EFFICIENCY_LAYERS_MIN ? LAYERS : EFFICIENCY_LAYERS_MIN;
+    int eligible = 0;
+    int found = 0;
+    int processed = 0;
+    int flagged = 0;
+    int full = 0;
+    foreach (events[e]) begin
+      ring_event item = events[e];
+      if (item.case_index < 0) continue;
+      for (int s = 0; s < SECTORS; s++) begin
+        if (blocks[s][e].port.contrib[53]) continue;
+        processed++;
+        flagged += int'(blocks[s][e].port.contrib[CONTRIB_XCHG_ERROR]);
+        for (int side = 0; side < 2; side++)
+        for (int i = 0; i < LAYERS && blocks[s][e].out[side] != null; i++) begin
+          int data = 0;
+          foreach (blocks[s][e].out[side].lanes[i][k]) data += int'(blocks[s][e].out[side].lanes[i][k].link >= 0);
+          full += int'(data >= edge_segs(LAYERS));
+        end
+      end
+
+      foreach (item.tids[t]) begin
+        int truth[$];
+        bit seen = 0;
+        string misses = "";
+        if (item.pts[t] < EFFICIENCY_PT_MIN || item.layers[t] < layers_min) continue;
+        eligible++;
+        foreach (item.hits[h])
+        if (item.hits[h].tid == item.tids[t])
+          truth.push_back(global_key(item.hits[h].sector, item.hits[h].link, item.hits[h].index));
+        for (int s = 0; s < SECTORS; s++) if (reports(e, s, truth, 0)) seen = 1;
+        if (seen) begin
+          found++;
+          continue;
+        end
+        for (int s = 0; s < SECTORS; s++) misses = {misses, fate(e, s, truth)};
+        $display("  MISS event %0d track %0d pt %.3f layers %0d:%s", item.evnum, item.tids[t], item.pts[t],
+                 item.layers[t], misses);
+      end
+    end
+    $display("EFFICIENCY %0d of %0d truth tracks with pt >= %.1f GeV/c on >= %0d layers = %.2f%%", found,
+             eligible, EFFICIENCY_PT_MIN, layers_min, eligible == 0 ? 0.0 : 100.0 * found / eligible);
+    $display("FLAGGED %0d of %0d processed sector events carry xchg_error = %.1f%%, lanes with %0d data beats: %0d",
+             flagged, processed, processed == 0 ? 0.0 : 100.0 * flagged / processed, edge_segs(LAYERS), full);
+    if (in_flight && full == 0) fail("no lane carried EDGE_SEGS data beats");
   endfunction
 
   // SETUP
@@ -1657,8 +1977,19 @@ module tb_ring;
     end
     wait fork;
     ring_latency();
-    check_landings();
+    if (in_flight) check_in_flight_commit();
+    else check_landings();
     exactly_once();
+    efficiency();
+    if (in_flight) begin
+      int outer_imports = 0;
+      for (int i = 0; i < LAYERS; i++)
+        outer_imports += xlanes[0][SIDE_LOWER][i].imports.size() + xlanes[SECTORS-1][SIDE_UPPER][i].imports.size();
+      $display("IN FLIGHT %0d of %0d events pretriggered before the previous contribution word of some block, %0d headers behind a queued exchange event, %0d beats from the outer neighbours and %0d imports taken from them",
+               overlapped, events.size(), xout_queued, outer_beats, outer_imports);
+      if (overlapped == 0) fail("no event was pretriggered while another was in the blocks");
+      if (outer_imports == 0) fail("no import arrived at the outer inputs of the ring");
+    end
     for (int s = 0; s < SECTORS; s++)
     $display("SUMMARY sector=%0d events=%0d contributions=%0d xchg_error=%0d ceded=%0d late_commits=%0d sent=%0d/%0d truncated=%0d/%0d after_deadline=%0d/%0d",
              s, events.size(), contrib_next[s], count_expected[s][14], count_expected[s][12],
@@ -1675,7 +2006,8 @@ module tb_ring;
     $display("SUMMARY beats_compared=%0d records=%0d daq_packets=%0d/%0d/%0d commits=%0d cycles=%0d", xout_compared,
              records_checked, daq_next[0], daq_next[1], daq_next[2], commit_lander.size(), cycle);
     for (int s = 0; s < SECTORS; s++)
-    if (late_expected[s] != 1) fail($sformatf("sector %0d: %0d late commits, the schedule has one", s, late_expected[s]));
+    if (late_expected[s] != !in_flight)
+      fail($sformatf("sector %0d: %0d late commits, the schedule has %0d", s, late_expected[s], !in_flight));
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;
@@ -1698,8 +2030,16 @@ module tb_ring;
     cycle = 0;
     errors = 0;
     xout_compared = 0;
+    xout_queued = 0;
     xchg_error_open = 0;
     records_checked = 0;
+    neighbours = 0;
+    outer_beats = 0;
+    commit_event = -1;
+    commit_written = 0;
+    commit_index = -1;
+    overlapped = 0;
+    read_policy();
     for (int s = 0; s < SECTORS; s++) begin
       link_valid[s] = '0;
       link_data[s] = '0;
@@ -1717,7 +2057,7 @@ module tb_ring;
       xin_stepped[s] = -1;
       late_expected[s] = 0;
       models[s] = new(LAYERS, SEGS_PER_LINK);
-      shadow[s] = new(LAYERS);
+      shadow[s] = policy_config();
       lock_early[s] = new(-1, 0);
       lock_late[s] = new(LOCK_SLACK, 1);
       for (int n = 0; n < EXCHANGE_EVENT_COUNTERS; n++) count_expected[s][n] = 0;
@@ -1744,17 +2084,29 @@ module tb_ring;
       outer_parity[side] = '0;
       for (int i = 0; i < MAX_LAYERS; i++) outer_last_planned[side][i] = -1;
     end
-    outer_cfg = new(LAYERS);
+    outer_cfg = policy_config();
     outer_cfg.write(ADDR_XCHG_ENABLE, 0);
 
     verbose = $test$plusargs("verbose");
+    in_flight = $test$plusargs("in_flight");
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "heron";
     if (!$value$plusargs("case=%s", case_path)) case_path = "dv/tests/cases/ring_heron.txt";
     void'($urandom(name_hash({"ring/", seed_name})));
     $display("ring of %0d sectors, case %s, seed %s, build LAYERS=%0d SEGS_PER_LINK=%0d EVENTS=%0d",
              SECTORS, case_path, seed_name, LAYERS, SEGS_PER_LINK, EVENTS);
     if (!load(case_path)) $fatal(1, "case file %s not loaded", case_path);
-    if (case_events.size() < 6) $fatal(1, "the schedule needs six events, the case has %0d", case_events.size());
+    if (!in_flight && case_events.size() < 6)
+      $fatal(1, "the schedule needs six events, the case has %0d", case_events.size());
+    if (in_flight && (commit_event < 1 || commit_event >= case_events.size()))
+      $fatal(1, "events in flight need the scheduled commit of the case at one of its later events");
+    for (int side = 0; side < 2; side++) begin
+      neighbour_cfg[side][0] = policy_config();
+      foreach (common_writes[n]) neighbour_cfg[side][0].write(common_writes[n].addr, common_writes[n].data);
+      foreach (neighbour_writes[side][n])
+        neighbour_cfg[side][0].write(neighbour_writes[side][n].addr, neighbour_writes[side][n].data);
+      neighbour_cfg[side][1] = config_copy(neighbour_cfg[side][0]);
+      foreach (commit_writes[n]) neighbour_cfg[side][1].write(commit_writes[n].addr, commit_writes[n].data);
+    end
 
     // Reset falls before the first clock edge, so the asynchronous resets see an edge
     #0.5 rst_ni = 0;
@@ -1763,7 +2115,8 @@ module tb_ring;
     repeat (2) @(negedge clk_i);
     in_reset = 0;
     configure();
-    run_events();
+    if (in_flight) run_in_flight();
+    else run_events();
     drain();
     finish();
   end
