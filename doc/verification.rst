@@ -901,7 +901,29 @@ case                          contents
 ``ring_noise200_l8_robin``    the same at eight layers, with ``EVENTS`` 16
 ``ring_crossing8_lark``       six layers, 200 noise segments per sector and eight tracks across each
                               boundary of sector 1
+``ring_loaded_dunlin``        the loaded ring test of section "Ring of three blocks": 48 events at the
+                              ``small`` build with the options of ``exchange_ring_noise200``, outer
+                              neighbours, thinned noise between the bands and a scheduled commit
 ============================  ===========================================================================
+
+Three options of the generator serve the loaded ring test:
+
+* ``--outer`` adds two more sectors, -1 below sector 0 and 3 above sector 2, made like the others
+  (tracks around them, noise, and tracks across the outer boundaries) and written as ``outer``
+  blocks with their words and the beats of the side that faces the ring. Every input and output of
+  the three sectors is then enabled. The truth keeps the tracks with a hit in the three sectors,
+  with their hits in the neighbours, and its layer count covers the three sectors only.
+* ``--thin-inner`` drops noise words between the bands, at random, until every link holds at most
+  ``SEGS_PER_LINK`` words. Band noise is dropped only where that is not enough.
+* ``--commit-event N`` writes a ``commit`` block: from event N on, every sector and neighbour takes
+  ``CFG_ID`` plus one, bands narrower by ``--commit-band`` (100) y steps and a tilt table of layer 1
+  changed by 3. The generator computes the beats, imports and owners of those events on the new
+  settings.
+
+The model testbench reads the outer blocks and the commit block. It sends the neighbours' beats
+into the outer lanes of sectors 0 and 2, compares them with the case like the others and gives
+every sector and neighbour the settings of each event. Tracks across the outer boundaries are left
+out of the exactly-once counts, because the neighbours report nothing.
 
 At eight layers the case is built with ``EVENTS`` 16 rather than the default 32. With 32 the lane
 timeout (``XCHG_DEADLINE + D_MAX`` = 301 cycles) reaches past the next planned beats of the lane
@@ -921,6 +943,8 @@ xchg_model_<case>_*          the present collector (``arrival``, compared with t
                              word (``all``) and the cut rule with its two ownership rules (``cut``,
                              ``cut_seen``) on the four cases of the collector study, and
                              ``xchg_model_lark_cut_unflagged``
+xchg_model_dunlin_*          the present collector, compared with the case, and the cut rule with
+                             seen-hit ownership on ``ring_loaded_dunlin``
 ===========================  ========================================================================  ==========
 
 Sector replay
@@ -1204,10 +1228,10 @@ Ring of three blocks
 ``dv/ring/tb_ring.sv`` places three ``tt_top`` blocks of the build ``l4s16e4`` side by side as
 sectors 0, 1 and 2. ``xout_hi`` of each sector drives ``xin_lo`` of the next one, and ``xout_lo`` of
 the next one drives its ``xin_hi``. All three see the same pretriggers and L1 and L2 accepts, and
-each takes its own link words from a ring case, ``dv/tests/cases/ring_heron.txt`` or
-``ring_plover.txt``, which ``dv/gen/tt_ring.py`` writes with the options in ``dv/gen/physics.mk``.
-The case disables the lower input of sector 0 and the upper input of sector 2. Their neighbour
-models send a header and a marker with the ``disabled`` flag for
+each takes its own link words from a ring case (``ring_heron``, ``ring_plover`` or
+``ring_loaded_dunlin`` in ``dv/tests/cases``), which ``dv/gen/tt_ring.py`` writes with the options
+in ``dv/gen/physics.mk``. The two light cases disable the lower input of sector 0 and the upper
+input of sector 2. Their neighbour models send a header and a marker with the ``disabled`` flag for
 every event, which the blocks count as unawaited. Each block is configured over its own APB port
 from the case and committed before the first pretrigger.
 
@@ -1256,6 +1280,52 @@ Verilator first stopped at elaboration with two ``tt_top`` instances of one para
 because the finder lane's assertions reached into another generate block by a hierarchical name.
 Those assertions now sit inside the layer's own block, and both simulators build the ring.
 
+The loaded test ``ring_xr1_loaded`` runs ``ring_loaded_dunlin`` with ``+in_flight``. The case has
+48 events with 10 tracks and 200 noise segments per sector, pt from 2 GeV/c on a spectrum falling
+as pt^-1.5, two tracks across every boundary and the 800-step bands of the other ring cases. The
+``small`` build takes 16 words per link, 128 per sector, so the generator thins the noise between
+the bands until every link holds 16 words, and the bands keep the occupancy of 200 noise segments
+per sector. A band then holds 7.2 words per layer and side on average, 11 at the 95th percentile,
+and more than ``EDGE_SEGS`` (12) in 2.1% of them. Every input and output of the three blocks is
+enabled.
+
+* Outer neighbours. The lower input of sector 0 and the upper input of sector 2 are driven by
+  models of sectors -1 and 3 of the case. For every event a model places its sector's words at
+  their offsets from the pretrigger, and ``send`` gives the beats of the side that faces the ring.
+  The header leaves two cycles after the pretrigger, a data beat one to five cycles after its word
+  and the marker one to five cycles after the earlier of the last link close and the deadline,
+  each behind the beats already planned on the lane. A beat planned after its bound (``D_FWD``,
+  widened as in the lane monitor for exchange events still queued at the pretrigger) fails the
+  test. A neighbour processes an event when the blocks would, and it takes the scheduled commit at
+  the same event. The outer outputs are checked by the lane monitors like the inner ones, and the
+  beats at the outer inputs feed the model lanes of sectors 0 and 2.
+* Events in flight. Each event is pretriggered once every block has had ``busy_o`` low for three
+  cycles, and 6 to 14 cycles after the previous pretrigger at the earliest, so the front end of an
+  event runs while the back end of the one before is still at work. The test counts the events
+  pretriggered before some block has sent the previous contribution word, and fails when there is
+  none.
+* Scheduled commit. The case names its event 24 (12304). While 12301 to 12303 run, every block
+  gets the ``CFG_ID``, band and tilt writes of the case and then ``COMMIT_AT`` 12304, and the
+  pretrigger of 12304 waits until every ``COMMIT_AT`` write has completed. The models take the
+  settings of each event from the lock models, as in the light tests. The test fails unless 12304
+  is processed on the new ``CFG_ID`` in every block while 12303 keeps the old one, and unless no
+  late commit is counted.
+* Exactly once and efficiency. The exactly-once check is the one above, on every boundary track
+  between two blocks in an event that both processed without ``xchg_error``. Tracks across the
+  outer boundaries are not counted, because the neighbours report nothing. Two unflagged
+  neighbours on different ``CFG_ID`` fail the test. The test prints the efficiency for truth tracks
+  with pt of at least 3 GeV/c on five or more layers of the three sectors, or on all four at four
+  layers, found by some block with three of their hits and at most one other, the share of
+  processed sector events with ``xchg_error`` and the lanes that carried ``EDGE_SEGS`` data beats.
+  It fails when no lane did, or when no import arrived at the outer inputs.
+
+The collector and the ownership rule of every model of the testbench, the neighbour models
+included, are set by ``+collector`` (``arrival``, ``all``, ``nearest`` or ``cut``), ``+need`` and
+``+count_seen``, as in the model testbench. The line of ``ring_xr1_loaded`` names
+``+collector=arrival``, the collector of the specification. When the specification adopts the
+cut-distance collector, the line takes ``+collector=cut +need=none +count_seen`` instead, and a
+band word behind a cut then counts as outside the bands for exactly-once.
+
 ============================  ============================================================  ==========
 test                          what it does                                                  review
 ============================  ============================================================  ==========
@@ -1263,6 +1333,9 @@ ring_xr1_exactly_once         ``ring_heron`` on three blocks with three schedule
                               one of them held by the lock, exactly-once, counters and
                               ring latency
 ring_xr1_exactly_once_plover  the same on ``ring_plover``                                   XR-1
+ring_xr1_loaded               ``ring_loaded_dunlin`` with outer neighbours, events in        XR-1
+                              flight and a scheduled commit, exactly-once, efficiency,
+                              counters and ring latency
 ============================  ============================================================  ==========
 
 Choices where the specification is open
@@ -1854,6 +1927,66 @@ it failed on that packet.
 ``python3 dv/run_tests.py --filter '^ring_'`` passes both tests in Verilator (build 285 s, about
 5 s each). The latencies
 stay far below 192 cycles at this occupancy, so the full bands of XR-2 are not reached.
+
+We ran the loaded test with ``taskset -c 2,3 python3 dv/run_tests.py --filter '^(ring_|xchg_model_)'
+-j 2``, and all 32 tests passed in 454 s, 438 s of it the build of ``dv/ring``. On the final
+testbench, ``--filter '^ring_'`` built ``dv/ring`` in 254 s (verilating 78 s, compiling 176 s, 348 s
+of CPU time, 849 MB at most), and ``ring_xr1_loaded`` ran 6,318 cycles in 5.8 s. ``make sim-alt
+TEST_ARGS="--filter '^ring_' -j 2"`` passed the three ring tests in the second simulator,
+``ring_xr1_loaded`` in 18 s with the same figures. Every lane beat, contribution word, merger and
+DAQ packet (48 of each per block) and counter of the three blocks matched their models.
+
+=================================  ====================================================================
+item                               ``ring_loaded_dunlin``
+=================================  ====================================================================
+events in flight                   47 of 48 pretriggered before some block had sent the contribution
+                                   word of the event before
+lane beats, track records          10,813, 1,183
+outer neighbours                   3,634 beats sent, 2,866 of them imported by sectors 0 and 2
+full bands                         56 lanes with 12 data beats, 38 edge words truncated
+``xchg_error``                     41 of 144 processed sector events (28.5%)
+scheduled commit                   on time at 12304 in every block, no late commit
+exactly once                       84 counted, 83 reported once, 1 doubled, 10 found by neither block
+not counted                        42 in events with ``xchg_error``, 153 across the outer boundaries
+efficiency                         906 of 941 (96.28%)
+ring latency, worst                71 cycles
+=================================  ====================================================================
+
+We note the following:
+
+* The doubled track (event 12283, track 204, pt 10.3 GeV/c) has a window decided differently in
+  the two frames, the limit that the specification states, so the test passes.
+* Every flag comes from truncation at the block's own outputs or the neighbours'. The share is
+  lower than the 68 of 72 of ``exchange_ring_noise200``, because ``EDGE_SEGS`` is 12 at four layers
+  while a band holds 7.2 words on average.
+* The efficiency cannot be compared with the 93.1% of the six-layer case. A track needs all four
+  layers here and is found with three of its hits, and the noise between the bands is thinned.
+  Of the 35 misses, 16 have no candidate in any sector, 14 have their best candidate removed by
+  the duplicate remover and 5 have a candidate that holds only one or two of their hits.
+* No header found an earlier exchange event still queued on its lane. With pretriggers held while
+  ``busy_o`` is high, every lane has sent its markers before the front end is free again, as
+  section "Forwarding bound" of the specification says, so the longer bound of a queued lane is not
+  reached.
+* With ``+collector=cut +need=none +count_seen`` on the present block, the test fails from the
+  first data beat of a band on, which the block sends in arrival order and the model nearest the
+  boundary first.
+
+The model testbench gives the figures of the case alone, on the case's own cycles and with the same
+commit. Its exactly-once counts take every boundary track, also those with three hits, which a
+four-layer block finds only with a fourth word, so they are larger than those of the ring test.
+Counted tracks read as once / lost / doubled / found by neither.
+
+========================  ==============================  ==============  ==========  ================
+collector                 test                            efficiency      flagged     boundary tracks
+========================  ==============================  ==============  ==========  ================
+present                   ``xchg_model_dunlin_arrival``   906/941 96.28%  41 of 144   117: 85/0/1/31
+cut, seen-hit ownership   ``xchg_model_dunlin_cut_seen``  910/941 96.71%  0 of 144    186: 126/2/1/57
+========================  ==============================  ==============  ==========  ================
+
+With the cut rule 23 sector events cut 26 bands and keep 38 band words behind the cuts. No event
+is flagged, no boundary track has a hit behind a cut, and the two lost tracks and the doubled one
+each have a window decided differently in the two frames. The ring test should give the same
+efficiency and flagged share once the block has the cut collector and its line takes the cut rule.
 
 Dense edge latency
 ~~~~~~~~~~~~~~~~~~
