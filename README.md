@@ -118,7 +118,7 @@ nor one of at most two waivers, and on a table that does not hold 52 rows.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the six shipped builds (4 to 8 layers) |
-| `make test` | generator self-check, the tests of the tier (`TIER=ci` by default, 259 of the 280 of `dv/tests.txt`; `TIER=all` for all) in one run with coverage counters, then the accuracy and efficiency checks |
+| `make test` | generator self-check, the tests of the tier (`TIER=ci` by default, 262 of the 283 of `dv/tests.txt`; `TIER=all` for all) in one run with coverage counters, then the accuracy and efficiency checks |
 | `make coverage` | line and branch coverage of the RTL from the run of the tier (`build/cov`, `build/cov-all` for `TIER=all`) |
 | `make elab` | synthesis lint with the chip rules (no latch, loop, undriven or multiply driven net) |
 | `make formal` | SymbiYosys proofs of `formal/` at small sizes; at `TIER=ci` the remover's four jobs as bounded checks (`formal/README.rst`, "Tiers") |
@@ -146,7 +146,7 @@ every test, proof and mutant row of the project. `make regress` is run before ev
 | step | CI (`.ci/run`, tier `ci`) | `make regress` (`.ci/run --tier all`) |
 |---|---|---|
 | lint, elab | all six builds and both exchange units | the same |
-| test | 259 of the 280 tests of `dv/tests.txt`, on fixed seeds, with assertions, coverage counters and the random initial state (`+verilator+rand+reset+2`) of every run; the generator self-check and the physics checks | all 280 tests, the same way |
+| test | 262 of the 283 tests of `dv/tests.txt`, on fixed seeds, with assertions, coverage counters and the random initial state (`+verilator+rand+reset+2`) of every run; the generator self-check and the physics checks | all 283 tests, the same way |
 | coverage | of CI's run (`build/cov`): 90% of lines and branches and every cover point | of the regress run (`build/cov-all`), reported beside CI's |
 | formal | all 18 jobs, the remover's four as bounded checks at a smaller depth (`formal/README.rst`, "Tiers") | all 18 jobs as written |
 | mutants | all 52 rows: the recorded killing test first and the row's other tests only when it does not kill; a proof kept without a run when its job and every file it reads are unchanged since release 1.1 (`dv/mutants/reference.txt`); waived rows against all their tests | all 52 rows against every named test, fastest first, and every proof again; the killing tests recorded in `dv/mutants/kills.tsv` |
@@ -296,6 +296,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | exchange at the top level, neighbour models on both inputs, default build | 13 lane tests pass (`top_xsend_*`, `top_xrecv_*`, `top_xboth_traffic`, `top_xreset_traffic`) against the model of tracking with imports, with the ceded-track counter checked; latency at most 75 cycles over 138 processed events with both sides enabled, counted from the last link word of the block or of a neighbour model | 192 | `make test` |
 | dense-edge latency, 32 segments per link, full edge bands both ways, neighbours' last edge word at the forwarding bound | 146 cycles at 4 layers, 132 at 6 and 126 at 8, from the last front-end word of the block and its two neighbours, every event checked against the model | 192 | `make test` (`top_xedge_latency_l4`, `top_xedge_latency`, `top_xedge_latency_l8`) |
 | ring of three blocks, `small` build, scheduled commits on time and held by the lock | exactly once: 15 of 15 and 12 of 12 counted boundary tracks reported by one sector (2 more found by neither), `xchg_error` on every event outside the conditions, every lane beat, packet and counter of the three blocks equal to their models; worst latency from the last front-end word of the ring 55 cycles | exactly once, 192 | `make test` (`ring_xr1_exactly_once`, `ring_xr1_exactly_once_plover`) |
+| loaded ring of three blocks, `small` build, bands at 200 noise segments per sector, outer inputs from neighbour models, events in flight, a scheduled commit | exactly once: 83 of 84 counted boundary tracks reported by one sector, 1 doubled with a window decided differently in the two frames (10 more found by neither); `xchg_error` on 41 of 144 sector events; efficiency 96.28% (906 of 941, pt >= 3 GeV/c on all four layers); 56 lanes with 12 data beats; 47 of 48 events pretriggered while another was in the blocks; every lane beat, packet and counter equal to the models; worst ring latency 71 cycles. The model alone with the cut-distance collector and seen-hit ownership gives 96.71% with no event flagged | exactly once, 192 | `make test` (`ring_xr1_loaded`, `xchg_model_dunlin_arrival`, `xchg_model_dunlin_cut_seen`) |
 | exactly once on the block, three sectors replayed with the neighbours' lanes from the case | `exchange_ring`: 12 counted, 10 once, 2 found by neither; `exchange_ring_window`: 266 counted, 208 once, 3 lost and 1 doubled (each a window test that the two frames decide differently), 54 found by neither | exactly once inside the conditions | `make test` (`top_xsector_ring`, `top_xsector_window`) |
 | three-sector efficiency, pt >= 3 GeV/c, five or more layers, 200 noise segments per sector, on the block's records | 93.1% with the exchange on (529 of 568), 91.7% off (521 of 568), misses printed; the reference model gives the same figures | 95% with the exchange on | `make test` (`top_xsector_noise200`, `top_xsector_noise200_off`, `xchg_model_ring_noise200`) |
 | exchange units against the exchange reference model | collector and receiver tests pass at 6 layers, and their clean, full-band and random tests at 4 and 8 layers as well, plus the designers' own smoke and random tests and the model's check against the three-sector generator | | `make test` (`xchg_out_*`, `xchg_in_*`, `xchg_model_ring`) |
@@ -365,14 +366,19 @@ Each figure names the target that measured it. Targets of the requirements are g
   and its flag rule have not been redesigned yet.
 - Exactly-once holds on every event inside the specification's conditions in the ring and replay
   tests, but the window case (`top_xsector_window`) loses 3 and doubles 1 of 266 counted boundary
-  tracks. Each of the four has a window test that the two frames decide differently, which the
-  specification states as a limit. 54 further tracks are found by neither sector there.
-- The ring test of three blocks runs at the `small` build, on two cases with light load (worst
-  latency 55 cycles), and with the outer inputs of the ring disabled, so no real import arrives at
-  its outer edges. Full edge bands are tested on one block with neighbour models
-  (`top_xedge_latency*`), one event at a time, so the longer bound of a queued lane is not reached
-  there. Those tests count from the neighbour's last front-end word T while its marker arrives at
-  T plus the forwarding bound plus one, one cycle stricter than the specification.
+  tracks, and the loaded ring test (`ring_xr1_loaded`) doubles 1 of 84. Each of these has a window
+  test that the two frames decide differently, which the specification states as a limit. 54
+  further tracks are found by neither sector in the window case.
+- The ring test of three blocks runs at the `small` build only. Besides the two light cases,
+  `ring_xr1_loaded` runs 48 events with both outer inputs driven by neighbour models, events in
+  flight and a scheduled commit (`doc/verification.rst`, "Ring of three blocks"). The build holds 16
+  words per link, fewer than 200 noise segments per sector need, so the noise between the bands is
+  thinned and only the bands keep the occupancy of 200 noise segments. At four layers `EDGE_SEGS`
+  is 12, so 41 of 144 sector events carry `xchg_error`, fewer than at six layers. The testbench
+  holds pretriggers while `busy_o` is high, so no exchange event is still queued on a lane at a
+  pretrigger, and the longer bound of a queued lane is not reached in any top-level test. The
+  dense-edge tests (`top_xedge_latency*`) count from the neighbour's last front-end word T while its
+  marker arrives at T plus the forwarding bound plus one, one cycle stricter than the specification.
 - In `exchange_ring` sector 0 skips its fourth event as busy, which a block replayed alone does not,
   so the replay test checks sector 0's beats of that event against the models only.
 - Mutant rows are drawn from whole files, so of the 16 rows added for the exchange only those in
