@@ -50,6 +50,26 @@ CONTROL_WORDS = {
     "accept", "drop", "run", "launch", "used", "overflow", "flag", "flags", "sel", "select", "mode",
     "turn", "finished", "give", "back", "claim", "settled", "final", "live",
 }
+# Exchange logic: a line names a signal, field or constant with one of these words, or one of the
+# phrases, or lies in a section whose heading names a part of the exchange
+EXCHANGE_WORDS = {
+    "xin", "xout", "xchg", "xcfg", "xform", "xstatus", "xside", "xidx", "imp", "import", "imports",
+    "imported", "local", "fwd", "withhold", "edge", "edges", "deadline", "ceded", "source", "position",
+    "scheduled", "overdue", "late",
+}
+EXCHANGE_PHRASES = ("commit_at", "commit_due", "last_evnum")
+# The budget flag of the contribution word shares the word late with the late commit
+NOT_EXCHANGE = {"late", "late_o"}
+EXCHANGE_SECTION = re.compile(r"\b(IMPORTS?|EDGE|DEADLINE|COLLECTOR|RECEIVER|SCHEDULED|LATE COMMIT|EXCHANGE)\b")
+SECTION_HEADING = re.compile(r"^\s*// ([A-Z][A-Z0-9 ,:/'()-]*)$")
+EXCHANGE_RULE = (
+    "A line carries exchange logic when its code, without comments, names a signal, field or "
+    "constant one of whose words (split at underscores and dots, trailing digits dropped) is one of "
+    + ", ".join(sorted(EXCHANGE_WORDS)) + ", or that contains " + ", ".join(EXCHANGE_PHRASES)
+    + ", or when the line lies in a section whose heading in capitals names IMPORT, EDGE, DEADLINE, "
+    "COLLECTOR, RECEIVER, SCHEDULED, LATE COMMIT or EXCHANGE. The names late and late_o alone are "
+    "the budget flag of the contribution word and do not count. The rule reads the RTL only.")
+
 DECLARATION = re.compile(
     r"^(logic|wire|reg|bit|int|integer|genvar|localparam|parameter|typedef|input|output|inout|"
     r"module|endmodule|function|endfunction|task|import|tt_\w+_t\b|tt_\w+_e\b|\w+_t\s+\w|\w+_e\s+\w)")
@@ -127,6 +147,52 @@ def candidate_lines(path):
         if kind is None:
             continue
         yield number, raw, kind, in_reset
+
+
+# EXCHANGE LINES
+
+def name_terms(code):
+    """The exchange words and phrases that the names of a line of code contain."""
+    found = set()
+    for name in re.findall(r"[A-Za-z_]\w*", code):
+        low = name.lower()
+        if low in NOT_EXCHANGE:
+            continue
+        for word in low.split("_"):
+            if word.rstrip("0123456789") in EXCHANGE_WORDS:
+                found.add(word.rstrip("0123456789"))
+        for phrase in EXCHANGE_PHRASES:
+            if re.search(rf"(^|_){phrase}(_|$)", low):
+                found.add(phrase)
+    return found
+
+
+def exchange_lines(path):
+    """{number: reason} of the lines of a file that carry exchange logic."""
+    lines = {}
+    section = ""
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        heading = SECTION_HEADING.match(raw)
+        if heading:
+            section = heading.group(1)
+            continue
+        terms = name_terms(code_part(raw))
+        if terms:
+            lines[number] = ", ".join(sorted(terms))
+        elif EXCHANGE_SECTION.search(section) and code_part(raw).strip():
+            lines[number] = f"section {section}"
+    return lines
+
+
+def list_exchange(paths):
+    for path in paths:
+        marked = exchange_lines(path)
+        candidates = [(number, raw, kind) for number, raw, kind, in_reset in candidate_lines(path)
+                      if applicable(raw, in_reset)]
+        chosen = [(number, raw, kind) for number, raw, kind in candidates if number in marked]
+        print(f"{path.relative_to(ROOT)}: {len(chosen)} of {len(candidates)} candidate lines")
+        for number, raw, kind in chosen:
+            print(f"  {number:5d}  {kind:<8}  {raw.strip()}    [{marked[number]}]")
 
 
 # FAULT OPERATORS
@@ -374,8 +440,9 @@ def drop_gone(rows):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Draw one-line RTL faults into dv/mutants/mutants.tsv.")
-    parser.add_argument("--seed", required=True, help="name that fixes the draw")
+    parser = argparse.ArgumentParser(description="Draw one-line RTL faults into dv/mutants/mutants.tsv.",
+                                     epilog="Exchange logic (--exchange, --list-exchange): " + EXCHANGE_RULE)
+    parser.add_argument("--seed", help="name that fixes the draw")
     parser.add_argument("--add", action="store_true",
                         help="remove the rows whose line is gone and draw only the missing rows")
     parser.add_argument("--total", type=int, default=TOTAL, help="rows the table holds, half of them control")
@@ -383,8 +450,19 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE, help="table to write")
     parser.add_argument("--files", default="",
                         help="comma-separated RTL file names that a later draw for new units takes its lines from")
+    parser.add_argument("--exchange", action="store_true",
+                        help="take only the lines that carry exchange logic, by the rule below")
+    parser.add_argument("--list-exchange", action="store_true",
+                        help="print the candidate lines of each file that carry exchange logic, and draw nothing")
     args = parser.parse_args()
     table = args.table.resolve()
+    only = {name.strip() for name in args.files.split(",") if name.strip()}
+    paths = [path for path in rtl_files() if not only or path.name in only]
+    if args.list_exchange:
+        list_exchange(paths)
+        return 0
+    if not args.seed:
+        parser.error("--seed is required for a draw")
 
     rows = read_table(table)
     if rows and not args.add:
@@ -410,13 +488,13 @@ def main():
 
         # Candidate lines, shuffled per file and kind
         pools = {}
-        only = {name.strip() for name in args.files.split(",") if name.strip()}
-        for path in rtl_files():
-            if only and path.name not in only:
-                continue
+        for path in paths:
             relative = str(path.relative_to(ROOT))
+            marked = exchange_lines(path) if args.exchange else None
             for number, raw, kind, in_reset in candidate_lines(path):
                 if (relative, str(number)) in taken:
+                    continue
+                if marked is not None and number not in marked:
                     continue
                 faults = applicable(raw, in_reset)
                 if faults:
