@@ -11,7 +11,7 @@ HEADER = [
     "# a row is removed only when its line is gone or its fault no longer builds. The last column",
     "# holds either a waiver with its reason or a proof that run.py runs again on every run.",
 ]
-TOTAL = 52
+TOTAL = 62
 MAX_WAIVERS = 2
 PROOF_PREFIX = "Proof:"
 
