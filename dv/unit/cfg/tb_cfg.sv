@@ -609,8 +609,10 @@ module tb_cfg;
       if (kind == KIND_NONE) begin
         apb_read(all_addresses[i], data, 1'b1);
       end else if (all_addresses[i] == 16'h0008) begin
+        // The expected value takes the active bank from the port, so bank 0 is checked apart
         apb_read(all_addresses[i], data);
         check(data == status_expected(1'b0), $sformatf("STATUS %h", data));
+        check(data[0] == 1'b0, "STATUS[0]: bank 1 active after reset without a commit");
       end else if (all_addresses[i] == 16'h0014) begin
         apb_read(all_addresses[i], data);
         check(data == {17'd0, 7'(queue_free), 2'd0, 6'(slots_free)}, $sformatf("FREE %h", data));
