@@ -113,7 +113,7 @@ The coverage step reads the counters of the test step and fails when the RTL's l
 below 90%, when a cover point is not hit, when an exclusion has no reason or matches no point, and
 when the data is missing, stale or of the other tier (CI passes `COVERAGE_ARGS=--no-rerun`, so the
 suite never runs twice). The mutant step fails on a mutant that is neither killed, proved equivalent
-nor one of at most two waivers, and on a table that does not hold 52 rows.
+nor one of at most two waivers, and on a table that does not hold 62 rows.
 
 | target | what it does |
 |---|---|
@@ -122,7 +122,7 @@ nor one of at most two waivers, and on a table that does not hold 52 rows.
 | `make coverage` | line and branch coverage of the RTL from the run of the tier (`build/cov`, `build/cov-all` for `TIER=all`) |
 | `make elab` | synthesis lint with the chip rules (no latch, loop, undriven or multiply driven net) |
 | `make formal` | SymbiYosys proofs of `formal/` at small sizes; at `TIER=ci` the remover's four jobs as bounded checks (`formal/README.rst`, "Tiers") |
-| `make mutants` | the 52 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests; at `TIER=ci` the recorded killing test first and unchanged proofs carried over |
+| `make mutants` | the 62 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests; at `TIER=ci` the recorded killing test first and unchanged proofs carried over |
 | `make regress` | all of the above at the tier `all`, logs and times in `build/regress`; it records the killing tests in `dv/mutants/kills.tsv` |
 | `make sim-alt` | the tests in the second simulator (outside CI) |
 | `make physics` | the two physics cases and their accuracy and efficiency checks alone |
@@ -149,7 +149,7 @@ every test, proof and mutant row of the project. `make regress` is run before ev
 | test | 259 of the 280 tests of `dv/tests.txt`, on fixed seeds, with assertions, coverage counters and the random initial state (`+verilator+rand+reset+2`) of every run; the generator self-check and the physics checks | all 280 tests, the same way |
 | coverage | of CI's run (`build/cov`): 90% of lines and branches and every cover point | of the regress run (`build/cov-all`), reported beside CI's |
 | formal | all 18 jobs, the remover's four as bounded checks at a smaller depth (`formal/README.rst`, "Tiers") | all 18 jobs as written |
-| mutants | all 52 rows: the recorded killing test first and the row's other tests only when it does not kill; a proof kept without a run when its job and every file it reads are unchanged since release 1.1 (`dv/mutants/reference.txt`); waived rows against all their tests | all 52 rows against every named test, fastest first, and every proof again; the killing tests recorded in `dv/mutants/kills.tsv` |
+| mutants | all 62 rows: the recorded killing test first and the row's other tests only when it does not kill; a proof kept without a run when its job and every file it reads are unchanged since release 1.1 (`dv/mutants/reference.txt`); waived rows against all their tests | all 62 rows against every named test, fastest first, and every proof again; the killing tests recorded in `dv/mutants/kills.tsv` |
 
 CI keeps every unit testbench, every shipped build, every test that measures a stated target
 (latency, momentum accuracy, efficiency, DAQ rate, remover intake, the 2,000-event reconfiguration
@@ -244,7 +244,8 @@ take first.
 The proofs are kept when nothing they read has changed. When `tt_outfmt` and `tt_fit` change, the
 proofs of m09 and m52 run again in CI (m52 took 148 s at release 1.1). A change of the remover
 would bring back the proof of m44, which took 1,283 s with its 39 tests at release 1.1 (697 s of it
-in eqy).
+in eqy). The proof of m66 came after release 1.1, so CI runs it every time until
+`dv/mutants/reference.txt` moves on (132 s with its tests at the tier `ci`).
 
 #### Runs
 
@@ -287,7 +288,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL, release 1.1 | 100.0% of lines and 99.9% of branches (97.4% and 93.1% counted per instance), 8 points excluded with reasons, 50 of 50 cover points; the one branch not hit is in `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
 | formal proofs | 18 jobs pass: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, the remover's slot bookkeeping and final flag (unbounded, with the slot allocator replaced by its proved contract) and its claims and survivor set (bounded, depth 8 and 9), all with imports of both sides among the candidates, configuration lock (bounded, depth 10), the slot allocator itself (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces; `dedup_slots` takes 762 s alone; CI runs the four remover jobs as bounded checks at smaller depths (`formal/README.rst`, "Tiers") | | `make regress` (`make formal TIER=all`, `formal/README.rst`) |
-| mutants | 52 rows, 26 of them in control logic: 46 killed, m09, m35, m44 and m52 proved equivalent by eqy (m44 at a reduced build), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, and 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic; m57 replaced m14, whose line left the register file's read mux with the address decode, and is killed by `cfg_schedule`; no rows yet for the exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision` | 30 drawn, at most 2 waived, new units add rows | `make mutants` in the release 1.1 run of `.ci/run` (1,326 s), now `make regress`; CI runs every row against its recorded killing test |
+| mutants | 62 rows, 31 of them in control logic: 55 killed, m09, m35, m44, m52 and m66 proved equivalent by eqy (m44 and m66 at reduced builds), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic, and 10 (m58 to m67) from the exchange logic of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision` (`draw.py --exchange`), 9 of them killed and m66 proved; m57 replaced m14, whose line left the register file's read mux with the address decode, and is killed by `cfg_schedule` | 30 drawn, at most 2 waived, new units add rows | `make mutants` in the release 1.1 run of `.ci/run` (1,326 s) for m01 to m56, `dv/mutants/run.py --ids m58,...,m67 --tier all` (508 s on two cores, `doc/verification.rst`, "Rows on the exchange logic") for m58 to m67, now `make regress`; CI runs every row against its recorded killing test |
 | synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate; `tt_dedup` +165 ps (estimate 0 ps) with the import claims and a pool of 276 slots; `tt_zsel` +303 ps (estimate +56 ps) with the import queue, streams of 142 entries and its own front-end bank and link enables; `tt_cfg` +291.7 ps (estimate +167 ps) with the APB address decoded in the setup phase; `tt_outfmt` +1,007.4 ps (estimate +851 ps); `tt_event_seq` +311 ps (estimate +210 ps) with the close rule and the receivers' open registers; `tt_fit` +360 ps (estimate +440 ps) with the line-fit products in carry-save form; `tt_xchg_out` +649 ps, `tt_xchg_in` +45 ps (estimate +7 ps) with the transform product in carry-save form; others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`NUM_CORES=2` for `tt_dedup`, `tt_zsel`, `tt_cfg`, `tt_event_seq`, `tt_fit`, `tt_xchg_out`, `tt_xchg_in`) |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +441.1 ps in the report and +29 ps in the estimate, with its track records in 45 register files and a copy of the record read address per file (-68.1 ps before the copies); `tt_link_input` +437 ps (estimate +574 ps) with the edge path of the exchange; `tt_finder` +158 ps (estimate +20 ps) with the padded stream of imports | 2,600 ps | `make synth-unit-tt_decision NUM_CORES=2`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
 | synthesis of the whole default build at the slow corner | 3,805,607 cells, 410,521 registers, 572,669 um2, no latch; -126.5 ps in the report with 1,284 failing endpoints (1,244 from the finders' walk flag through the top's front-end done into the clear of the selectors' sorters, 22 from the active bank of the register file into the receivers, 18 in the fit's q/pt add), layout estimate met with 22 ps to spare; 14 minutes at a peak of 18.9 GB on three cores; release 1.1 as first built gave -756.9 ps with 574 endpoints (`syn/README.rst`, section "Whole build with the copies and the carry-save products") | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables tt_decision tt_xchg_in tt_xchg_out"` |
@@ -375,12 +376,22 @@ Each figure names the target that measured it. Targets of the requirements are g
   T plus the forwarding bound plus one, one cycle stricter than the specification.
 - In `exchange_ring` sector 0 skips its fourth event as busy, which a block replayed alone does not,
   so the replay test checks sector 0's beats of that event against the models only.
-- Mutant rows are drawn from whole files, so of the 16 rows added for the exchange only those in
-  `tt_xchg_in`, `tt_xchg_out`, `tt_projection` and m54 in the remover fall on exchange logic. The
-  exchange parts of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision`
-  have no rows. m44 is proved equivalent at a reduced build (4 layers, 2 segments per link, 1
-  import), because the proof at the default build did not finish splitting the design in 24
-  minutes, and m53 and m56 are killed by assertions inside the RTL rather than by a testbench check.
+- Mutant rows m41 to m56 were drawn from whole files, so of those 16 rows added for the exchange
+  only the ones in `tt_xchg_in`, `tt_xchg_out`, `tt_projection` and m54 in the remover fall on
+  exchange logic. The exchange logic of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`,
+  `tt_fit` and `tt_decision` now has the ten rows m58 to m67. Their draw finds that logic by a rule
+  on names and section headings, which misses lines whose signals serve the exchange under a
+  neutral name, such as the link closes that the selector's import queue waits for
+  (`doc/verification.rst`, "Rows on the exchange logic").
+- m44 is proved equivalent at a reduced build (4 layers, 2 segments per link, 1 import), because
+  the proof at the default build did not finish splitting the design in 24 minutes. m66 is proved
+  at a reduced build as well (4 layers, 2 segments per link, one store read port), because the
+  proof at the default build had not finished after 30 minutes. m53, m56 and m63 are killed by
+  assertions inside the RTL. The register file's testbench kills m63 without its assertions as
+  well, which was not tried for m53 and m56.
+- A proof stopped by the time limit of `dv/mutants/prove.py` leaves the make of the equivalence
+  job's strategies running. The script is unchanged, because any change of it makes CI run every
+  proof again.
 - Two directed tests of the exchange units do not fit the four-layer build and run at six layers
   only: the backlog test opens more not-processed events than the 16-entry event list of
   `l4s32e8` holds, and the late markers of `late_legal` arrive after the shorter timeout of that
