@@ -258,6 +258,7 @@ read unchanged since. The proof of m66, added after release 1.1, passed on commi
 | clean clone, empty HOME, `.ci/run` (tier `ci`) | 2 (`taskset -c 0,1`, 2 jobs) | `22fa2d4` | passed: lint 222 s, test 3,619 s (238 passed, `top_reconfig_commit_at` a known failure), coverage 4 s (100.0% of lines, 99.9% of branches, 50 of 50 cover points), elab 5 s, formal 349 s (18 of 18, `cfg_lock` then at depth 6), mutants 695 s (46 killed, 4 proved, 2 waived); peak memory 4.3 GB (mutants), 4.1 GB (test), 3.0 GB (lint), 1.6 GB (formal) | 4,894 s (81.6 minutes) | `env -i PATH=$PATH HOME= taskset -c 0,1 .ci/run` in `git clone` of the branch, on 2026-12-22, with other jobs on the other six cores |
 | clean clone, empty HOME, tier `ci` | 8 | `46dd942` | failed in coverage only: two exclusions of `dv/coverage_exclusions.txt` named lines that the register copies had moved (fixed in `4f44579`); lint 187 s, test 696 s (259 passed), coverage 3 s (99.7% of lines and branches, 50 of 50 cover points), elab 3 s, formal 63 s (18 of 18), mutants 422 s; peak memory 7.6 GB (test) | 1,374 s (22.9 minutes) | `env -i PATH=$PATH HOME= .ci/run` in `git clone` of the branch, on 2026-12-22, nothing else on the machine |
 | clean clone, empty HOME, tier `ci` | 8 | `4f44579` | failed in mutants only: the proof of m52, which runs again because `tt_fit` changed since release 1.1, stopped at its limit of 1,800 s on the loaded machine; lint 408 s, test 2,283 s (259 passed), coverage 16 s (100.0% of lines, 99.9% of branches, 50 of 50 cover points), elab 15 s, formal 928 s (18 of 18), mutants 2,048 s (46 killed, 3 proved with m09 proved again, 2 waived); peak memory 7.5 GB (test) | 5,704 s | the same, on 2026-12-22, with eight other jobs on the machine (load about 20), so its times are no eight-core figure |
+| clean clone, empty HOME, tier `ci` | 4 (`taskset -c 0-3`, 4 jobs) | `a6cd0e5` | passed: lint 279 s, test 3,751 s (262 passed), coverage 11 s (100.0% of lines, 99.9% of branches, 50 of 50 cover points), elab 8 s, formal 317 s (18 of 18), mutants 1,065 s (62 rows: 55 killed, 5 proofs carried over from `dv/mutants/proofs.tsv`, 2 waived); peak memory 5.0 GB (test) | 5,432 s | `env -i PATH=$PATH HOME= taskset -c 0-3 .ci/run` in `git clone` of main, on 2026-12-23, with other jobs on the other four cores (load about 10), so its times are no four-core figure |
 | `make regress` (tier `all`) | | | **not run yet on this structure**; it runs before the next change of `VERSION`, and its result, date and core count go here | | `make regress` |
 
 The commits after `22fa2d4` change CI in three ways, none of them measured in a whole run: the
