@@ -191,27 +191,24 @@ def bench_inputs(runner, tests):
     return sorted(files)
 
 
-def read_kills(path=KILLS_FILE):
-    kills = {}
-    if path.exists():
-        for raw in path.read_text().splitlines():
-            line = raw.split("#", 1)[0].strip()
-            if line:
-                words = line.split()
-                if len(words) >= 2:
-                    kills[words[0]] = words[1]
-    return kills
-
-
-def read_proofs(path=PROOFS_FILE):
-    """The commit on which each proof row was last proved, by row id."""
-    proofs = {}
+def read_pairs(path):
+    """{row id: second word} of a record file, comments and short lines left out."""
+    pairs = {}
     if path.exists():
         for raw in path.read_text().splitlines():
             words = raw.split("#", 1)[0].split()
             if len(words) >= 2:
-                proofs[words[0]] = words[1]
-    return proofs
+                pairs[words[0]] = words[1]
+    return pairs
+
+
+def read_kills(path=KILLS_FILE):
+    return read_pairs(path)
+
+
+def read_proofs(path=PROOFS_FILE):
+    """The commit on which each proof row was last proved, by row id."""
+    return read_pairs(path)
 
 
 def write_proofs(path, proofs):
@@ -598,7 +595,9 @@ def main():
                                    capture_output=True, text=True).stdout.strip()
         for row in table:
             outcome = outcomes.get(row["id"])
-            if outcome and outcome.state == "proved" and proof_unchanged(row, full_head):
+            # A proof carried over did not run here, so its line keeps the commit where it ran
+            if (outcome and outcome.state == "proved" and not plans[row["id"]].carried
+                    and proof_unchanged(row, full_head)):
                 proofs[row["id"]] = full_head
         write_proofs(PROOFS_FILE, proofs)
         print(f"proof commits recorded in {relative(PROOFS_FILE)}")
