@@ -65,8 +65,28 @@ A strobe takes the entries waiting at its level from the head of the queue up to
 The match is the hit and the older entries are rejected as lost. We find these entries with a
 parallel prefix OR of the matches around the ring, started from a registered mask of the entries
 from the head to the top of the ring, so the strobe states feed back to themselves through
-``log2(QUEUE_DEPTH)`` levels of OR and no carry chain. The buffer command is picked from the pending
-entries by the same prefix and selected with an AND-OR over the entries.
+``log2(QUEUE_DEPTH)`` levels of OR and no carry chain.
+
+Buffer commands
+~~~~~~~~~~~~~~~
+
+An entry gets a pending buffer command when its L2 accept comes (a readout) or when a slotted event
+is rejected or lost (a free). Frees and readouts leave the sequencer on two channels, and each
+channel takes the oldest pending entry of its own kind, picked by the same prefix as the strobes and
+selected with an AND-OR over the entries.
+
+* ``meb_free`` has no backpressure. The sequencer registers one free per cycle and the buffer applies
+  it in the next cycle, to the slot's state alone: a held slot is freed at once, and a slot that is
+  still filling is marked and freed once complete.
+* ``meb_readout`` is a valid/ready pair through the sequencer's command FIFO into the buffer's
+  readout FIFO of ``EVENTS`` entries. It carries every L2 accept, with or without a slot, in event
+  order, and it stalls while the DAQ sink does.
+
+A free therefore never waits behind a readout. The two cannot name the same slot, because a slot
+belongs to one event from its ``alloc`` until it is freed or read out, and the buffer offers it again
+only after that. A stalled readout holds its own entry, and with in-order retirement every later
+entry, so a long DAQ stall fills the event queue and raises ``busy_o`` through ``QUEUE_THRESH``.
+The rejected events behind it still return their slots within a few cycles of the reject.
 
 Internal interfaces
 -------------------
@@ -98,7 +118,8 @@ signal                              from, to                   contract
 ``rec_rd``                          outfmt to decision         record two cycles after the address
 ``trk_wr``, ``trk_done``            outfmt to meb              one record per cycle, then ``trk_done`` after the last record, for every slotted event
 ``be_release``                      outfmt to seq              after the last record of a processed event was copied
-``meb_cmd``                         seq to meb                 valid/ready, ``MEB_FREE`` on a reject of a slotted event and ``MEB_READOUT`` on every L2 accept
+``meb_free``                        seq to meb                 one free per cycle, no backpressure, on a reject or loss of a slotted event, applied in the next cycle
+``meb_readout``                     seq to meb                 valid/ready in event order, on every L2 accept
 ``bank_acquire``, ``bank_release``  seq to cfg                 acquire with ``ev_open``, release with ``dec_done``
 ``bank_copy``                       cfg to tables              one-cycle pulse, the shadow takes the active bank's content
 ==================================  =========================  ============================================================
