@@ -83,10 +83,17 @@ selected with an AND-OR over the entries.
   order, and it stalls while the DAQ sink does.
 
 A free therefore never waits behind a readout. The two cannot name the same slot, because a slot
-belongs to one event from its ``alloc`` until it is freed or read out, and the buffer offers it again
-only after that. A stalled readout holds its own entry, and with in-order retirement every later
-entry, so a long DAQ stall fills the event queue and raises ``busy_o`` through ``QUEUE_THRESH``.
-The rejected events behind it still return their slots within a few cycles of the reject.
+belongs to one event from its ``alloc`` until it returns to the pool, and the buffer offers it again
+only after that. An entry retires only once its command has left, and one strobe can make up to
+``EVENTS - 1`` slotted events lost besides its own, so up to ``EVENTS`` frees can be pending at once.
+They leave oldest first, one per cycle. The mark of a free is a level in the slot state, so a free
+applied in the cycle of the slot's last ``close`` or ``trk_done`` returns the slot in the next cycle,
+and every slot can return in the same cycle as others.
+
+A stalled readout holds its own entry, and with in-order retirement every later entry, so a long DAQ
+stall fills the event queue and raises ``busy_o`` through ``QUEUE_THRESH``. The rejected events
+behind it still return their slots, each at most ``EVENTS + 2`` cycles after the later of its reject
+and its completion.
 
 Internal interfaces
 -------------------
