@@ -196,6 +196,7 @@ module tt_xchg_out
   logic                             late_close;
   logic                             closed_on_time;
   logic                             marker_now;
+  logic                             closed_at_deadline;
   logic                             cur_done;
 
   assign cur_open = ev_open_i && ev_processed_i && ev_enable_i;
@@ -226,6 +227,10 @@ module tt_xchg_out
   assign closed_on_time = closed_all && !cur_late_close_q;
   assign marker_now = cur_valid_q && !cur_marker_q && (closed_all || cur_deadline_q);
   assign cur_done = cur_valid_q && closed_all;
+
+  // The marker can leave in the cycle of the last close, so the status takes its flag from the
+  // marker as well as from the register.
+  assign closed_at_deadline = cur_closed_at_deadline_q || (marker_now && !closed_on_time);
 
   // EDGE WORDS
   // A word that meets the marker in its cycle is after the deadline, because the marker leaves
@@ -307,10 +312,8 @@ module tt_xchg_out
       cur_count_q              <= '0;
       cur_truncated_q          <= '0;
     end else if (cur_valid_q) begin
-      cur_deadline_q <= cur_deadline_q || |edge_deadline_i;
-      if (marker_now && !closed_on_time) begin
-        cur_closed_at_deadline_q <= 1'b1;
-      end
+      cur_deadline_q           <= cur_deadline_q || |edge_deadline_i;
+      cur_closed_at_deadline_q <= closed_at_deadline;
       if (cur_done) begin
         cur_valid_q <= 1'b0;
       end
@@ -332,7 +335,7 @@ module tt_xchg_out
       end else if (ev_open_i && tail_index == PTR_W'(entry)) begin
         status_q[entry] <= '0;
       end else if (cur_done && cur_index_q == PTR_W'(entry)) begin
-        status_q[entry] <= {cur_closed_at_deadline_q, |cur_truncated_q};
+        status_q[entry] <= {closed_at_deadline, |cur_truncated_q};
       end
     end
   end
@@ -575,17 +578,39 @@ module tt_xchg_out
   end
 
 `ifndef SYNTHESIS
+  // Deadline flag of the marker queued for each entry
+  logic [DEPTH-1:0] marker_deadline_q;
+  logic [PTR_W-1:0] done_index_q;
+
+  always_ff @(posedge clk_i) begin
+    if (ev_open_i) begin
+      marker_deadline_q[tail_index] <= 1'b0;
+    end
+    if (marker_now) begin
+      marker_deadline_q[cur_index_q] <= !closed_on_time;
+    end
+    done_index_q <= head_index;
+  end
+
+  assert property (xout_done_o |-> xout_status_o[1] == marker_deadline_q[done_index_q])
+  else $error("xchg_out %0d: status +6 differs from the deadline flag of the marker", SIDE);
+
   // Lane order and beat count against a shadow of each lane
   logic [LAYERS-1:0] in_event_q;
   int unsigned data_beats_q[LAYERS];
   int unsigned outstanding_q;
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_lane_check
-    logic is_control;
-    logic is_marker;
+    logic             is_control;
+    logic             is_marker;
+    logic [PTR_W-1:0] beat_entry_q;  // entry of the beat on the lane
 
     assign is_control = xout_data_o[layer][XCHG_CONTROL_BIT];
     assign is_marker  = is_control && xout_data_o[layer][31];
+
+    always_ff @(posedge clk_i) begin
+      beat_entry_q <= lane_ptr_q[layer][PTR_W-1:0];
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -612,6 +637,11 @@ module tt_xchg_out
     assert property (xout_valid_o[layer] && is_marker
         |-> int'(xout_data_o[layer][7:0]) == data_beats_q[layer])
     else $error("xchg_out %0d: lane %0d marker count differs from its data", SIDE, layer);
+
+    assert property (xout_valid_o[layer] && is_marker
+        |-> xout_data_o[layer][27] == marker_deadline_q[beat_entry_q])
+    else $error("xchg_out %0d: lane %0d marker deadline flag differs from the queued one", SIDE,
+                layer);
 
     assert property (xout_valid_o[layer] |-> ^{xout_parity_o[layer], xout_half_o[layer],
                                                 xout_data_o[layer]})
