@@ -1042,7 +1042,9 @@ counters 0 to 10 and 14. The collector testbench (``dv/unit/xchg_out``) drives l
 closes three cycles after their port cycles, with the deadline pulse, and checks every lane beat
 and its bound, ``withhold`` and the forwarding number of each edge word, ``xout_done`` with the
 output status, and counters 11 to 13. The bound of a beat is ``D_FWD`` from the model, widened to
-``D_MAX`` in the backlog test.
+``D_MAX`` in the backlog test. A link can also close by its timer, and such a close is on time
+only when the timer expires before the deadline cycle. The model then takes the link as closed one
+cycle after the expiry.
 
 The edge path of the link input has two testbenches. The exchange test of ``dv/unit/link_input``
 checks the edge word, its marks and deadline flag, the deadline pulse and the on-time bit of every
@@ -1091,8 +1093,11 @@ xchg_out_disabled                   every combination of the two output enables
 xchg_out_xr11_backlog               30 not-processed events between two processed ones                     XR-11
 xchg_out_reset_mid_traffic          reset in mid-event, ``ev_open`` in the first cycle after it
 xchg_out_xm2_cfg_id                 markers carry a ``CFG_ID`` other than zero                             XM-2
+xchg_out_timer_deadline             the last link's timer expires in the deadline cycle, one cycle before  XM-1
+                                    and one after it, together with another link's marker, with words
+                                    past ``EDGE_SEGS`` and with one output disabled
 xchg_out_random_*                   20 events with random enables, deadlines and disabled links
-xchg_out_l4_*, xchg_out_l8_*        clean, full-band and random tests at four and eight layers
+xchg_out_l4_*, xchg_out_l8_*        clean, full-band, random and timer tests at four and eight layers
 link_input_exchange*                band limits at ``EDGE_LO`` and ``EDGE_HI``, y of 0 and -1 with limits
                                     across zero, words, markers and timers in and before the deadline
                                     cycle, a zero deadline, collector replies, random events

@@ -40,6 +40,7 @@ module tb_xchg_out_env
     int deadline;
     logic [Links-1:0] link_enable;
     longint marker_at[Links];  // close cycle of each link at its port
+    bit timer[Links];  // the link closes by its timer, marker_at is the expiry cycle
     tt_xchg_port_t words[$];
   } plan_event_t;
 
@@ -70,6 +71,7 @@ module tb_xchg_out_env
       "backlog": '{"not_processed_marker", "done_clean"},
       "reset_mid_traffic": '{"reset_mid_traffic"},
       "cfg_id": '{"done_clean"},
+      "timer_deadline": '{"timer_in_deadline_cycle", "timer_before_deadline", "disabled_marker"},
       "random": '{"done_clean", "truncated"}
   };
 
@@ -199,6 +201,7 @@ module tb_xchg_out_env
     item.link_enable = '1;
     // Links close an event without words early, so closes stay in event order
     foreach (item.marker_at[n]) item.marker_at[n] = pretrigger + 2;
+    foreach (item.timer[n]) item.timer[n] = 0;
     return item;
   endfunction
 
@@ -266,6 +269,47 @@ module tb_xchg_out_env
         item.marker_at[5] = p + 60;
         plan.push_back(item);
         p += Spacing;
+      end
+      "timer_deadline": begin
+        // The timer of the last link expires in the deadline cycle
+        item = new_event(p, 1, 2'b11, 30);
+        fill(item, 2, 20);
+        item.marker_at[Links-1] = p + 30;
+        item.timer[Links-1] = 1;
+        plan.push_back(item);
+        p += Spacing;
+        // One cycle before and one after it
+        item = new_event(p, 1, 2'b11, 30);
+        fill(item, 2, 20);
+        item.marker_at[0] = p + 29;
+        item.timer[0] = 1;
+        plan.push_back(item);
+        p += Spacing;
+        item = new_event(p, 1, 2'b11, 30);
+        fill(item, 2, 20);
+        item.marker_at[0] = p + 31;
+        item.timer[0] = 1;
+        plan.push_back(item);
+        p += Spacing;
+        // A timer and a marker of two links in the deadline cycle
+        item = new_event(p, 1, 2'b11, 30);
+        fill(item, 2, 20);
+        item.marker_at[1] = p + 30;
+        item.marker_at[Links-2] = p + 30;
+        item.timer[Links-2] = 1;
+        plan.push_back(item);
+        p += Spacing;
+        // Words past EDGE_SEGS on the upper side, and one output disabled
+        for (int n = 0; n < 2; n++) begin
+          item = new_event(p, 1, n == 0 ? 2'b11 : 2'b01, 30);
+          fill(item, 2, 20);
+          for (int k = 0; k < Limit + 1; k++) add_word(item, 2, p + 14 + k, 1);
+          item.marker_at[2] = p + 15 + Limit + 1;
+          item.marker_at[Links-1] = p + 30;
+          item.timer[Links-1] = 1;
+          plan.push_back(item);
+          p += Spacing;
+        end
       end
       "not_processed", "disabled": begin
         for (int n = 0; n < 6; n++) begin
@@ -341,17 +385,29 @@ module tb_xchg_out_env
     end
   endfunction
 
+  // Cycle in which the last enabled link closed, a timer counting one cycle after its expiry
+  function automatic longint closing_cycle(plan_event_t item);
+    longint closed = 0;
+    foreach (item.marker_at[link])
+    if (item.link_enable[link] && item.marker_at[link] + item.timer[link] > closed)
+      closed = item.marker_at[link] + item.timer[link];
+    return closed;
+  endfunction
+
   // Expected output of every event, from the model
   function automatic void expect_event(int n, tt_xchg_config cfg);
     plan_event_t item = plan[n];
     tt_xchg_port_t port[$] = item.words;
-    longint closed = 0;
+    longint closed = closing_cycle(item);
     cfg.write(ADDR_XCHG_DEADLINE, item.deadline);
     cfg.write(ADDR_LINK_ENABLE, 32'(item.link_enable));
     cfg.write(ADDR_XCHG_ENABLE, 32'(item.enable) << 2);
-    foreach (item.marker_at[link])
-    if (item.link_enable[link] && item.marker_at[link] > closed) closed = item.marker_at[link];
-    if (closed == item.pretrigger + item.deadline) cover_point("last_marker_in_deadline_cycle");
+    if (closed == item.pretrigger + item.deadline) begin
+      if (item.timer[0]) cover_point("timer_before_deadline");
+      else cover_point("last_marker_in_deadline_cycle");
+    end
+    if (closed == item.pretrigger + item.deadline + 1 && item.timer[Links-1])
+      cover_point("timer_in_deadline_cycle");
     foreach (item.words[w]) begin
       if (item.words[w].cycle == item.pretrigger + item.deadline - 1)
         cover_point("word_before_deadline");
@@ -436,7 +492,8 @@ module tb_xchg_out_env
         if (plan[n].link_enable[link]) closing = plan[n].marker_at[link];
         if (closing + EdgeDelay == cycle) begin
           close_valid[link]  = 1;
-          close_ontime[link] = closing <= plan[n].pretrigger + plan[n].deadline;
+          close_ontime[link] =
+              closing + plan[n].timer[link] <= plan[n].pretrigger + plan[n].deadline;
         end
       end
       if (!plan[n].processed) continue;
@@ -694,13 +751,11 @@ module tb_xchg_out_env
   function automatic void expect_counters(int s, int n, tt_xchg_config cfg);
     plan_event_t item = plan[n];
     tt_xchg_port_t port[$] = item.words;
-    longint closed = 0;
+    longint closed = closing_cycle(item);
     tt_xchg_output out;
     cfg.write(ADDR_XCHG_DEADLINE, item.deadline);
     cfg.write(ADDR_LINK_ENABLE, 32'(item.link_enable));
     cfg.write(ADDR_XCHG_ENABLE, 32'(item.enable) << 2);
-    foreach (item.marker_at[link])
-    if (item.link_enable[link] && item.marker_at[link] > closed) closed = item.marker_at[link];
     out = send(cfg, Build.segs_per_link, s, item.evnum, item.processed, item.pretrigger, closed,
                port);
     model_counters[s][0] += out.sent;
