@@ -167,7 +167,8 @@ bits   field          meaning
 51     timeout        an enabled link closed the event by a timer
 52     overflow       the event got no buffer slot
 53     not_processed  the event was not processed (no tracks, condition bits zero)
-55:54  reserved       zero
+54     xchg_error     exchange error (section "Event outputs")
+55     reserved       zero
 63:56  tracks         surviving tracks, saturating at 255
 =====  =============  ============================================================
 
@@ -378,11 +379,12 @@ enabled in the event's configuration. A disabled link stores no word, so its wor
 has no capacity error. It still shows the timeout flag when a timer closed the event, the framing flag
 when its marker count is wrong and the parity flag when one of its words has bad parity. The merger
 summary and the ``link_error`` and ``timeout`` flags of the contribution word count enabled links only.
-A packet leaves only after every link, enabled or not, has closed the event, so its errors are final.
-A disabled link with both timers at zero that never sends the marker therefore holds the readout of
-the event and of every later event.
+The packet of an event with a slot leaves only after every link, enabled or not, has closed the
+event, so its errors are final. A disabled link with both timers at zero that never sends the marker
+therefore holds the readout of the event and of every later event.
 
-An event without a slot is read out as a header with the overflow bit set and TLAST.
+An event without a slot is read out as a header with the overflow bit set, a track count of zero and
+TLAST. It does not wait for the links to close.
 
 Register map
 ------------
@@ -401,7 +403,7 @@ address         name                  kind  reset        fields
 0x0010          ``THRESH``            RW    0x0000_0101  ``[5:0]`` ``SLOT_THRESH``, ``[14:8]`` ``QUEUE_THRESH``
 0x0014          ``FREE``              RO    build        ``[5:0]`` free buffer slots, ``[14:8]`` free queue entries
 0x0018          ``CNT_CLEAR``         WO    0            write 1 to ``[0]`` to clear every counter
-0x001C          ``VERSION``           RO    0x00010000   ``[23:16]`` major, ``[15:8]`` minor, ``[7:0]`` patch
+0x001C          ``VERSION``           RO    0x00010100   ``[23:16]`` major, ``[15:8]`` minor, ``[7:0]`` patch
 0x0040+4n       event counters        RO    0            see below, 32 bits each, wrapping
 0x0100+32j+4n   link counters         RO    0            link ``j``, see below
 0x1000          ``CFG_ID``            B     0            ``[7:0]`` configuration ID
@@ -848,8 +850,8 @@ candidate spans wide, to keep the last condition. With the exchange enabled the 
 Event outputs
 ~~~~~~~~~~~~~
 
-Bit 54 of the contribution word becomes ``xchg_error``, and bit 55 stays reserved. For a processed
-event it is set when any of these holds:
+Bit 54 of the contribution word, ``xchg_error``, is set for a processed event when any of these
+holds:
 
 * An input enabled in the event's configuration closed the event on some lane as missing, by the
   timeout, or with a parity, framing, count or capacity error.

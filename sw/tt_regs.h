@@ -38,7 +38,7 @@
 #define TT_VERSION_MAJOR            1u
 #define TT_VERSION_MINOR            1u
 #define TT_VERSION_PATCH            0u
-#define TT_VERSION_VALUE            0x00010000u
+#define TT_VERSION_VALUE            0x00010100u
 
 #define TT_STATUS_ACTIVE_BANK       0x00000001u
 #define TT_STATUS_SHADOW_LOCKED     0x00000002u
