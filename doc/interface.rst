@@ -107,32 +107,42 @@ back-end banks is free. An event that is not processed gets a contribution word 
 flag and no tracks, and its words are buffered if it has a slot.
 
 Every word and marker on a link belongs to the oldest event that the link has not closed. A link
-closes an event at the marker, when its inactivity timer expires (``TIMEOUT`` cycles without a word of
-this event, counted from when the event became the link's oldest open event or from its last word), or
-when its event limit expires (``EVENT_LIMIT`` cycles from when the event became the link's oldest open
-event, whatever arrives). Both timers are disabled when set to zero. A marker in the expiry cycle
-closes the event without the timeout flag, and a word in the expiry cycle of the event limit still
-belongs to the event. Words arriving while a link has no open event are dropped and counted. The input
-of an event is closed when every link enabled in the event's configuration has closed it. A link
-disabled in the event's configuration still closes the event at its marker or timers, so that later
-words are attributed correctly, but its words are dropped (counted as words, neither buffered nor
-used) and its close is not awaited.
+closes an event at the marker, when its inactivity timer expires (``TIMEOUT`` cycles without a word
+of this event, counted from when the event became the link's oldest open event or from its last
+word), or when its event limit expires (``EVENT_LIMIT`` cycles from when the event became the link's
+oldest open event, whatever arrives). Both timers are disabled when set to zero. A marker in the
+expiry cycle of either timer closes the event without the timeout flag. A word in the expiry cycle
+of the inactivity timer belongs to the event and restarts the timer, and a word in the expiry cycle
+of the event limit still belongs to the event. Words arriving while a link has no open event are
+dropped and counted. The input of an event is closed when every link enabled in the event's
+configuration has closed it. A link disabled in the event's configuration still closes the event at
+its marker or timers, so that later words are attributed correctly, but its words are dropped
+(counted as words, neither buffered nor used) and its close is not awaited.
 
 Per link and event, the accepted words are numbered from zero in arrival order (the segment index).
-A word with a parity error is buffered but not used for tracking. Words past ``SEGS_PER_LINK`` are
-dropped from tracking and from the buffer and flag a capacity error. A marker whose count differs
-from the number of words the link received for the event (accepted or not, parity errors included)
-flags a framing error.
+A word with a parity error is buffered but not used for tracking. A marker with a parity error still
+closes the event and is counted by the parity counter, but it sets no parity flag of the event.
+Words past ``SEGS_PER_LINK`` are dropped from tracking and from the buffer and flag a capacity
+error, and a parity error among them still flags a parity error. A marker whose count differs from
+the number of words the link received for the event (accepted or not, parity errors included) flags
+a framing error.
 
 busy
 ~~~~
 
 ``busy_o`` is asserted during reset, while the front end is busy with a processed event (from its
 pretrigger until its track finding has ended), while no back-end bank is free, while fewer buffer slots
-are free than ``SLOT_THRESH`` and while fewer event queue entries are free than ``QUEUE_THRESH``. A
-pretrigger that arrives while busy is still taken (not processed, or processed if the front end and a
-bank happen to be free). A pretrigger with a full event queue is dropped and counted in
-``CNT_QUEUE_FULL``.
+are free than ``SLOT_THRESH`` and while fewer event queue entries are free than ``QUEUE_THRESH``.
+``busy_o`` reflects a pretrigger from the next cycle on. A pretrigger that arrives while busy is
+still taken (not processed, or processed if the front end and a bank happen to be free). A
+pretrigger with a full event queue is dropped and counted in ``CNT_QUEUE_FULL``.
+
+Queue entries are freed in event order. An entry is freed once every link has closed the event, its
+contribution word and exchange markers have left, its L2 accept, a reject or a loss has come, and
+its readout or free request, if it has one, has been passed to the buffer. The DAQ sink may stall
+for any time. Readouts wait in the event queue in event order, so a long stall fills the queue and
+raises ``busy_o`` through ``QUEUE_THRESH``, and pretriggers are dropped once it is full. The
+contribution words of the queued events still leave.
 
 Trigger strobes
 ~~~~~~~~~~~~~~~
@@ -145,8 +155,9 @@ applies to it, and every older event waiting at that level is rejected as lost a
 with accept and reject both high, is counted in ``CNT_STRAY_L1`` or ``CNT_STRAY_L2`` and ignored. A
 strobe may arrive before the event's contribution word or before its input has closed.
 
-L1 and L2 rejects free the event's buffer slot once all of its writes are done. An L2 accept requests
-the event's readout. Readouts leave in event order.
+L1 and L2 rejects free the event's buffer slot once all of its writes are done, whatever the state
+of the DAQ readout. An L2 accept requests the event's readout. Readouts leave in event order. The
+slot of a read-out event is free for a pretrigger from the cycle in which its TLAST beat is taken.
 
 Contribution word
 ~~~~~~~~~~~~~~~~~
@@ -174,9 +185,15 @@ bits   field          meaning
 
 The latency of an event is the number of cycles from the last word or marker of the event on an
 enabled link (the cycle in which it was present at the port) to the cycle in which ``contrib_valid_o``
-is high. For an event closed by a timer, the expiry cycle counts as its last input. The late flag is
-set when the latency exceeds ``BUDGET``. Not-processed events carry no tracks, and their condition
-bits and prescaler counters are untouched.
+is high. For an event closed by a timer, the expiry cycle counts as its last input, and for an event
+with no link enabled the pretrigger cycle does. The late flag is set when the latency exceeds
+``BUDGET``. Not-processed events carry no tracks, and their condition bits and prescaler counters
+are untouched.
+
+With up to 32 segments per link, the contribution word leaves within 192 cycles of the later of the
+event's last input and the previous contribution word. Words leave in event order, so an event
+decided behind one that closed late can leave later than ``BUDGET`` after its own last input, and
+its late flag is then set.
 
 Configuration
 -------------
@@ -190,14 +207,14 @@ pretriggered after that cycle uses the new one. When the shadow is locked, the s
 unlock, and the first banked write that completes after the commit is later than the swap.
 
 A bank is locked while any event tagged with it is in flight, from its pretrigger until every link,
-enabled or not, has closed the event and its contribution word has left. Banks are released in event
-order. After a swap the old active bank, now the shadow, stays locked until its events have drained.
-Then the new active bank is copied into it in one cycle, so the shadow again equals the committed
-configuration and software edits accumulate. An APB write to a banked register or table waits with
-``PREADY`` low while the shadow is locked, while the copy is pending or while a commit is pending. The
-wait is bounded by the longest event in flight. Reads are never held by the lock. A commit in the same
-cycle as an end-of-event marker has no special effect, because the marker's event already holds its
-bank.
+enabled or not, has closed the event and its contribution word has left. The lock of an event ends
+at most 12 cycles after the later of the two. Banks are released in event order. After a swap the
+old active bank, now the shadow, stays locked until its events have drained. Then the new active
+bank is copied into it in one cycle, so the shadow again equals the committed configuration and
+software edits accumulate. An APB write to a banked register or table waits with ``PREADY`` low
+while the shadow is locked, while the copy is pending or while a commit is pending. The wait is
+bounded by the longest event in flight. Reads are never held by the lock. A commit in the same cycle
+as an end-of-event marker has no special effect, because the marker's event already holds its bank.
 
 Arithmetic
 ----------
@@ -222,7 +239,7 @@ Track finding (section 7.4 "Finding Tracks in Streams of Track Segments"). The r
 lane ``l`` is the ``l``-th layer in the order of increasing distance from the middle layer, lower
 layer first on a tie (6 layers: 2, 3, 1; 4 layers: 1; 5 layers: 2, 1; 7 layers: 3, 2, 4, 1; 8
 layers: 3, 4, 2, 5, 1). For channel ``c``, lane ``l`` with reference layer ``r`` and every entry
-``R`` of the stream of layer ``r``:
+``R`` of the stream of layer ``r``, with ``DY`` and ``DA`` unsigned:
 
 * For every other layer ``i``, the window holds the entries ``E`` of layer ``i`` with the same
   subchannel and ``|E.yproj - R.yproj| <= DY[i]``, in stream order.
@@ -242,7 +259,7 @@ Fit (sections 7.2.3 "Precomputing Reconstruction Parameters", 8.1 "Fitting a Str
 Track Segments" and 8.2.1 "Optimizing the Computation for Online Processing"). For a survivor with
 layer mask ``m`` and hits ``(y_i, padrow_i, pid_i)``::
 
-    yp_i  = y_i + TILT[i][padrow_i]                      14-bit signed
+    yp_i  = y_i + TILT[i][padrow_i]                      14-bit signed, wrapping
     a     = sat16((sum_i A[m][i] * yp_i) >>> 11)         sum over the hit layers
     b     = sat16((sum_i B[m][i] * yp_i) >>> 10)
     b2    = min((b * b) >>> 15, 32767)
@@ -262,14 +279,15 @@ with ``x_A`` and ``x_B`` from equation 8.14 of section 8.2 "Computation of the T
 positive charge bends towards negative y as x grows, which gives a positive ``a``. ``K`` is loaded
 negative so that a positive charge gives a positive ``qpt``.
 
-Trigger conditions. A survivor passes condition ``k`` when ``|qpt| <= QPT_LIMIT[k]``,
-``pid >= PID_THR[k] * hits`` and its charge matches ``CHARGE[k]`` (0 or 3 any, 1 ``qpt > 0``, 2
-``qpt < 0``). With ``n`` passing survivors, and ``n+`` and ``n-`` of them with ``qpt > 0`` and ``qpt <
-0``, the raw bit is ``ENABLE[k] and n >= MIN_COUNT[k]``, or in pair mode ``ENABLE[k] and min(n+, n-)
->= MIN_COUNT[k]`` (the charge selection is ignored in pair mode). Each condition has a prescale
-counter, reset to zero. For an event whose raw bit is set, the prescaled bit is ``counter == 0`` and the
-counter becomes ``counter + 1``, or zero when that reaches ``PRESCALE[k]``. Prescale values 0 and 1
-pass every event.
+Trigger conditions. A survivor passes condition ``k`` when ``|qpt| <= QPT_LIMIT[k]``, ``pid >=
+PID_THR[k] * hits`` and its charge matches ``CHARGE[k]`` (0 or 3 any, 1 ``qpt > 0``, 2 ``qpt < 0``).
+With ``n`` passing survivors, and ``n+`` and ``n-`` of them with ``qpt > 0`` and ``qpt < 0``, the
+raw bit is ``ENABLE[k] and n >= MIN_COUNT[k]``, or in pair mode ``ENABLE[k] and min(n+, n-) >=
+MIN_COUNT[k]`` (the charge selection is ignored in pair mode). Each condition has a prescale
+counter, reset to zero. For an event whose raw bit is set, the prescaled bit is ``counter == 0`` and
+the counter becomes ``counter + 1``, or zero when ``counter + 1`` is ``PRESCALE[k]`` or more. So
+prescale values 0 and 1 pass every event, and a ``PRESCALE[k]`` lowered below the counter restarts
+it.
 
 Merger stream
 -------------
@@ -354,15 +372,18 @@ bits   field          meaning
 
 Link block header:
 
-=====  ======  =============================================
-bits   field   meaning
-=====  ======  =============================================
-63:62  kind    ``2'b00``
-61:58  link    link number
-57:54  errors  timeout, framing, parity, capacity
+=====  ========  =============================================
+bits   field     meaning
+=====  ========  =============================================
+63:62  kind      ``2'b00``
+61:58  link      link number
+57     timeout   closed by a timer
+56     framing   marker count wrong
+55     parity    parity error on a word
+54     capacity  words dropped past ``SEGS_PER_LINK``
 53:8   zero
-7:0    words   word count
-=====  ======  =============================================
+7:0    words     word count
+=====  ========  =============================================
 
 Track block header:
 
@@ -389,9 +410,10 @@ TLAST. It does not wait for the links to close.
 Register map
 ------------
 
-Registers are 32 bits wide. Unused bits read zero and ignore writes. An access to an unmapped address
-completes with ``PSLVERR``. Direct registers take effect at once. Banked registers and tables are read
-and written in the shadow bank.
+Registers are 32 bits wide. Unused bits read zero and ignore writes. ``PADDR[1:0]`` are ignored. An
+access to an unmapped address completes with ``PSLVERR``. A write to a read-only register is ignored
+and completes without ``PSLVERR``. Direct registers take effect at once. Banked registers and tables
+are read and written in the shadow bank.
 
 ==============  ====================  ====  ===========  ============================================================
 address         name                  kind  reset        fields
@@ -495,16 +517,17 @@ write of an unmapped address from ``0x4000`` up             3 + H
 
 H is the number of cycles of the access phase, counted from the first, in which the shadow is
 locked, the copy is pending or a commit is pending (``STATUS[1]`` or ``STATUS[2]`` set). These
-cycles come first, because no commit can be written while the transfer waits, so H is zero when
-the shadow is free in the first cycle of the access phase. The addresses from ``0x4000`` up belong
-to the tables, so an unmapped one among them is answered over the table bus with the timing of a
-table entry.
+cycles come first, because no commit can be written while the transfer waits, so H is zero when the
+shadow is free in the first cycle of the access phase, and the end of the lock (section
+"Configuration") bounds it otherwise. The addresses from ``0x4000`` up belong to the tables, so an
+unmapped one among them is answered over the table bus with the timing of a table entry.
 
 A read of a register or counter returns its content in the first cycle of the access phase, and a
-read of a table entry its content in the second. A write to a register takes effect at the end of
-its access cycle, so the swap that a ``COMMIT`` write requests comes in the next cycle at the
-earliest. A transfer that is already in its access phase when the block leaves reset is served as
-if its setup phase were the first cycle after reset.
+read of a table entry its content in the second. ``FREE`` shows a pretrigger, a freed slot or queue
+entry and the end of a readout at most four cycles after it. A write to a register takes effect at
+the end of its access cycle, so the swap that a ``COMMIT`` write requests comes in the next cycle at
+the earliest. A transfer that is already in its access phase when the block leaves reset is served
+as if its setup phase were the first cycle after reset.
 
 Where requests meet
 -------------------
@@ -548,11 +571,12 @@ as the table below gives it, and ``BUILD[27:24]`` reads it.
 
 With up to 32 segments per link and up to ``EDGE_SEGS`` edge words per layer and side, the
 contribution word of every block must leave within 192 cycles of the last word or marker of the
-event on any enabled link of the block or of its two neighbours. ``EDGE_SEGS`` is the largest value
-whose budget meets this. The budget adds the forwarding bound below, the receiver pipeline (7), an
-insertion tail of ``EDGE_SEGS`` cycles, the walk ``W = E + (LAYERS - 1) * ceil(E/8)`` over the longer
-streams (``E = 64 + 2 * EDGE_SEGS``) and the remaining stages of the pipeline (35, of which the fit
-takes 18). Section "Segment exchange" of the microarchitecture lists the stages.
+event on any enabled link of the block or of its two neighbours, or of the previous contribution
+word when that is later. ``EDGE_SEGS`` is the largest value whose budget meets this. The budget adds
+the forwarding bound below, the receiver pipeline (7), an insertion tail of ``EDGE_SEGS`` cycles,
+the walk ``W = E + (LAYERS - 1) * ceil(E/8)`` over the longer streams (``E = 64 + 2 * EDGE_SEGS``)
+and the remaining stages of the pipeline (35, of which the fit takes 18). Section "Segment exchange"
+of the microarchitecture lists the stages.
 
 ======  =============  ==========  ===  ===  ======
 layers  ``EDGE_SEGS``  forwarding  E    W    budget
@@ -616,7 +640,7 @@ bits   field          meaning
 31     kind           1
 30     not_processed  the sender did not process the event
 29     disabled       the output is disabled in the event's configuration
-28     truncated      edge words past ``EDGE_SEGS`` were left out
+28     truncated      edge words of this lane's layer past ``EDGE_SEGS`` were left out
 27     deadline       the exchange event was closed at the deadline, with an enabled link still open
 26:21  zero
 20:13  cfg_id         ``CFG_ID`` of the sender's event
@@ -624,6 +648,10 @@ bits   field          meaning
 11:8   zero
 7:0    count          data beats of the exchange event
 =====  =============  ======================================================
+
+Each flag is set when its own condition holds, so a not-processed event whose output is disabled
+has both ``not_processed`` and ``disabled``. The ``deadline`` flag is the same on every lane of a
+side.
 
 Sending
 ~~~~~~~
@@ -650,12 +678,12 @@ word with this number as its index.
 
 For every event that the block opens, each of the ``2 * LAYERS`` lanes sends one exchange event, in
 event order. The header leaves at most three cycles after the pretrigger when no earlier exchange
-event is queued on the lane. A processed event with the output enabled sends its forwarded words
-and then the marker, once every link enabled in the event's configuration has closed the event or
-at the deadline, whichever is first. Every forwarded word leaves ahead of the marker, a word that
-was at its link port in the cycle before the deadline included. A not-processed event, and an
-event whose configuration disables the output, sends the header and the marker at once, with
-``not_processed`` or ``disabled`` set and a count of zero.
+event is queued on the lane. A processed event with the output enabled sends its forwarded words and
+then the marker, once every link enabled in the event's configuration has closed the event or at the
+deadline, whichever is first. Every forwarded word leaves ahead of the marker, a word that was at
+its link port in the cycle before the deadline included. A not-processed event, and an event whose
+configuration disables the output, sends the header and, in the next cycle, the marker with
+``not_processed``, ``disabled`` or both set and a count of zero.
 
 An exchange event is closed at the deadline when an enabled link has not closed the event by the
 end of the deadline cycle. Its marker then has the ``deadline`` flag, whether or not a word arrives
@@ -681,11 +709,14 @@ The marker leaves at most ``D_FWD`` cycles after the earlier of the deadline cyc
 which the last enabled link closed the event (its marker at the port or its timer expiry). This
 holds when no earlier exchange event is still queued on the lane at the event's pretrigger, which
 is the case when the central trigger processor holds pretriggers while ``busy_o`` is asserted.
-Otherwise every earlier exchange event ahead of it adds at most two cycles, except one earlier
-processed event, whose data beats and marker can still wait on the lane and add up to
-``EDGE_SEGS + 2``. There is at most one such event, because a processed event needs a free back-end
-bank, and a bank is freed only after the markers of its event have left. Every beat then leaves
-within ``D_MAX = D_FWD + 2 * QUEUE_DEPTH + EDGE_SEGS`` cycles, where ``QUEUE_DEPTH = 2 * EVENTS``.
+
+Otherwise a beat leaves within ``D_MAX = D_FWD + 2 * QUEUE_DEPTH + EDGE_SEGS`` cycles, where
+``QUEUE_DEPTH = 2 * EVENTS``, of the later of its own reference cycle and the cycle in which the
+marker of the exchange event ahead of it left. The reference cycle is the pretrigger for a header
+and the cycle given above for a data beat or marker. Every earlier exchange event queued on the lane
+adds at most two cycles, except one earlier processed event, whose data beats and marker can add up
+to ``EDGE_SEGS + 2``. There is at most one such event, because a processed event needs a free
+back-end bank, and a bank is freed only after the markers of its event have left.
 
 Receiving
 ~~~~~~~~~
@@ -700,8 +731,9 @@ exchange event are handled by its header:
 
 * A matching header opens the exchange event. Its data beats are numbered from zero in arrival
   order, parity errors included. A data beat with good parity and a number below ``EDGE_SEGS`` is
-  imported with that number as its index. Later beats are dropped with the capacity error. Its
-  marker closes the awaited event on the lane.
+  imported with that number as its index. A data beat numbered ``EDGE_SEGS`` or more is a capacity
+  drop, and with bad parity also a parity error that closes the awaited event. Its marker closes
+  the awaited event on the lane.
 * A stale header opens an exchange event that is dropped, marker included, and the lane keeps
   waiting.
 * A newer header closes the awaited event on the lane as missing, and its own exchange event is
@@ -710,22 +742,24 @@ exchange event are handled by its header:
   dropped. This covers an input that is disabled, a block with no processed event in the front end
   and a lane that has already closed the event.
 
-Beats of a dropped exchange event are counted as received, and as parity errors where they
-have one, and have no other effect. A header with
-bad parity opens a dropped exchange event, because its number cannot be trusted. A data beat or
-marker while no exchange event is open is stray, dropped and counted as a framing error. A header
-while an exchange event is open ends that event with a framing error, and closes the awaited event
-on the lane if it was the open one, before the header itself is handled. Bit 12 is trusted even
-with a parity error. A marker with bad parity closes its exchange event with the parity error and
-without the count check, and any other marker whose count differs from the data beats received has
-the count error. A matching marker is also compared with the receiving event, and a ``cfg_id``
-other than the event's own ``CFG_ID`` is a configuration mismatch.
+Every beat is counted as received, and every beat with bad parity as a parity error, stray beats and
+beats of dropped exchange events included. Beats of a dropped exchange event have no other effect. A
+header with bad parity opens a dropped exchange event and is not counted as unawaited, because its
+number cannot be trusted. A data beat or marker while no exchange event is open is stray, dropped
+and counted as a framing error. A header while an exchange event is open ends that event with a
+framing error, and closes the awaited event on the lane if it was the open one, before the header
+itself is handled. Bits 12 and 31 are trusted even with a parity error. A marker with bad parity
+closes its exchange event with the parity error and without the count check, and any other marker
+whose count differs from the data beats received has the count error. A matching marker is also
+compared with the receiving event, and a ``cfg_id`` other than the event's own ``CFG_ID`` is a
+configuration mismatch.
 
 While a lane awaits an event, the first beat with a parity error and the first stray beat close the
-awaited event on the lane at once, with the parity or framing error, unless the beat belongs to an
-exchange event that is being dropped. What follows of the exchange event of that beat is dropped.
-A single bit error in a header or a marker, bit 12 included, therefore ends the event on the lane
-without waiting for the timeout, and the event carries ``xchg_error`` either way.
+awaited event on the lane at once, with the parity or framing error (both for a stray beat with bad
+parity), unless the beat belongs to an exchange event that is being dropped. What follows of the
+exchange event of that beat is dropped. A single bit error in a header or a marker, bit 12 included,
+therefore ends the event on the lane without waiting for the timeout, and the event carries
+``xchg_error`` either way.
 
 A lane that has not closed the awaited event by the cycle of its pretrigger plus
 ``XCHG_DEADLINE + D_MAX`` closes it in that cycle with the timeout, with ``XCHG_DEADLINE`` from the
@@ -750,7 +784,7 @@ coefficients of that layer and side, which the host derives from the geometry::
     defl' = sat8(defl + C[s][i])
 
 ``sat14`` clamps to -8192..8191 and ``sat8`` to -128..127. Pad row and PID pass unchanged. A
-saturation of either result is counted and is not an error.
+saturation of either result or both counts once per import and is not an error.
 
 =========  =====  ========  =========================================
 value      bits   signed    note
@@ -819,22 +853,23 @@ when all of these hold for the event:
 * Every hit of T, and every hit of every candidate in either block that shares a segment with T,
   lies in the upper band of s and the lower band of s+1, and both blocks form the same candidates
   from these segments in their own frames.
-* Every y and alpha window test between a hit of s and a hit of s+1 in these candidates has the
-  same outcome in both frames, the window entries that compete for a hit come in the same order in
-  both, and no transform of their segments saturates.
+* Every y and alpha window test between a hit of s and a hit of s+1 in these candidates, or between
+  two hits of one sector that the other block imports, has the same outcome in both frames, the
+  window entries that compete for a hit come in the same order in both, and no transform of their
+  segments saturates.
 
-The last condition is a limit of the specification. Each block tests the windows of a candidate
-with hits of both sectors in its own frame, and the transforms round, so a difference that lies
-within a unit or two of ``DY[i]`` or ``DA[i]`` can pass in one block and fail in the other (with
-``DY[i] = 10``, a difference of 10 in one frame can be 11 in the other). Two window entries whose
-yproj differ by a unit or less can likewise swap places. The candidate is then formed in one block
-only, and its track can be lost or reported twice with no flag in either block. Exactly-once
-therefore holds only away from the window and alpha limits and from near ties in the windows. The
-ring test ``ring_xr7_window_limit`` measures what is lost there. For every event without
-``xchg_error`` it counts the boundary tracks of the generator that neither block reports (lost) and
-those that both report (doubled). Each counted track must have a window test or a window order that
-the models of the two blocks decide differently, or the run fails, and the counts are recorded as
-the rate of lost and doubled boundary tracks.
+The last condition is a limit of the specification. Each block tests the windows of a candidate with
+hits of both sectors in its own frame, and the transforms round, so a difference that lies within a
+unit or two of ``DY[i]`` or ``DA[i]`` can pass in one block and fail in the other (with ``DY[i] =
+10``, a difference of 10 in one frame can be 11 in the other). Two window entries whose yproj differ
+by a unit or less can likewise swap places. The candidate is then formed in one block only, and its
+track can be lost or reported twice with no flag in either block. Exactly-once therefore holds only
+away from the window and alpha limits and from near ties in the windows. The ring test
+``ring_xr7_window_limit`` measures what is lost there. For every event without ``xchg_error`` it
+counts the boundary tracks of the generator that a survivor of either block holds and neither block
+reports (lost), and those that both report (doubled). Each counted track must have a window test or
+a window order that the models of the two blocks decide differently, or the run fails, and the
+counts are recorded as the rate of lost and doubled boundary tracks.
 
 The tie rule gives the track to the lower sector, whose imports come from its upper neighbour.
 Events that miss the first condition are flagged by ``xchg_error`` or ``not_processed`` in one of
@@ -857,14 +892,16 @@ holds:
   timeout, or with a parity, framing, count or capacity error.
 * A marker of the matching exchange event on such an input has ``not_processed``, ``disabled``,
   ``truncated`` or ``deadline`` set, or a ``cfg_id`` other than the event's ``CFG_ID``.
-* An output enabled in the event's configuration left out an edge word of the event.
+* An output enabled in the event's configuration left out an edge word of the event, or closed its
+  exchange event at the deadline.
 * The event took the old bank because a scheduled commit was late, or a late ``COMMIT_AT`` write
   flagged it (section "Scheduled commit").
 
 It is clear for a not-processed event. The DAQ trailer carries the status of each side, in bits
 ``[54:48]`` for the lower side and ``[61:55]`` for the upper side. The merger summary beat is
-unchanged. The bits of a side whose input or output is disabled in the event's configuration are
-zero, and so are all of them for a not-processed event.
+unchanged. The input bits +0 to +4 of a side are zero when its input is disabled in the event's
+configuration, the output bits +5 and +6 when its output is disabled, and all of them for a
+not-processed event.
 
 ===  ==================================================================
 bit  status of the side
@@ -909,15 +946,16 @@ bus without bound. Such a write has the wait states of its kind without H (one f
 register, three for a table entry). After the swap the copy follows as after an immediate commit.
 
 The block keeps the number of the last pretrigger it sampled, dropped ones included, and
-``LAST_EVNUM`` reads it. A write is late when a pretrigger has been sampled since reset in or before
-its access cycle and the last such number is at or after N. Event N has then taken the old bank
-here, while a block that got the write in time gives it the new one. A late write sets ``STATUS[5]``
-and counts one late commit, once even if the shadow is also locked at the swap, and the swap follows
-at the next pretrigger by the rule above, whatever the number of that pretrigger. Every processed
-event that was pretriggered in or before the access cycle with a number at or after N has
-``xchg_error`` set on its contribution word. A word that leaves in the access cycle or in the two
-cycles after it may lack the flag, and one that left earlier cannot carry it, so the host finds such
-events from ``LAST_EVNUM`` and the late-commit counter.
+``LAST_EVNUM`` reads it from the next cycle on. A write is late when a pretrigger has been sampled
+since reset in or before its access cycle and the last such number is at or after N. Event N has
+then taken the old bank here, while a block that got the write in time gives it the new one. A late
+write sets ``STATUS[5]`` and counts one late commit, once even if the shadow is also locked at the
+swap and even if a later write cancels the scheduled commit, and the swap follows at the next
+pretrigger by the rule above, whatever the number of that pretrigger. Every processed event that was
+pretriggered in or before the access cycle with a number at or after N has ``xchg_error`` set on its
+contribution word. A word that leaves in the access cycle or in the two cycles after it may lack the
+flag, and one that left earlier cannot carry it, so the host finds such events from ``LAST_EVNUM``
+and the late-commit counter.
 
 Registers
 ~~~~~~~~~
@@ -1006,4 +1044,5 @@ edge word in the cycle before the deadline cycle         forwarded ahead of the 
 edge word in the deadline cycle                          after the deadline, left out
 edge word past ``EDGE_SEGS`` and after the deadline      counted as after the deadline only (counter 13, status +6), not as truncated, and the marker has the ``deadline`` flag because the exchange event was closed at the deadline
 last link marker in the deadline cycle                   the links close the exchange event, so the marker has no ``deadline`` flag
+last link timer expiry in the deadline cycle             the deadline closes the exchange event, so the marker has the ``deadline`` flag and status +6 and ``xchg_error`` are set
 =======================================================  ============================================================
