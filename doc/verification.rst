@@ -279,11 +279,12 @@ the block was in reset counts the first cycle after reset as its setup phase. Re
 where it does not move with traffic, so ``STATUS``, ``FREE`` and the counters are left to the tests.
 
 The lock term H of a held write is bounded rather than computed. The specification ties the lock to
-port events (the pretrigger, the close of every link and the contribution word), but it gives no
-cycle offset from the last of them to the release of the bank. ``tt_shadow_lock`` in
-``dv/model/tt_model_pkg.sv`` therefore applies the commit, swap and copy rules twice, once with every
-release one cycle before the event's end at the ports and once 16 cycles after it with one more
-cycle for the copy, and H must lie between the two results. With no event of the shadow bank in
+port events (the pretrigger, the close of every link and the contribution word) and ends it at most
+12 cycles after the later of the last link close and the contribution word (interface specification,
+section "Configuration"). ``tt_shadow_lock`` in ``dv/model/tt_model_pkg.sv`` applies the commit,
+swap and copy rules twice, once with every release one cycle before the event's end at the ports and
+once 16 cycles after it with one more cycle for the copy, and H must lie between the two results.
+The upper run is looser than the bound of the specification. With no event of the shadow bank in
 flight and no commit near, both are zero and the check is exact. The unit testbench of ``tt_cfg``
 uses the same model on the releases it drives itself, with one cycle either side, and adds the
 cycles by which its table owner delays an answer.
@@ -1338,72 +1339,77 @@ ring_xr1_loaded               ``ring_loaded_dunlin`` with outer neighbours, even
                               counters and ring latency
 ============================  ============================================================  ==========
 
-Choices where the specification is open
----------------------------------------
+Rules the checks rely on
+------------------------
 
-* The specification does not say whether a readout may leave before a disabled link has closed its
-  event. The testbench checks each DAQ packet once every link has closed the event, against the close
-  errors of every link.
-* Error bits are listed from the most significant bit. In ``[57:54]`` they are timeout, framing,
-  parity and capacity, and in ``[3j+2:3j]`` they are timeout, framing or capacity, and parity.
-* A parity error on a word past ``SEGS_PER_LINK`` still sets the parity flag.
-* ``yp_i`` of the fit wraps to 14 bits.
-* The track count of an overflow-only readout header may be zero or the number of tracks.
-* ``PRESCALE`` 0 behaves as 1.
-* The testbench never sends the L2 strobe of an event in the cycle of its own L1 accept. The
-  specification orders a pretrigger before strobes of the same cycle but says nothing about L1
-  before L2, and the design treats such an L2 as stray.
-* The design frees queue entries in event order, so an event held at L2 blocks new pretriggers
+Several checks rest on rules that the interface specification states in a sentence or a table row.
+The testbench and the models read them as follows, and the section named in each bullet is the one
+of the specification that holds the rule.
+
+* A DAQ packet of an event with a slot is checked once every link has closed the event, against the
+  close errors of every link ("DAQ readout"). The header of an event without a slot has a track
+  count of zero there, while the model gives it the survivor count, so the check accepts either
+  value.
+* The error bits of a link block and of a summary field are checked bit by bit against the tables of
+  "DAQ readout" and "Merger stream".
+* A parity error on a word past ``SEGS_PER_LINK`` sets the parity flag, and a marker with bad parity
+  sets none ("Events").
+* ``yp_i`` of the fit wraps to 14 bits, and ``PRESCALE`` 0 passes every event as 1 does
+  ("Arithmetic").
+* The testbench never sends the L2 strobe of an event in the cycle of its own L1 accept. Such an L2
+  is stray ("Where requests meet"), and no check covers it.
+* Queue entries are freed in event order ("busy"), so an event held at L2 blocks new pretriggers
   after ``2 * EVENTS`` events even with free slots. DR-9 is tested below that depth.
 
-The scheduled commit leaves these open. The testbench reads them as follows:
+Scheduled commit ("Scheduled commit"):
 
-* ``STATUS[5]`` of a commit that the lock made late is checked only after the swap, because it may
-  be set at the ready pretrigger or at the swap. A late write sets it from its access cycle on.
-* A table write while a scheduled commit is pending is refused with the 3 wait states of the table
-  bus, a banked register write with 1.
+* ``STATUS[5]`` of a commit that the lock made late is set at the end of the cycle of the ready
+  pretrigger, and a late write sets it at the end of its access cycle. The testbench checks the first case
+  only after the swap.
+* A refused write has the wait states of its kind without H, 3 for a table entry and 1 for a banked
+  register.
 * A late write counts one late commit even when a later write cancels it. No test cancels one.
-* A pretrigger in the cycle before, in or after the first cycle of the access phase of a
-  ``LAST_EVNUM`` or ``STATUS`` read may or may not be in the value.
-* ``BUILD[27:24]`` is checked against ``EDGE_SEGS`` of 12, 9, 7, 5 and 4 at 4 to 8 layers, the
-  table of section "Edge capacity".
+* ``LAST_EVNUM`` shows a pretrigger from the next cycle on. For a pretrigger in the cycle before, in
+  or after the first cycle of the access phase of a ``LAST_EVNUM`` or ``STATUS`` read, the
+  testbench accepts either value.
+* ``BUILD[27:24]`` is checked against ``EDGE_SEGS`` of 12, 9, 7, 5 and 4 at 4 to 8 layers
+  ("Edge capacity").
 * A test of the released map acts as software of minor number 0, which a block of a higher minor
-  number must serve as well, so it leaves ``BUILD[27:24]`` unchecked. Every test requires
-  ``VERSION`` 1.1.0, and the tests with ``+exchange`` require ``EDGE_SEGS`` as well. The unmapped addresses of
-  ``top_apb_wait_states`` are unmapped in both maps.
+  number must serve as well ("Register map"), so it leaves ``BUILD[27:24]`` unchecked. Every test
+  requires ``VERSION`` 1.1.0, and the tests with ``+exchange`` require ``EDGE_SEGS`` as well. The
+  unmapped addresses of ``top_apb_wait_states`` are unmapped in both maps.
 
-The exchange part leaves these open. The model and the generator read them the same way:
+Segment exchange, in the model and the generator alike:
 
-* A word at or after the deadline that would also be past ``EDGE_SEGS`` is left out for the
-  deadline, the first of the sending conditions that it fails.
-* The ``truncated`` flag of a marker describes the words of its own layer. The ``deadline`` flag is
-  the same on every lane of a side.
-* A not-processed event whose output is disabled sends both flags.
-* Every beat counts as received, and every beat with bad parity as a parity error, stray beats
-  included. Bit 31 of a control beat is trusted like bit 12.
-* A data beat numbered ``EDGE_SEGS`` or more counts as a capacity drop, and also as a parity error
-  when its parity is bad. With bad parity it closes the awaited event with both errors.
-* A stray beat with bad parity closes the awaited event with both the framing and the parity error.
-* A header with bad parity while the lane awaits no event is not counted as unawaited.
-* An import whose ``y'`` or ``defl'`` saturates counts once.
-* The receive bits of a side status are zero when its input is disabled, and the left-out bits
-  when its output is disabled.
+* A word at or after the deadline that would also be past ``EDGE_SEGS`` is left out for the deadline
+  ("Where exchange requests meet").
+* The ``truncated`` flag of a marker covers its own layer, the ``deadline`` flag is the same on every
+  lane of a side, and a not-processed event whose output is disabled sends both of its flags
+  ("Beats").
+* Every beat counts as received and every beat with bad parity as a parity error, stray beats
+  included, and bits 12 and 31 of a control beat are trusted ("Receiving").
+* A data beat numbered ``EDGE_SEGS`` or more is a capacity drop, and with bad parity it also closes
+  the awaited event with the parity error. A stray beat with bad parity closes it with both the
+  framing and the parity error, and a header with bad parity while the lane awaits no event is not
+  counted as unawaited ("Receiving").
+* An import whose ``y'`` or ``defl'`` saturates counts once ("Transform and projection").
+* The input bits of a side status are zero when its input is disabled, and the output bits when its
+  output is disabled ("Event outputs").
 * The header of a not-processed or disabled exchange event leaves within three cycles of the
-  pretrigger and its marker in the next cycle.
+  pretrigger and its marker in the next cycle ("Sending").
 
-Tracking with imports leaves these open. The tracking model and the ring check read them as
-follows:
+Tracking with imports, in the tracking model and the ring check:
 
 * A local word that was not forwarded takes its position from its place among the words of its
-  stream that were not forwarded, counted per channel, which orders them by stream key.
-* ``yp_i`` of an imported hit wraps to 14 bits, as for a local hit.
-* A lost track is one that neither block reports although some block has a survivor that holds it.
-  A boundary track that no block finds at all is counted as found by neither, and shows in the
-  efficiency instead.
-* The exactly-once conditions name the window tests between a hit of s and a hit of s+1. Two
-  imports of one sector are also tested in the other block's frame, through two transforms, so the
-  check accepts a differing test between two segments of one sector as an explanation and counts
-  such tracks apart.
+  stream that were not forwarded, counted per channel, which orders them by stream key ("Tracking
+  with imports").
+* ``yp_i`` of an imported hit wraps to 14 bits, as for a local hit ("Tracking with imports").
+* A lost track is one that neither block reports although a survivor of some block holds it
+  ("Exactly once"). A boundary track that no block finds at all is counted as found by neither, and
+  shows in the efficiency instead.
+* A window test between two imports of one sector, made in the other block's frame through two
+  transforms, is one of the tests of the exactly-once conditions ("Exactly once"). The check counts
+  the tracks that it explains apart.
 
 Running
 -------
