@@ -408,8 +408,10 @@ Each figure names the target that measured it. Targets of the requirements are g
   only: the backlog test opens more not-processed events than the 16-entry event list of
   `l4s32e8` holds, and the late markers of `late_legal` arrive after the shorter timeout of that
   build.
-- The top-level forwarding bound is relaxed for an event pretriggered against busy, which the
-  specification's bound does not cover.
+- An event pretriggered against busy can find an earlier exchange event still queued on a lane, and
+  its beats then wait for that event's marker. On such a lane a beat leaves within `D_MAX` of the
+  later of its own reference cycle and the marker of the exchange event ahead of it
+  (`doc/interface.rst`, "Forwarding bound"), and the top-level testbench keeps every beat within it.
 - A clean-clone `.ci/run` took 87 minutes (5,234 s) on eight cores at release 1.1 and could not
   finish on two. It took 81.6 minutes (4,894 s) on two cores (`taskset -c 0,1`, commit `22fa2d4`)
   and 22.9 minutes (1,374 s) on eight (commit `46dd942`), section "CI and regress". The two-core
