@@ -236,8 +236,8 @@ held bank                          while an event of the old bank is open after 
                                    shows the new ID and the shadow locked, banked registers read the
                                    old values, and a banked write completes after the event's
                                    contribution word and at most 32 cycles later
-processed                          an event whose pretrigger saw ``busy_o`` low for three cycles, at
-                                   least six cycles after the previous pretrigger, is processed
+processed                          an event whose pretrigger saw ``busy_o`` low in its own cycle is
+                                   processed, and gets a buffer slot unless ``SLOT_THRESH`` is zero
 front end                          an event pretriggered before the previous processed event closed
                                    its input is not processed
 stream rules                       ``TDATA`` and ``TLAST`` hold and ``TVALID`` stays high while stalled

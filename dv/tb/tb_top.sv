@@ -179,11 +179,10 @@ module tb_top #(
   tt_tb_pin pins[$];
   int pins_old_bank;
   int pins_new_bank;
-  longint last_pretrigger_cycle;
-  int busy_low_run;
 
   // outputs
   bit merger_stall;
+  int daq_budget;  // beats the DAQ sink still takes, -1 for no limit
   tt_tb_packet merger_current;
   tt_tb_packet daq_current;
   tt_tb_packet merger_packets[$];
@@ -412,6 +411,7 @@ module tb_top #(
     begin
       int idx = level == 1 ? l1_waiting.pop_front() : l2_waiting.pop_front();
       strobe_cover.sample(level, STROBE_MATCHED);
+      if (level == 1) events[idx].l1_cycle = cycle;
       if (reject) events[idx].fate = FATE_REJECTED;
       else if (level == 1) begin
         events[idx].fate = FATE_WAIT_L2;
@@ -542,9 +542,11 @@ module tb_top #(
 
     // processed rules
     if (ev.expect_processed && word[53])
-      fail($sformatf("%s: not processed although busy was low at its pretrigger", event_name(ev)));
+      fail($sformatf("%s: not processed although busy_o was low in its pretrigger cycle %0d",
+                     event_name(ev), ev.pre_cycle));
     if (ev.expect_slotted && word[52])
-      fail($sformatf("%s: no buffer slot although busy was low at its pretrigger", event_name(ev)));
+      fail($sformatf("%s: no buffer slot although busy_o was low in its pretrigger cycle %0d",
+                     event_name(ev), ev.pre_cycle));
     if (!word[53] && ev.pre_cycle <= last_processed_close)
       fail($sformatf(
            "%s: processed while the previous processed event was still open", event_name(ev)));
@@ -667,6 +669,7 @@ module tb_top #(
       void'(readouts_expected.pop_front());
       readouts++;
       ev.daq_done = 1;
+      ev.daq_trailer = packet.beats[packet.beats.size()-1];
       if (header[23:0] != ev.evnum[23:0]) begin
         fail($sformatf("%s: DAQ readout out of order, header %016h", event_name(ev), header));
         continue;
@@ -1305,7 +1308,6 @@ module tb_top #(
 
   function automatic void monitor_cycle();
     // pretrigger first, then strobes
-    busy_low_run = busy ? 0 : busy_low_run + 1;
     if (pretrigger) begin
       tt_tb_event ev;
       if (!by_evnum.exists(int'(pretrigger_evnum))) begin
@@ -1318,8 +1320,11 @@ module tb_top #(
       events[n].discarded = 1;
       ev.pretriggered = 1;
       ev.pre_cycle = cycle;
-      ev.expect_processed = busy_low_run >= 3 && cycle - last_pretrigger_cycle >= 6;
-      ev.expect_slotted = ev.expect_processed && thresh_reg[5:0] != 0;
+      // busy_o covers the front end, the banks and the slot threshold, so a pretrigger that sees
+      // it low is processed, and gets a slot unless SLOT_THRESH is zero.
+      ev.busy_seen = busy;
+      ev.expect_processed = !busy;
+      ev.expect_slotted = !busy && thresh_reg[5:0] != 0;
       timers_at(cycle, ev.timeout_value, ev.limit_value);
       for (int j = 0; j < LINKS; j++) begin
         open_events[j].push_back(ev.index);
@@ -1336,7 +1341,6 @@ module tb_top #(
       lock_events.push_back(ev);
       count_expected[0]++;
       if (verbose) $display("[%0d] pretrigger %0d busy %0d", cycle, ev.evnum, busy);
-      last_pretrigger_cycle = cycle;
     end
     sample_commit();
     if (l1a || l1r) match_strobe(1, l1a, l1r, l1_evnum);
@@ -1396,6 +1400,7 @@ module tb_top #(
       end
     end
     if (daq_tvalid && daq_tready) begin
+      if (daq_budget > 0) daq_budget--;
       if (daq_current == null) begin
         daq_current = new();
         daq_current.first_cycle = cycle;
@@ -1416,7 +1421,7 @@ module tb_top #(
   // DRIVERS
   always @(negedge clk_i) begin
     merger_tready <= !merger_stall && chance(knobs.merger_ready_percent);
-    daq_tready <= chance(knobs.daq_ready_percent);
+    daq_tready <= daq_budget != 0 && chance(knobs.daq_ready_percent);
     drive_links();
     drive_strobes();
   end
@@ -1686,6 +1691,14 @@ module tb_top #(
     end
     if (pinned_pretrigger_cycle >= 0 && cycle == pinned_pretrigger_cycle) pretrigger_on_commit++;
     pinned_pretrigger_cycle = -1;
+    issue_pretrigger(ev);
+    @(negedge clk_i);
+    pretrigger = 0;
+    pretrigger_evnum = 24'($urandom);
+  endtask
+
+  // Drives the pretrigger of an event in the current cycle and queues its link words and L1 strobe
+  function automatic void issue_pretrigger(tt_tb_event ev);
     pretrigger = 1;
     pretrigger_evnum = ev.evnum[23:0];
     plan_neighbours(ev, cycle);
@@ -1703,10 +1716,7 @@ module tb_top #(
     end
     next_pretrigger_cycle = cycle +
         int'(urange(knobs.pretrigger_gap_min, knobs.pretrigger_gap_max));
-    @(negedge clk_i);
-    pretrigger = 0;
-    pretrigger_evnum = 24'($urandom);
-  endtask
+  endfunction
 
   task automatic random_event(bit honour_busy);
     tt_tb_event ev = new_event();
@@ -1719,6 +1729,7 @@ module tb_top #(
     longint start = cycle;
     l2_hold = 0;
     merger_stall = 0;
+    daq_budget = -1;
     forever begin
       bit pending = 0;
       repeat (100) @(negedge clk_i);
@@ -1874,10 +1885,10 @@ module tb_top #(
     prev_daq_stalled = 0;
     errors = 0;
     release_edges = 0;
-    busy_low_run = 0;
     next_pretrigger_cycle = 0;
     l2_hold = 0;
     merger_stall = 0;
+    daq_budget = -1;
     merger_backpressured = 0;
     stray_words_expected = 0;
     stuck = 0;
@@ -1941,7 +1952,6 @@ module tb_top #(
     pinned_pretrigger_cycle = -1;
     pins_old_bank = 0;
     pins_new_bank = 0;
-    last_pretrigger_cycle = -100;
     last_processed_close = -1;
     daq_min_rate = 1.0;
     for (int j = 0; j < MAX_LINKS; j++) expiry[j] = NEVER;

@@ -73,6 +73,7 @@ package tt_tb_pkg;
     bit pretriggered;
     bit discarded;
     longint pre_cycle;
+    logic busy_seen;  // busy_o in the pretrigger cycle
     bit expect_processed;
     bit expect_slotted;
     int timeout_value;
@@ -84,6 +85,7 @@ package tt_tb_pkg;
     longint close_cycle[MAX_LINKS];
     longint word_cycles[MAX_LINKS][$];
     tt_fate_e fate;
+    longint l1_cycle;
 
     // exchange
     tt_lane_beat_t xplan[2][MAX_LAYERS][$];  // neighbour beats, offsets from the pretrigger
@@ -103,6 +105,7 @@ package tt_tb_pkg;
     bit merger_done;
     logic [63:0] merger_records[$];
     bit daq_done;
+    logic [63:0] daq_trailer;
 
     function new(int index, int unsigned evnum);
       this.index = index;
