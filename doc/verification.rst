@@ -344,6 +344,14 @@ top_r2_lane_noise           a five-layer track without its lane-0 reference segm
 top_r2_dense_lanes          64 clusters in one subchannel, each found by every lane,      R2-5
                             192 candidates in one channel at six layers
 top_busy_ignored            pretriggers that ignore busy (not-processed events)
+top_busy_next_cycle         four rounds of two pretriggers in consecutive cycles of the
+                            idle block. ``busy_o`` must be high in the second cycle
+top_busy_thresholds         the last slot above ``SLOT_THRESH`` 1 and 3 and the last
+                            queue entry above ``QUEUE_THRESH`` 1 and 4 taken by a
+                            pretrigger, with ``busy_o`` high from the next cycle and a
+                            second pretrigger sent only if it is low there, then four
+                            rounds of traffic that pretriggers in every cycle with
+                            ``busy_o`` low, random thresholds and a slow DAQ sink
 top_pt_saturation           fit tables that saturate q/pt at both charges
 top_commit_at_marker        ``COMMIT`` in the same cycle as the end-of-event markers      R2-4
 top_commit_at_pretrigger    ten commits between bursts of random events, each with a      R2-4

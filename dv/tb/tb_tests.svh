@@ -650,6 +650,208 @@ task automatic test_busy_ignored();
   expect_some(skipped > 0, "events not processed");
 endtask
 
+// BUSY AND THRESHOLDS
+// An event with the next number of the test's own series, held until the test sends its L1
+function automatic tt_tb_event numbered_event(int unsigned number, tt_strobe_e l1_plan);
+  tt_tb_event ev;
+  next_evnum = number;
+  ev = new_event();
+  generator.make_event(ev, commits[commits.size()-1].cfg, knobs);
+  ev.l1_plan = l1_plan;
+  ev.l2_plan = STROBE_ACCEPT;
+  ev.force_pretrigger = 0;
+  return ev;
+endfunction
+
+// Pretriggers as a trigger processor that honours busy_o would, in the first cycle with busy_o low
+task automatic pretrigger_when_free(tt_tb_event ev);
+  do @(negedge clk_i); while (in_reset || busy);
+  issue_pretrigger(ev);
+  @(negedge clk_i);
+  pretrigger = 0;
+  pretrigger_evnum = 24'($urandom);
+endtask
+
+// Pretriggers first in the first cycle with busy_o low, and second in the next cycle when busy_o
+// is low there or always_send is set. Taking a slot, a queue entry or the front end in cycle p must show
+// on busy_o in cycle p+1.
+task automatic pretrigger_pair(tt_tb_event first, tt_tb_event second, bit always_send, output bit sent);
+  longint at;
+  do @(negedge clk_i); while (in_reset || busy);
+  issue_pretrigger(first);
+  at = cycle;
+  @(negedge clk_i);
+  if (!busy)
+    fail($sformatf("%s: busy_o low in cycle %0d, the cycle after its processed pretrigger in cycle %0d",
+                   event_name(first), cycle, at));
+  sent = always_send || !busy;
+  if (sent) begin
+    issue_pretrigger(second);
+    @(negedge clk_i);
+  end
+  pretrigger = 0;
+  pretrigger_evnum = 24'($urandom);
+endtask
+
+// Takes back an event that the test planned and did not pretrigger
+function automatic void forget_event(tt_tb_event ev);
+  by_evnum.delete(ev.evnum);
+  void'(events.pop_back());
+endfunction
+
+function automatic void push_l1(tt_tb_event ev, tt_strobe_e kind);
+  tt_strobe_item_t item;
+  item.event_index = ev.index;
+  item.kind = kind;
+  item.earliest = cycle;
+  l1_queue.push_back(item);
+endfunction
+
+task automatic wait_strobes_sent(int limit);
+  for (int n = 0; n < limit && (l1_queue.size() > 0 || l2_queue.size() > 0); n++) @(negedge clk_i);
+  if (l1_queue.size() > 0 || l2_queue.size() > 0) fail("strobes still queued");
+endtask
+
+// busy_o must be high in the cycle after a processed pretrigger, so that a second pretrigger in
+// that cycle is one that the trigger processor sent against busy.
+task automatic test_busy_next_cycle();
+  /* verilator no_inline_task */
+  int rounds = plusarg_int("rounds", 4);
+  knobs.max_segments = 6;
+  generated_config();
+  for (int round = 0; round < rounds; round++) begin
+    tt_tb_event first = numbered_event(24'h10 + 2 * round, STROBE_REJECT);
+    tt_tb_event second = numbered_event(24'h11 + 2 * round, STROBE_REJECT);
+    bit sent;
+    wait_settled();
+    pretrigger_pair(first, second, 1, sent);
+    wait_for_contribution(first, 5000);
+    wait_for_contribution(second, 5000);
+  end
+endtask
+
+// The slot and queue thresholds at the last slot or entry above them, then eager traffic that
+// pretriggers in every cycle in which busy_o is low.
+task automatic test_busy_thresholds();
+  /* verilator no_inline_task */
+  int unsigned slot_levels[2] = '{1, 3};
+  int unsigned queue_levels[2] = '{1, 4};
+  knobs.max_segments = 4;
+  knobs.tracks_max = 1;
+  generated_config();
+
+  // Slot threshold
+  foreach (slot_levels[k]) begin
+    int unsigned level = slot_levels[k];
+    tt_tb_event held[$];
+    tt_tb_event first, second;
+    logic [31:0] free;
+    bit sent;
+    wait_settled();
+    apb_write(ADDR_THRESH, {17'd0, 7'd1, 2'd0, 6'(level)});
+    for (int e = 0; e < EVENTS - int'(level); e++) begin
+      held.push_back(numbered_event(next_evnum, STROBE_NONE));
+      pretrigger_when_free(held[e]);
+    end
+    apb_read(ADDR_FREE, free);
+    if (free[5:0] != 6'(level)) fail($sformatf("FREE %08h with %0d of %0d slots held", free, held.size(), EVENTS));
+    first = numbered_event(next_evnum, STROBE_NONE);
+    second = numbered_event(next_evnum, STROBE_NONE);
+    pretrigger_pair(first, second, 0, sent);
+    held.push_back(first);
+    if (sent) held.push_back(second);
+    else forget_event(second);
+    // Fewer slots are free than SLOT_THRESH until the strobes come
+    for (int n = 0; n < 300; n++) begin
+      @(negedge clk_i);
+      if (!busy) begin
+        fail($sformatf("busy_o low in cycle %0d with %0d slots free and SLOT_THRESH %0d", cycle, level - 1, level));
+        break;
+      end
+    end
+    foreach (held[n]) push_l1(held[n], STROBE_REJECT);
+    wait_strobes_sent(200);
+  end
+
+  // Queue threshold, with the slot term off
+  foreach (queue_levels[k]) begin
+    int unsigned level = queue_levels[k];
+    int depth = 2 * EVENTS;
+    tt_tb_event held[$];
+    tt_tb_event first, second;
+    logic [31:0] free;
+    logic [31:0] dropped_before;
+    logic [31:0] dropped;
+    bit sent;
+    wait_settled();
+    apb_write(ADDR_THRESH, {17'd0, 7'(level), 8'd0});
+    apb_read(ADDR_EVENT_COUNTERS + 4 * 11, dropped_before);
+    for (int e = 0; e < depth - int'(level); e++) begin
+      held.push_back(numbered_event(next_evnum, STROBE_NONE));
+      pretrigger_when_free(held[e]);
+    end
+    apb_read(ADDR_FREE, free);
+    if (free[14:8] != 7'(level))
+      fail($sformatf("FREE %08h with %0d of %0d queue entries held", free, held.size(), depth));
+    first = numbered_event(next_evnum, STROBE_NONE);
+    second = numbered_event(next_evnum, STROBE_NONE);
+    // A dropped pretrigger opens no event, so the second sends no word and a timer closes it here
+    for (int j = 0; j < LINKS; j++) second.plan[j].delete();
+    pretrigger_pair(first, second, 0, sent);
+    held.push_back(first);
+    if (sent) held.push_back(second);
+    else forget_event(second);
+    wait_cycles(20);
+    apb_read(ADDR_EVENT_COUNTERS + 4 * 11, dropped);
+    if (dropped != dropped_before) begin
+      fail($sformatf("%s: pretrigger in cycle %0d with busy_o %b dropped for a full event queue",
+                     event_name(second), second.pre_cycle, second.busy_seen));
+      second.discarded = 1;
+      void'(held.pop_back());
+      foreach (l1_waiting[n])
+        if (l1_waiting[n] == second.index) begin
+          l1_waiting.delete(n);
+          break;
+        end
+    end
+    for (int n = 0; n < 300; n++) begin
+      @(negedge clk_i);
+      if (!busy) begin
+        fail($sformatf("busy_o low in cycle %0d with %0d queue entries free and QUEUE_THRESH %0d", cycle,
+                       level - 1, level));
+        break;
+      end
+    end
+    foreach (held[n]) push_l1(held[n], STROBE_REJECT);
+    wait_strobes_sent(400);
+  end
+
+  // Eager traffic, with random strobes and a slow DAQ sink holding slots and entries
+  knobs.l1_accept_percent = 80;
+  knobs.l2_accept_percent = 70;
+  knobs.strobe_delay_min = 20;
+  knobs.strobe_delay_max = 400;
+  knobs.daq_ready_percent = 30;
+  for (int round = 0; round < 4; round++) begin
+    wait_settled();
+    apb_write(ADDR_THRESH, {17'd0, 7'(urange(1, 4)), 2'd0, 6'(urange(0, 3))});
+    for (int e = 0; e < 3 * EVENTS; e++) begin
+      tt_tb_event ev = new_event();
+      generator.make_event(ev, commits[commits.size()-1].cfg, knobs);
+      ev.force_pretrigger = 0;
+      forever begin
+        @(negedge clk_i);
+        pretrigger = 0;
+        if (!in_reset && !busy) break;
+      end
+      issue_pretrigger(ev);
+    end
+    @(negedge clk_i);
+    pretrigger = 0;
+  end
+  knobs.daq_ready_percent = 100;
+endtask
+
 task automatic test_pt_saturation();
   /* verilator no_inline_task */
   knobs.events = plusarg_int("events", 60);
@@ -2840,6 +3042,8 @@ endtask
 `define TB_TEST_dr9_oldest_held
 `define TB_TEST_dr10_merger_stall
 `define TB_TEST_busy_ignored
+`define TB_TEST_busy_next_cycle
+`define TB_TEST_busy_thresholds
 `define TB_TEST_pt_saturation
 `define TB_TEST_late_budget
 `define TB_TEST_commit_at_marker
@@ -2926,6 +3130,12 @@ task automatic run_test();
 `endif
 `ifdef TB_TEST_busy_ignored
     "busy_ignored": test_busy_ignored();
+`endif
+`ifdef TB_TEST_busy_next_cycle
+    "busy_next_cycle": test_busy_next_cycle();
+`endif
+`ifdef TB_TEST_busy_thresholds
+    "busy_thresholds": test_busy_thresholds();
 `endif
 `ifdef TB_TEST_pt_saturation
     "pt_saturation": test_pt_saturation();
