@@ -352,6 +352,10 @@ top_busy_thresholds         the last slot above ``SLOT_THRESH`` 1 and 3 and the 
                             second pretrigger sent only if it is low there, then four
                             rounds of traffic that pretriggers in every cycle with
                             ``busy_o`` low, random thresholds and a slow DAQ sink
+top_free_behind_readouts    every slot taken and two events without one, ``EVENTS`` + 1
+                            readouts waiting behind a DAQ sink that stalls after three
+                            beats, then a reject, whose slot must read free in ``FREE``
+                            within 40 cycles. Also at four layers
 top_pt_saturation           fit tables that saturate q/pt at both charges
 top_commit_at_marker        ``COMMIT`` in the same cycle as the end-of-event markers      R2-4
 top_commit_at_pretrigger    ten commits between bursts of random events, each with a      R2-4

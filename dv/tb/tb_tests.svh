@@ -852,6 +852,85 @@ task automatic test_busy_thresholds();
   knobs.daq_ready_percent = 100;
 endtask
 
+// A reject's free must not wait for the DAQ sink. Every slot is taken, then more readouts wait
+// than the buffer has slots while the sink stalls, and a later event is rejected.
+task automatic test_free_behind_readouts();
+  /* verilator no_inline_task */
+  // The specification bounds the free by the event's writes only. 40 cycles covers the reject's
+  // path through the sequencer and the buffer and lies far below the stall of the sink.
+  int bound = plusarg_int("free_bound", 40);
+  tt_tb_event slotted[$];
+  tt_tb_event unslotted[$];
+  tt_tb_event late_event;
+  logic [31:0] free;
+  longint seen_at;
+  bit freed = 0;
+  knobs.max_segments = 6;
+  knobs.tracks_max = 2;
+  generated_config();
+  apb_write(ADDR_THRESH, 32'h0000_0100);
+
+  // E0 to E(N-1) take the slots, X1 and X2 find none
+  for (int e = 0; e < EVENTS + 2; e++) begin
+    tt_tb_event ev = numbered_event(next_evnum, STROBE_NONE);
+    send_event(ev, 1);
+    if (e < EVENTS) slotted.push_back(ev);
+    else unslotted.push_back(ev);
+  end
+  foreach (slotted[n]) wait_for_contribution(slotted[n], 5000);
+  foreach (unslotted[n]) wait_for_contribution(unslotted[n], 5000);
+  foreach (slotted[n])
+    if (slotted[n].contrib[52]) fail($sformatf("%s: no slot with a free slot left", event_name(slotted[n])));
+  foreach (unslotted[n])
+    if (!unslotted[n].contrib[52]) fail($sformatf("%s: a slot after every slot was taken", event_name(unslotted[n])));
+
+  // E0 is read out until the sink stalls after three beats
+  daq_budget = 3;
+  push_l1(slotted[0], STROBE_ACCEPT);
+  for (int n = 0; n < 2000 && daq_budget > 0; n++) @(negedge clk_i);
+  if (daq_budget > 0) fail("the DAQ sink did not take three beats of the first readout");
+
+  // Readouts of every other slotted event but the last, which is rejected, then of X1 and X2
+  for (int n = 1; n < EVENTS; n++) push_l1(slotted[n], n == EVENTS - 1 ? STROBE_REJECT : STROBE_ACCEPT);
+  foreach (unslotted[n]) push_l1(unslotted[n], STROBE_ACCEPT);
+  wait_strobes_sent(400);
+  wait_cycles(20);
+
+  // Y takes the slot of the rejected event and is rejected 60 cycles after its input closed
+  late_event = numbered_event(next_evnum, STROBE_NONE);
+  send_event(late_event, 1);
+  wait_for_contribution(late_event, 5000);
+  if (!late_event.contrib_seen) return;
+  if (late_event.contrib[52])
+    fail($sformatf("%s: no slot after the reject of %s", event_name(late_event), event_name(slotted[EVENTS-1])));
+  wait_cycles(60);
+  push_l1(late_event, STROBE_REJECT);
+  wait_strobes_sent(100);
+
+  // FREE returns the content of the first cycle of the access phase
+  do begin
+    apb_read(ADDR_FREE, free);
+    seen_at = apb_cycle - APB_REGISTER_WAITS;
+    freed = free[5:0] == 6'd1;
+  end while (!freed && seen_at <= late_event.l1_cycle + bound);
+  if (!freed) begin
+    fail($sformatf("%s: FREE %08h in cycle %0d, %0d cycles after its L1 reject, expected one free slot",
+                   event_name(late_event), free, seen_at, seen_at - late_event.l1_cycle));
+    // How long the slot stays held while the sink still stalls
+    while (!freed && seen_at <= late_event.l1_cycle + 600) begin
+      wait_cycles(20);
+      apb_read(ADDR_FREE, free);
+      seen_at = apb_cycle - APB_REGISTER_WAITS;
+      freed = free[5:0] == 6'd1;
+    end
+    $display("FREE %08h in cycle %0d, %0d cycles after the L1 reject, with the sink stalled", free, seen_at,
+             seen_at - late_event.l1_cycle);
+  end else
+    $display("slot of %s free %0d cycles after its L1 reject", event_name(late_event),
+             seen_at - late_event.l1_cycle);
+  daq_budget = -1;
+endtask
+
 task automatic test_pt_saturation();
   /* verilator no_inline_task */
   knobs.events = plusarg_int("events", 60);
@@ -3044,6 +3123,7 @@ endtask
 `define TB_TEST_busy_ignored
 `define TB_TEST_busy_next_cycle
 `define TB_TEST_busy_thresholds
+`define TB_TEST_free_behind_readouts
 `define TB_TEST_pt_saturation
 `define TB_TEST_late_budget
 `define TB_TEST_commit_at_marker
@@ -3136,6 +3216,9 @@ task automatic run_test();
 `endif
 `ifdef TB_TEST_busy_thresholds
     "busy_thresholds": test_busy_thresholds();
+`endif
+`ifdef TB_TEST_free_behind_readouts
+    "free_behind_readouts": test_free_behind_readouts();
 `endif
 `ifdef TB_TEST_pt_saturation
     "pt_saturation": test_pt_saturation();
