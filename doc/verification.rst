@@ -411,6 +411,13 @@ top_xsend_deadline          words in the cycle before and in the deadline cycle,
                             past ``EDGE_SEGS`` after the deadline, a last marker in the
                             deadline cycle, a link open at the deadline with no later
                             word, a babbling link and a zero deadline
+top_xsend_deadline_status   both outputs with ``XCHG_DEADLINE`` 30, every link but one
+                            closing at once and the last one closing by its timer
+                            (``TIMEOUT`` 29, 30, 31) or its marker (29, 30 and 31
+                            cycles after the pretrigger). The ``deadline`` flag of
+                            every marker, trailer bits 54 and 61, ``xchg_error`` and
+                            event counter 14 must be set exactly when the link closes
+                            after the deadline cycle, an expiry in that cycle included
 top_xrecv_clean             30 events of traffic and two rounds with clean exchange
                             events on both inputs, saturating transforms on odd layers
 top_xrecv_parity            bad parity on a data beat, a header and a marker, bit 12      XR-10

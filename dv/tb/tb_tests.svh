@@ -2610,6 +2610,92 @@ task automatic test_xsend_deadline();
   expect_some(flagged_markers >= 3 && unflagged >= 1, "markers with and without the deadline flag");
 endtask
 
+// Both outputs with the last enabled link closing around the deadline cycle, by its inactivity
+// timer or by its marker, while every other link sends its marker right after the pretrigger.
+// The marker flag, status bit +6 of both sides, xchg_error and counter 14 must agree.
+task automatic test_xsend_deadline_status();
+  /* verilator no_inline_task */
+  int deadline = 30;
+  int timeouts[6] = '{30, 29, 31, 100, 100, 100};
+  int markers[6] = '{-1, -1, -1, 29, 30, 31};  // cycle of the last link's marker after the pretrigger
+  int last = LINKS - 1;
+  int flagged_cases = 0;
+  xchg_checks = 1;
+  foreach (timeouts[c]) begin
+    tt_tb_event ev;
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+    bit expected;
+    int offset = markers[c] >= 0 ? markers[c] : timeouts[c];
+    string closer = markers[c] >= 0 ? "marker" : "timer";
+    string where;
+    wait_settled();
+    xchg_config(4'hC, deadline, timeouts[c], 0);
+    apb_read(ADDR_EVENT_COUNTERS + 4 * 14, count_before);
+    ev = new_event();
+    ev.force_pretrigger = 0;
+    ev.l1_plan = STROBE_ACCEPT;
+    ev.l2_plan = STROBE_ACCEPT;
+    ev.l1_delay = deadline + 80;
+    for (int j = 0; j < LINKS; j++) begin
+      ev.plan[j].delete();
+      if (j != last) pinned_word(ev, j, make_marker(0), 1);
+    end
+    if (markers[c] >= 0) pinned_word(ev, last, make_marker(0), markers[c]);
+    send_event(ev, 1);
+    while (!ev.daq_done && cycle < ev.pre_cycle + 3000) @(negedge clk_i);
+    if (!ev.daq_done) begin
+      fail($sformatf("%s: no readout", event_name(ev)));
+      continue;
+    end
+
+    // A marker in the deadline cycle closes the link in time, a timer expiring there does not
+    expected = markers[c] >= 0 ? markers[c] > deadline : timeouts[c] >= deadline;
+    flagged_cases += int'(expected);
+    where = $sformatf("%s (TIMEOUT %0d, last link closed %0d cycles after the pretrigger by its %s, deadline %0d)",
+                      event_name(ev), timeouts[c], offset, closer, deadline);
+    if (ev.contrib[53]) begin
+      fail($sformatf("%s: not processed", where));
+      continue;
+    end
+    for (int s = 0; s < 2; s++)
+      for (int i = 0; i < LAYERS; i++) begin
+        tt_lane_beat_t marker;
+        if (ev.xsent[s][i].size() == 0) begin
+          fail($sformatf("%s: no beats on %s output lane %0d", where, side_name(s), i));
+          continue;
+        end
+        marker = ev.xsent[s][i][ev.xsent[s][i].size()-1];
+        if (!marker.data[31] || marker.data[27] != expected)
+          fail($sformatf("%s: %s output lane %0d ended with %08h, expected a marker with deadline flag %0d",
+                         where, side_name(s), i, marker.data, expected));
+      end
+    if (ev.daq_trailer[54] != expected || ev.daq_trailer[61] != expected)
+      fail($sformatf("%s: DAQ trailer %016h has bits 54 and 61 at %0d%0d, expected %0d", where,
+                     ev.daq_trailer, ev.daq_trailer[61], ev.daq_trailer[54], expected));
+    if (ev.contrib[CONTRIB_XCHG_ERROR] != expected)
+      fail($sformatf("%s: contribution %016h has xchg_error %0d, expected %0d", where, ev.contrib,
+                     ev.contrib[CONTRIB_XCHG_ERROR], expected));
+    if (ev.contrib[51] != (markers[c] < 0))
+      fail($sformatf("%s: contribution %016h has timeout %0d", where, ev.contrib, ev.contrib[51]));
+    apb_read(ADDR_EVENT_COUNTERS + 4 * 14, count_after);
+    if (count_after - count_before != 32'(expected))
+      fail($sformatf("%s: event counter 14 went from %0d to %0d, expected %0d more", where, count_before, count_after,
+                     expected));
+
+    // The reference model must give the same answer
+    for (int s = 0; s < 2; s++)
+      if (xout_model[s][ev.index].closed_at_deadline != expected || ev.xstatus[s][6] != expected)
+        fail($sformatf("%s: the model closes the %s output at the deadline %0d with status %07b", where,
+                       side_name(s), xout_model[s][ev.index].closed_at_deadline, ev.xstatus[s]));
+    if (ev.result.contrib[CONTRIB_XCHG_ERROR] != expected || ev.result.daq_trailer[54] != expected ||
+        ev.result.daq_trailer[61] != expected)
+      fail($sformatf("%s: the model gives contribution %016h and trailer %016h", where, ev.result.contrib,
+                     ev.result.daq_trailer));
+  end
+  expect_some(flagged_cases == 3, "three cases closed at the deadline");
+endtask
+
 // RECEIVING
 function automatic tt_lane_beat_t remarked(tt_lane_beat_t beat, logic [31:0] data);
   beat.data = data;
@@ -3147,6 +3233,7 @@ endtask
 `define TB_TEST_xsend_bands
 `define TB_TEST_xsend_full_band
 `define TB_TEST_xsend_deadline
+`define TB_TEST_xsend_deadline_status
 `define TB_TEST_xrecv_clean
 `define TB_TEST_xrecv_parity
 `define TB_TEST_xrecv_framing
@@ -3289,6 +3376,9 @@ task automatic run_test();
 `endif
 `ifdef TB_TEST_xsend_deadline
     "xsend_deadline": test_xsend_deadline();
+`endif
+`ifdef TB_TEST_xsend_deadline_status
+    "xsend_deadline_status": test_xsend_deadline_status();
 `endif
 `ifdef TB_TEST_xrecv_clean
     "xrecv_clean": test_xrecv_clean();
