@@ -236,8 +236,8 @@ held bank                          while an event of the old bank is open after 
                                    shows the new ID and the shadow locked, banked registers read the
                                    old values, and a banked write completes after the event's
                                    contribution word and at most 32 cycles later
-processed                          an event whose pretrigger saw ``busy_o`` low for three cycles, at
-                                   least six cycles after the previous pretrigger, is processed
+processed                          an event whose pretrigger saw ``busy_o`` low in its own cycle is
+                                   processed, and gets a buffer slot unless ``SLOT_THRESH`` is zero
 front end                          an event pretriggered before the previous processed event closed
                                    its input is not processed
 stream rules                       ``TDATA`` and ``TLAST`` hold and ``TVALID`` stays high while stalled
@@ -345,6 +345,18 @@ top_r2_lane_noise           a five-layer track without its lane-0 reference segm
 top_r2_dense_lanes          64 clusters in one subchannel, each found by every lane,      R2-5
                             192 candidates in one channel at six layers
 top_busy_ignored            pretriggers that ignore busy (not-processed events)
+top_busy_next_cycle         four rounds of two pretriggers in consecutive cycles of the
+                            idle block. ``busy_o`` must be high in the second cycle
+top_busy_thresholds         the last slot above ``SLOT_THRESH`` 1 and 3 and the last
+                            queue entry above ``QUEUE_THRESH`` 1 and 4 taken by a
+                            pretrigger, with ``busy_o`` high from the next cycle and a
+                            second pretrigger sent only if it is low there, then four
+                            rounds of traffic that pretriggers in every cycle with
+                            ``busy_o`` low, random thresholds and a slow DAQ sink
+top_free_behind_readouts    every slot taken and two events without one, ``EVENTS`` + 1
+                            readouts waiting behind a DAQ sink that stalls after three
+                            beats, then a reject, whose slot must read free in ``FREE``
+                            within 40 cycles. Also at four layers
 top_pt_saturation           fit tables that saturate q/pt at both charges
 top_commit_at_marker        ``COMMIT`` in the same cycle as the end-of-event markers      R2-4
 top_commit_at_pretrigger    ten commits between bursts of random events, each with a      R2-4
@@ -400,6 +412,13 @@ top_xsend_deadline          words in the cycle before and in the deadline cycle,
                             past ``EDGE_SEGS`` after the deadline, a last marker in the
                             deadline cycle, a link open at the deadline with no later
                             word, a babbling link and a zero deadline
+top_xsend_deadline_status   both outputs with ``XCHG_DEADLINE`` 30, every link but one
+                            closing at once and the last one closing by its timer
+                            (``TIMEOUT`` 29, 30, 31) or its marker (29, 30 and 31
+                            cycles after the pretrigger). The ``deadline`` flag of
+                            every marker, trailer bits 54 and 61, ``xchg_error`` and
+                            event counter 14 must be set exactly when the link closes
+                            after the deadline cycle, an expiry in that cycle included
 top_xrecv_clean             30 events of traffic and two rounds with clean exchange
                             events on both inputs, saturating transforms on odd layers
 top_xrecv_parity            bad parity on a data beat, a header and a marker, bit 12      XR-10

@@ -650,6 +650,287 @@ task automatic test_busy_ignored();
   expect_some(skipped > 0, "events not processed");
 endtask
 
+// BUSY AND THRESHOLDS
+// An event with the next number of the test's own series, held until the test sends its L1
+function automatic tt_tb_event numbered_event(int unsigned number, tt_strobe_e l1_plan);
+  tt_tb_event ev;
+  next_evnum = number;
+  ev = new_event();
+  generator.make_event(ev, commits[commits.size()-1].cfg, knobs);
+  ev.l1_plan = l1_plan;
+  ev.l2_plan = STROBE_ACCEPT;
+  ev.force_pretrigger = 0;
+  return ev;
+endfunction
+
+// Pretriggers as a trigger processor that honours busy_o would, in the first cycle with busy_o low
+task automatic pretrigger_when_free(tt_tb_event ev);
+  do @(negedge clk_i); while (in_reset || busy);
+  issue_pretrigger(ev);
+  @(negedge clk_i);
+  pretrigger = 0;
+  pretrigger_evnum = 24'($urandom);
+endtask
+
+// Pretriggers first in the first cycle with busy_o low, and second in the next cycle when busy_o
+// is low there or always_send is set. Taking a slot, a queue entry or the front end in cycle p must show
+// on busy_o in cycle p+1.
+task automatic pretrigger_pair(tt_tb_event first, tt_tb_event second, bit always_send, output bit sent);
+  longint at;
+  do @(negedge clk_i); while (in_reset || busy);
+  issue_pretrigger(first);
+  at = cycle;
+  @(negedge clk_i);
+  if (!busy)
+    fail($sformatf("%s: busy_o low in cycle %0d, the cycle after its processed pretrigger in cycle %0d",
+                   event_name(first), cycle, at));
+  sent = always_send || !busy;
+  if (sent) begin
+    issue_pretrigger(second);
+    @(negedge clk_i);
+  end
+  pretrigger = 0;
+  pretrigger_evnum = 24'($urandom);
+endtask
+
+// Takes back an event that the test planned and did not pretrigger
+function automatic void forget_event(tt_tb_event ev);
+  by_evnum.delete(ev.evnum);
+  void'(events.pop_back());
+endfunction
+
+function automatic void push_l1(tt_tb_event ev, tt_strobe_e kind);
+  tt_strobe_item_t item;
+  item.event_index = ev.index;
+  item.kind = kind;
+  item.earliest = cycle;
+  l1_queue.push_back(item);
+endfunction
+
+task automatic wait_strobes_sent(int limit);
+  for (int n = 0; n < limit && (l1_queue.size() > 0 || l2_queue.size() > 0); n++) @(negedge clk_i);
+  if (l1_queue.size() > 0 || l2_queue.size() > 0) fail("strobes still queued");
+endtask
+
+// busy_o must be high in the cycle after a processed pretrigger, so that a second pretrigger in
+// that cycle is one that the trigger processor sent against busy.
+task automatic test_busy_next_cycle();
+  /* verilator no_inline_task */
+  int rounds = plusarg_int("rounds", 4);
+  knobs.max_segments = 6;
+  generated_config();
+  for (int round = 0; round < rounds; round++) begin
+    tt_tb_event first = numbered_event(24'h10 + 2 * round, STROBE_REJECT);
+    tt_tb_event second = numbered_event(24'h11 + 2 * round, STROBE_REJECT);
+    bit sent;
+    wait_settled();
+    pretrigger_pair(first, second, 1, sent);
+    wait_for_contribution(first, 5000);
+    wait_for_contribution(second, 5000);
+  end
+endtask
+
+// The slot and queue thresholds at the last slot or entry above them, then eager traffic that
+// pretriggers in every cycle in which busy_o is low.
+task automatic test_busy_thresholds();
+  /* verilator no_inline_task */
+  int unsigned slot_levels[2] = '{1, 3};
+  int unsigned queue_levels[2] = '{1, 4};
+  knobs.max_segments = 4;
+  knobs.tracks_max = 1;
+  generated_config();
+
+  // Slot threshold
+  foreach (slot_levels[k]) begin
+    int unsigned level = slot_levels[k];
+    tt_tb_event held[$];
+    tt_tb_event first, second;
+    logic [31:0] free;
+    bit sent;
+    wait_settled();
+    apb_write(ADDR_THRESH, {17'd0, 7'd1, 2'd0, 6'(level)});
+    for (int e = 0; e < EVENTS - int'(level); e++) begin
+      held.push_back(numbered_event(next_evnum, STROBE_NONE));
+      pretrigger_when_free(held[e]);
+    end
+    apb_read(ADDR_FREE, free);
+    if (free[5:0] != 6'(level)) fail($sformatf("FREE %08h with %0d of %0d slots held", free, held.size(), EVENTS));
+    first = numbered_event(next_evnum, STROBE_NONE);
+    second = numbered_event(next_evnum, STROBE_NONE);
+    pretrigger_pair(first, second, 0, sent);
+    held.push_back(first);
+    if (sent) held.push_back(second);
+    else forget_event(second);
+    // Fewer slots are free than SLOT_THRESH until the strobes come
+    for (int n = 0; n < 300; n++) begin
+      @(negedge clk_i);
+      if (!busy) begin
+        fail($sformatf("busy_o low in cycle %0d with %0d slots free and SLOT_THRESH %0d", cycle, level - 1, level));
+        break;
+      end
+    end
+    foreach (held[n]) push_l1(held[n], STROBE_REJECT);
+    wait_strobes_sent(200);
+  end
+
+  // Queue threshold, with the slot term off
+  foreach (queue_levels[k]) begin
+    int unsigned level = queue_levels[k];
+    int depth = 2 * EVENTS;
+    tt_tb_event held[$];
+    tt_tb_event first, second;
+    logic [31:0] free;
+    logic [31:0] dropped_before;
+    logic [31:0] dropped;
+    bit sent;
+    wait_settled();
+    apb_write(ADDR_THRESH, {17'd0, 7'(level), 8'd0});
+    apb_read(ADDR_EVENT_COUNTERS + 4 * 11, dropped_before);
+    for (int e = 0; e < depth - int'(level); e++) begin
+      held.push_back(numbered_event(next_evnum, STROBE_NONE));
+      pretrigger_when_free(held[e]);
+    end
+    apb_read(ADDR_FREE, free);
+    if (free[14:8] != 7'(level))
+      fail($sformatf("FREE %08h with %0d of %0d queue entries held", free, held.size(), depth));
+    first = numbered_event(next_evnum, STROBE_NONE);
+    second = numbered_event(next_evnum, STROBE_NONE);
+    // A dropped pretrigger opens no event, so the second sends no word and a timer closes it here
+    for (int j = 0; j < LINKS; j++) second.plan[j].delete();
+    pretrigger_pair(first, second, 0, sent);
+    held.push_back(first);
+    if (sent) held.push_back(second);
+    else forget_event(second);
+    wait_cycles(20);
+    apb_read(ADDR_EVENT_COUNTERS + 4 * 11, dropped);
+    if (dropped != dropped_before) begin
+      fail($sformatf("%s: pretrigger in cycle %0d with busy_o %b dropped for a full event queue",
+                     event_name(second), second.pre_cycle, second.busy_seen));
+      second.discarded = 1;
+      void'(held.pop_back());
+      foreach (l1_waiting[n])
+        if (l1_waiting[n] == second.index) begin
+          l1_waiting.delete(n);
+          break;
+        end
+    end
+    for (int n = 0; n < 300; n++) begin
+      @(negedge clk_i);
+      if (!busy) begin
+        fail($sformatf("busy_o low in cycle %0d with %0d queue entries free and QUEUE_THRESH %0d", cycle,
+                       level - 1, level));
+        break;
+      end
+    end
+    foreach (held[n]) push_l1(held[n], STROBE_REJECT);
+    wait_strobes_sent(400);
+  end
+
+  // Eager traffic, with random strobes and a slow DAQ sink holding slots and entries
+  knobs.l1_accept_percent = 80;
+  knobs.l2_accept_percent = 70;
+  knobs.strobe_delay_min = 20;
+  knobs.strobe_delay_max = 400;
+  knobs.daq_ready_percent = 30;
+  for (int round = 0; round < 4; round++) begin
+    wait_settled();
+    apb_write(ADDR_THRESH, {17'd0, 7'(urange(1, 4)), 2'd0, 6'(urange(0, 3))});
+    for (int e = 0; e < 3 * EVENTS; e++) begin
+      tt_tb_event ev = new_event();
+      generator.make_event(ev, commits[commits.size()-1].cfg, knobs);
+      ev.force_pretrigger = 0;
+      forever begin
+        @(negedge clk_i);
+        pretrigger = 0;
+        if (!in_reset && !busy) break;
+      end
+      issue_pretrigger(ev);
+    end
+    @(negedge clk_i);
+    pretrigger = 0;
+  end
+  knobs.daq_ready_percent = 100;
+endtask
+
+// A reject's free must not wait for the DAQ sink. Every slot is taken, then more readouts wait
+// than the buffer has slots while the sink stalls, and a later event is rejected.
+task automatic test_free_behind_readouts();
+  /* verilator no_inline_task */
+  // The specification bounds the free by the event's writes only. 40 cycles covers the reject's
+  // path through the sequencer and the buffer and lies far below the stall of the sink.
+  int bound = plusarg_int("free_bound", 40);
+  tt_tb_event slotted[$];
+  tt_tb_event unslotted[$];
+  tt_tb_event late_event;
+  logic [31:0] free;
+  longint seen_at;
+  bit freed = 0;
+  knobs.max_segments = 6;
+  knobs.tracks_max = 2;
+  generated_config();
+  apb_write(ADDR_THRESH, 32'h0000_0100);
+
+  // E0 to E(N-1) take the slots, X1 and X2 find none
+  for (int e = 0; e < EVENTS + 2; e++) begin
+    tt_tb_event ev = numbered_event(next_evnum, STROBE_NONE);
+    send_event(ev, 1);
+    if (e < EVENTS) slotted.push_back(ev);
+    else unslotted.push_back(ev);
+  end
+  foreach (slotted[n]) wait_for_contribution(slotted[n], 5000);
+  foreach (unslotted[n]) wait_for_contribution(unslotted[n], 5000);
+  foreach (slotted[n])
+    if (slotted[n].contrib[52]) fail($sformatf("%s: no slot with a free slot left", event_name(slotted[n])));
+  foreach (unslotted[n])
+    if (!unslotted[n].contrib[52]) fail($sformatf("%s: a slot after every slot was taken", event_name(unslotted[n])));
+
+  // E0 is read out until the sink stalls after three beats
+  daq_budget = 3;
+  push_l1(slotted[0], STROBE_ACCEPT);
+  for (int n = 0; n < 2000 && daq_budget > 0; n++) @(negedge clk_i);
+  if (daq_budget > 0) fail("the DAQ sink did not take three beats of the first readout");
+
+  // Readouts of every other slotted event but the last, which is rejected, then of X1 and X2
+  for (int n = 1; n < EVENTS; n++) push_l1(slotted[n], n == EVENTS - 1 ? STROBE_REJECT : STROBE_ACCEPT);
+  foreach (unslotted[n]) push_l1(unslotted[n], STROBE_ACCEPT);
+  wait_strobes_sent(400);
+  wait_cycles(20);
+
+  // Y takes the slot of the rejected event and is rejected 60 cycles after its input closed
+  late_event = numbered_event(next_evnum, STROBE_NONE);
+  send_event(late_event, 1);
+  wait_for_contribution(late_event, 5000);
+  if (!late_event.contrib_seen) return;
+  if (late_event.contrib[52])
+    fail($sformatf("%s: no slot after the reject of %s", event_name(late_event), event_name(slotted[EVENTS-1])));
+  wait_cycles(60);
+  push_l1(late_event, STROBE_REJECT);
+  wait_strobes_sent(100);
+
+  // FREE returns the content of the first cycle of the access phase
+  do begin
+    apb_read(ADDR_FREE, free);
+    seen_at = apb_cycle - APB_REGISTER_WAITS;
+    freed = free[5:0] == 6'd1;
+  end while (!freed && seen_at <= late_event.l1_cycle + bound);
+  if (!freed) begin
+    fail($sformatf("%s: FREE %08h in cycle %0d, %0d cycles after its L1 reject, expected one free slot",
+                   event_name(late_event), free, seen_at, seen_at - late_event.l1_cycle));
+    // How long the slot stays held while the sink still stalls
+    while (!freed && seen_at <= late_event.l1_cycle + 600) begin
+      wait_cycles(20);
+      apb_read(ADDR_FREE, free);
+      seen_at = apb_cycle - APB_REGISTER_WAITS;
+      freed = free[5:0] == 6'd1;
+    end
+    $display("FREE %08h in cycle %0d, %0d cycles after the L1 reject, with the sink stalled", free, seen_at,
+             seen_at - late_event.l1_cycle);
+  end else
+    $display("slot of %s free %0d cycles after its L1 reject", event_name(late_event),
+             seen_at - late_event.l1_cycle);
+  daq_budget = -1;
+endtask
+
 task automatic test_pt_saturation();
   /* verilator no_inline_task */
   knobs.events = plusarg_int("events", 60);
@@ -2329,6 +2610,92 @@ task automatic test_xsend_deadline();
   expect_some(flagged_markers >= 3 && unflagged >= 1, "markers with and without the deadline flag");
 endtask
 
+// Both outputs with the last enabled link closing around the deadline cycle, by its inactivity
+// timer or by its marker, while every other link sends its marker right after the pretrigger.
+// The marker flag, status bit +6 of both sides, xchg_error and counter 14 must agree.
+task automatic test_xsend_deadline_status();
+  /* verilator no_inline_task */
+  int deadline = 30;
+  int timeouts[6] = '{30, 29, 31, 100, 100, 100};
+  int markers[6] = '{-1, -1, -1, 29, 30, 31};  // cycle of the last link's marker after the pretrigger
+  int last = LINKS - 1;
+  int flagged_cases = 0;
+  xchg_checks = 1;
+  foreach (timeouts[c]) begin
+    tt_tb_event ev;
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+    bit expected;
+    int offset = markers[c] >= 0 ? markers[c] : timeouts[c];
+    string closer = markers[c] >= 0 ? "marker" : "timer";
+    string where;
+    wait_settled();
+    xchg_config(4'hC, deadline, timeouts[c], 0);
+    apb_read(ADDR_EVENT_COUNTERS + 4 * 14, count_before);
+    ev = new_event();
+    ev.force_pretrigger = 0;
+    ev.l1_plan = STROBE_ACCEPT;
+    ev.l2_plan = STROBE_ACCEPT;
+    ev.l1_delay = deadline + 80;
+    for (int j = 0; j < LINKS; j++) begin
+      ev.plan[j].delete();
+      if (j != last) pinned_word(ev, j, make_marker(0), 1);
+    end
+    if (markers[c] >= 0) pinned_word(ev, last, make_marker(0), markers[c]);
+    send_event(ev, 1);
+    while (!ev.daq_done && cycle < ev.pre_cycle + 3000) @(negedge clk_i);
+    if (!ev.daq_done) begin
+      fail($sformatf("%s: no readout", event_name(ev)));
+      continue;
+    end
+
+    // A marker in the deadline cycle closes the link in time, a timer expiring there does not
+    expected = markers[c] >= 0 ? markers[c] > deadline : timeouts[c] >= deadline;
+    flagged_cases += int'(expected);
+    where = $sformatf("%s (TIMEOUT %0d, last link closed %0d cycles after the pretrigger by its %s, deadline %0d)",
+                      event_name(ev), timeouts[c], offset, closer, deadline);
+    if (ev.contrib[53]) begin
+      fail($sformatf("%s: not processed", where));
+      continue;
+    end
+    for (int s = 0; s < 2; s++)
+      for (int i = 0; i < LAYERS; i++) begin
+        tt_lane_beat_t marker;
+        if (ev.xsent[s][i].size() == 0) begin
+          fail($sformatf("%s: no beats on %s output lane %0d", where, side_name(s), i));
+          continue;
+        end
+        marker = ev.xsent[s][i][ev.xsent[s][i].size()-1];
+        if (!marker.data[31] || marker.data[27] != expected)
+          fail($sformatf("%s: %s output lane %0d ended with %08h, expected a marker with deadline flag %0d",
+                         where, side_name(s), i, marker.data, expected));
+      end
+    if (ev.daq_trailer[54] != expected || ev.daq_trailer[61] != expected)
+      fail($sformatf("%s: DAQ trailer %016h has bits 54 and 61 at %0d%0d, expected %0d", where,
+                     ev.daq_trailer, ev.daq_trailer[61], ev.daq_trailer[54], expected));
+    if (ev.contrib[CONTRIB_XCHG_ERROR] != expected)
+      fail($sformatf("%s: contribution %016h has xchg_error %0d, expected %0d", where, ev.contrib,
+                     ev.contrib[CONTRIB_XCHG_ERROR], expected));
+    if (ev.contrib[51] != (markers[c] < 0))
+      fail($sformatf("%s: contribution %016h has timeout %0d", where, ev.contrib, ev.contrib[51]));
+    apb_read(ADDR_EVENT_COUNTERS + 4 * 14, count_after);
+    if (count_after - count_before != 32'(expected))
+      fail($sformatf("%s: event counter 14 went from %0d to %0d, expected %0d more", where, count_before, count_after,
+                     expected));
+
+    // The reference model must give the same answer
+    for (int s = 0; s < 2; s++)
+      if (xout_model[s][ev.index].closed_at_deadline != expected || ev.xstatus[s][6] != expected)
+        fail($sformatf("%s: the model closes the %s output at the deadline %0d with status %07b", where,
+                       side_name(s), xout_model[s][ev.index].closed_at_deadline, ev.xstatus[s]));
+    if (ev.result.contrib[CONTRIB_XCHG_ERROR] != expected || ev.result.daq_trailer[54] != expected ||
+        ev.result.daq_trailer[61] != expected)
+      fail($sformatf("%s: the model gives contribution %016h and trailer %016h", where, ev.result.contrib,
+                     ev.result.daq_trailer));
+  end
+  expect_some(flagged_cases == 3, "three cases closed at the deadline");
+endtask
+
 // RECEIVING
 function automatic tt_lane_beat_t remarked(tt_lane_beat_t beat, logic [31:0] data);
   beat.data = data;
@@ -2840,6 +3207,9 @@ endtask
 `define TB_TEST_dr9_oldest_held
 `define TB_TEST_dr10_merger_stall
 `define TB_TEST_busy_ignored
+`define TB_TEST_busy_next_cycle
+`define TB_TEST_busy_thresholds
+`define TB_TEST_free_behind_readouts
 `define TB_TEST_pt_saturation
 `define TB_TEST_late_budget
 `define TB_TEST_commit_at_marker
@@ -2863,6 +3233,7 @@ endtask
 `define TB_TEST_xsend_bands
 `define TB_TEST_xsend_full_band
 `define TB_TEST_xsend_deadline
+`define TB_TEST_xsend_deadline_status
 `define TB_TEST_xrecv_clean
 `define TB_TEST_xrecv_parity
 `define TB_TEST_xrecv_framing
@@ -2926,6 +3297,15 @@ task automatic run_test();
 `endif
 `ifdef TB_TEST_busy_ignored
     "busy_ignored": test_busy_ignored();
+`endif
+`ifdef TB_TEST_busy_next_cycle
+    "busy_next_cycle": test_busy_next_cycle();
+`endif
+`ifdef TB_TEST_busy_thresholds
+    "busy_thresholds": test_busy_thresholds();
+`endif
+`ifdef TB_TEST_free_behind_readouts
+    "free_behind_readouts": test_free_behind_readouts();
 `endif
 `ifdef TB_TEST_pt_saturation
     "pt_saturation": test_pt_saturation();
@@ -2996,6 +3376,9 @@ task automatic run_test();
 `endif
 `ifdef TB_TEST_xsend_deadline
     "xsend_deadline": test_xsend_deadline();
+`endif
+`ifdef TB_TEST_xsend_deadline_status
+    "xsend_deadline_status": test_xsend_deadline_status();
 `endif
 `ifdef TB_TEST_xrecv_clean
     "xrecv_clean": test_xrecv_clean();
