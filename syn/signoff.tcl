@@ -3,6 +3,7 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 source_step_tcl PRE SIGNOFF
 set_propagated_clock [all_clocks]
+set sta_recovery_removal_checks_enabled 1
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set out_dir $::env(SIGNOFF_DIR)
@@ -52,6 +53,20 @@ if {$drc_violations ne "0"} {
 }
 
 # TIMING
+# Recovery and removal are the late and early checks of the asynchronous path group. A corner
+# without either check records it as missing, which fails.
+proc async_slack {corner role} {
+  set delay [expr {$role eq "recovery" ? "max" : "min"}]
+  set worst missing
+  foreach path_end [find_timing_paths -path_group asynchronous -path_delay $delay -corner $corner \
+                      -group_path_count 1] {
+    if {[$path_end check_role] eq $role} {
+      set worst [sta::time_sta_ui [$path_end slack]]
+    }
+  }
+  return $worst
+}
+
 foreach corner [sta::corners] {
   set name [$corner name]
   set setup [worst_slack -max -corner $name]
@@ -61,12 +76,34 @@ foreach corner [sta::corners] {
   if {$setup < 0 || $hold < 0} {
     incr failures
   }
+  foreach role {recovery removal} {
+    set slack [async_slack $name $role]
+    if {$slack eq "missing"} {
+      record $summary ${role}_slack_$name missing
+      incr failures
+      continue
+    }
+    record $summary ${role}_slack_$name [format %.1f $slack]
+    if {$slack < 0} {
+      incr failures
+    }
+  }
   report_checks -corner $name -path_delay max -group_path_count 10 -format end \
     > $out_dir/setup_$name.rpt
   report_checks -corner $name -path_delay min -group_path_count 10 -format end \
     > $out_dir/hold_$name.rpt
   report_checks -corner $name -path_delay min_max -fields {slew cap fanout} \
     > $out_dir/paths_$name.rpt
+  # Every failing end with its start, so that a miss can be grouped by where it begins and ends
+  set channel [open $out_dir/violators_$name.rpt w]
+  foreach path_end [find_timing_paths -path_delay min_max -corner $name -slack_max 0 \
+                      -group_path_count 1000000 -endpoint_path_count 1] {
+    puts $channel [format "%-13s %9.1f  %s -> %s" [string map {" " _} [$path_end check_role]] \
+      [get_property $path_end slack] [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+  close $channel
+  report_check_types -corner $name -recovery -removal -verbose > $out_dir/async_$name.rpt
 }
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.rpt
 
