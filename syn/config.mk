@@ -37,6 +37,11 @@ export CORE_UTILIZATION = 45
 ifneq ($(filter $(TT_TOP),tt_zsel_small tt_xchg_in),)
 export CORE_UTILIZATION = 30
 endif
+# The finder at the small build has 10,203 pins, and at 45% its die edge holds 8,132 positions. It
+# needs an edge of 490 um, which 28% gives.
+ifeq ($(TT_TOP),tt_finder_small)
+export CORE_UTILIZATION = 28
+endif
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
