@@ -31,14 +31,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # A unit laid out alone has thousands of ports, so pins take every track to fit the die edge.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION = 45
-# The z-channel selector has a port for every bit of both configuration banks (8,477 in all), and at
-# 45% its die edge holds only 7,176 pin positions, so the die is sized for the pins instead. The
-# exchange receiver takes both banks as well (8,906 pins against 8,824 positions at 45%).
+# The z-channel selector and the exchange receiver have a port for every bit of both configuration
+# banks (12,504 and 8,910 pins), too many for the die edge at 45%, so the die is sized for the pins
+# instead. At 30% their edges hold 13,732 and 10,844 positions.
 ifneq ($(filter $(TT_TOP),tt_zsel_small tt_xchg_in),)
 export CORE_UTILIZATION = 30
 endif
-# The finder at the small build has 10,203 pins, and at 45% its die edge holds 8,132 positions. It
-# needs an edge of 490 um, which 28% gives.
+# The finder at the small build has 10,203 pins, and at 45% its die edge holds 8,132 positions. At
+# 28% it holds 10,296.
 ifeq ($(TT_TOP),tt_finder_small)
 export CORE_UTILIZATION = 28
 endif
