@@ -17,6 +17,8 @@ module tb_top #(
   localparam int XCHG_BAND = 900;  // width of the edge bands of the exchange tests, in y steps
   /* verilator lint_on UNUSEDPARAM */
   localparam int MAX_ERRORS = 25;
+  localparam int LATENCY_LIMIT = 192;  // up to 32 segments per link
+  localparam int FULL_LATENCY_LIMIT = 1600;  // more than 32 segments on a link
   // Cycles between an event's end at the ports and the release of its bank that the lock bound
   // allows. It covers the link pipeline before a close, the release in event order and the copy.
   localparam int LOCK_SLACK = 16;
@@ -208,6 +210,8 @@ module tb_top #(
   int readouts;
   int max_latency_32;
   int max_latency_all;
+  int occupancy_target;  // words on every enabled link that a processed event must reach, 0 for none
+  int occupancy_events;
   int contributions;
   int tracks_matched;
   int pretrigger_on_commit;
@@ -554,6 +558,22 @@ module tb_top #(
     ev.latency = int'(cycle - last_input);
     if (ev.latency > max_latency_all) max_latency_all = ev.latency;
     if (ev.result.max_segments <= 32 && ev.latency > max_latency_32) max_latency_32 = ev.latency;
+    if (ev.result.max_segments > 32 && ev.latency > FULL_LATENCY_LIMIT)
+      fail($sformatf(
+           "%s: latency %0d over %0d cycles with %0d segments on a link",
+           event_name(
+               ev
+           ),
+           ev.latency,
+           FULL_LATENCY_LIMIT,
+           ev.result.max_segments
+           ));
+    if (occupancy_target > 0 && !word[53]) begin
+      bit full = 1;
+      for (int j = 0; j < LINKS; j++)
+      if (cfg.link_enabled(j) && ev.result.received[j] < occupancy_target) full = 0;
+      if (full) occupancy_events++;
+    end
     if (!(near_timer && (ev.latency - int'(cfg.budget()) <= 1) && (int'(cfg.budget()) - ev.latency <= 1)))
       if (word[49] != (ev.latency > int'(cfg.budget())))
         fail($sformatf(
@@ -1830,8 +1850,14 @@ module tb_top #(
         "SUMMARY max_latency_32=%0d max_latency=%0d daq_min_rate=%0.2f qpt_saturated=%0d/%0d max_candidates=%0d cycles=%0d",
         max_latency_32, max_latency_all, daq_min_rate, saturated_positive, saturated_negative,
         max_candidates, cycle);
-    if (max_latency_32 > 192)
-      fail($sformatf("latency %0d over 192 cycles at up to 32 segments per link", max_latency_32));
+    if (max_latency_32 > LATENCY_LIMIT)
+      fail($sformatf(
+           "latency %0d over %0d cycles at up to 32 segments per link", max_latency_32, LATENCY_LIMIT));
+    if (occupancy_target > 0) begin
+      $display("SUMMARY occupancy=%0d occupancy_events=%0d", occupancy_target, occupancy_events);
+      if (occupancy_events == 0)
+        fail($sformatf("no processed event reached %0d words on every enabled link", occupancy_target));
+    end
     if (results_fd != 0) $fclose(results_fd);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors in test %s", errors, test_name);
@@ -1891,6 +1917,7 @@ module tb_top #(
     readouts = 0;
     max_latency_32 = 0;
     max_latency_all = 0;
+    occupancy_events = 0;
     contributions = 0;
     tracks_matched = 0;
     pretrigger_on_commit = 0;
@@ -1950,6 +1977,7 @@ module tb_top #(
     exchange_map = $test$plusargs("exchange");
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "oak";
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 2_000_000;
+    if (!$value$plusargs("occupancy=%d", occupancy_target)) occupancy_target = 0;
     results_fd = 0;
     begin
       string path;
