@@ -575,11 +575,16 @@ task automatic test_dr8_daq_rate();
   knobs.pretrigger_gap_max = 10;
   generated_config();
   traffic(8, 1);
-  wait_cycles(2000);
-  $display("DR-8 minimum DAQ rate %0.2f beats per cycle", daq_min_rate);
+  drain();
+  $display("DR-8 DAQ rate %0d beats in %0d ready cycles over %0d packets, lowest %0.4f beats per cycle",
+           daq_rate_beats, daq_ready_cycles, daq_rate_packets, daq_min_rate);
   expect_some(readouts >= 4, "readouts to measure");
-  if (daq_min_rate < 0.8)
-    fail($sformatf("DAQ readout rate %0.2f beats per cycle while the link is written", daq_min_rate
+  expect_some(daq_rate_packets >= 4, "packets of 32 beats or more");
+  if (daq_rate_beats < daq_ready_cycles)
+    fail($sformatf(
+         "DAQ readout took %0d beats in %0d ready cycles while the link is written",
+         daq_rate_beats,
+         daq_ready_cycles
          ));
 endtask
 

@@ -216,7 +216,10 @@ module tb_top #(
   int tracks_matched;
   int pretrigger_on_commit;
   int commit_on_marker;
-  real daq_min_rate;
+  real daq_min_rate;  // beats per ready cycle, packets of 32 beats or more
+  int daq_rate_packets;
+  longint daq_ready_cycles;
+  longint daq_rate_beats;
   int saturated_positive;
   int saturated_negative;
   int max_candidates;
@@ -719,8 +722,11 @@ module tb_top #(
         end
       end
       if (packet.beats.size() >= 32) begin
-        real rate = real'(packet.beats.size()) / real'(packet.last_cycle - packet.first_cycle + 1);
+        real rate = real'(packet.beats.size()) / real'(packet.ready_cycles);
         if (rate < daq_min_rate) daq_min_rate = rate;
+        daq_rate_packets++;
+        daq_ready_cycles += packet.ready_cycles;
+        daq_rate_beats += packet.beats.size();
       end
     end
   endfunction
@@ -1419,16 +1425,18 @@ module tb_top #(
       if (daq_current == null) begin
         daq_current = new();
         daq_current.first_cycle = cycle;
+        daq_current.ready_cycles = 0;
         daq_cover.sample({daq_tdata[61:60], daq_tlast});
       end
       daq_current.beats.push_back(daq_tdata);
+      daq_current.ready_cycles++;
       last_output_cycle = cycle;
       if (daq_tlast) begin
         daq_current.last_cycle = cycle;
         daq_packets.push_back(daq_current);
         daq_current = null;
       end
-    end
+    end else if (daq_tready && daq_current != null) daq_current.ready_cycles++;
     check_merger();
     check_daq();
   endfunction
@@ -1847,9 +1855,9 @@ module tb_top #(
         "SUMMARY test=%s seed=%s events=%0d contributions=%0d readouts=%0d merger_drops=%0d tracks_matched=%0d",
         test_name, seed_name, events.size(), contributions, readouts, merger_drops, tracks_matched);
     $display(
-        "SUMMARY max_latency_32=%0d max_latency=%0d daq_min_rate=%0.2f qpt_saturated=%0d/%0d max_candidates=%0d cycles=%0d",
-        max_latency_32, max_latency_all, daq_min_rate, saturated_positive, saturated_negative,
-        max_candidates, cycle);
+        "SUMMARY max_latency_32=%0d max_latency=%0d daq_min_rate=%0.2f daq_beats=%0d/%0d qpt_saturated=%0d/%0d max_candidates=%0d cycles=%0d",
+        max_latency_32, max_latency_all, daq_min_rate, daq_rate_beats, daq_ready_cycles,
+        saturated_positive, saturated_negative, max_candidates, cycle);
     if (max_latency_32 > LATENCY_LIMIT)
       fail($sformatf(
            "latency %0d over %0d cycles at up to 32 segments per link", max_latency_32, LATENCY_LIMIT));
@@ -1971,6 +1979,9 @@ module tb_top #(
     last_pretrigger_cycle = -100;
     last_processed_close = -1;
     daq_min_rate = 1.0;
+    daq_rate_packets = 0;
+    daq_ready_cycles = 0;
+    daq_rate_beats = 0;
     for (int j = 0; j < MAX_LINKS; j++) expiry[j] = NEVER;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     verbose = $test$plusargs("verbose");

@@ -459,6 +459,7 @@ package tt_tb_pkg;
     logic [63:0] beats[$];
     longint first_cycle;
     longint last_cycle;
+    int ready_cycles;  // TREADY high, first beat to TLAST
   endclass
 
   // Compares a packet whose middle section (the track records) may come in any order.
