@@ -16,6 +16,9 @@ EFFICIENCY_LAYERS_MIN = 5
 EFFICIENCY_TARGET = 0.95
 SHARED_MIN = 4
 FOREIGN_MAX = 1
+LATENCY_SEGMENTS = 32  # segments per link up to which the shorter limit applies
+LATENCY_LIMIT = 192
+FULL_LATENCY_LIMIT = 1600
 
 
 class FormatError(Exception):
@@ -200,11 +203,21 @@ def main(argv=None):
     if missing:
         print(f"FAIL: {len(missing)} events have no ev line, first {missing[0]}")
         ok = False
+    # Latency
+    for name, dense, limit in (("up to", False, LATENCY_LIMIT), ("over", True, FULL_LATENCY_LIMIT)):
+        latencies = {evnum: value[0] for evnum, value in events.items()
+                     if (value[2] > LATENCY_SEGMENTS) == dense}
+        found = f"max {max(latencies.values())} cycles in {len(latencies)} events" if latencies else "no event"
+        print(f"latency, {name} {LATENCY_SEGMENTS} segments per link: {found} (required at most {limit})")
+        for evnum, latency in sorted(latencies.items()):
+            if latency > limit:
+                print(f"  MISS latency: event {evnum} {latency} cycles")
+                ok = False
     if events:
-        latencies = [value[0] for value in events.values()]
         late = sum(value[1] for value in events.values())
         occupancy = max(value[2] for value in events.values())
-        print(f"latency max {max(latencies)} cycles, {late} late events, up to {occupancy} segments per link")
+        print(f"late flag: {late} events late, up to {occupancy} segments per link; not checked here, "
+              f"the testbench compares it with BUDGET")
 
     # Accuracy
     print(f"accuracy: {compared} tracks with float pt >= {ACCURACY_PT_MIN} GeV/c, "
