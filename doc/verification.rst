@@ -289,8 +289,12 @@ uses the same model on the releases it drives itself, with one cycle either side
 cycles by which its table owner delays an answer.
 
 At the end of each run the testbench prints summary lines with the maximum latency, at up to 32
-segments per link and over all events, and the lowest DAQ rate in beats per cycle over packets of
-32 beats or more.
+segments per link and over all events, and the DAQ rate over packets of 32 beats or more. A ready
+cycle of a packet is a cycle from its first beat to its TLAST in which TREADY is high.
+``daq_min_rate`` is the lowest rate of one packet in beats per ready cycle, and ``daq_beats`` gives
+the beats and the ready cycles summed over these packets. Every top-level test fails an event whose
+latency is over 192 cycles with up to 32 segments per link, or over 1,600 cycles with more than 32
+segments on a link.
 
 Tests
 -----
@@ -335,7 +339,8 @@ top_disabled_link_errors    disabled links that stay silent, babble past the eve
                             limit, send bad parity, miscount their marker or overrun
                             ``SEGS_PER_LINK``, with L2 before and after they close
 top_dr8_daq_rate            readout of full links while the same links take the next      DR-8
-                            event, rate measured
+                            event, fails on a ready cycle without a beat in a packet of
+                            32 beats or more
 top_dr9_oldest_held         the oldest slot waits for L2 while 28 later events are        DR-9
                             rejected and their slots reused
 top_dr10_merger_stall       merger stalled across 60 events, then released                DR-10
@@ -784,7 +789,10 @@ The test ``case`` reads a case file (``+case=<path>``) in the format written by
 ``dv/gen/tt_gen.py``. It checks the ``build`` line against the parameters, applies the ``apb`` lines
 and a commit, and sends the ``w`` lines of each event in order with random gaps. With
 ``+results=<file>`` the testbench writes one ``trk`` line per surviving track that matched the model
-and one ``ev`` line per event.
+and one ``ev`` line per event. With ``+occupancy=N`` the test fails unless a processed event carries
+N words or more on every enabled link, and ``top_case_occupancy_128`` sets N to 128.
+``dv/gen/tt_physics.py`` checks the latency of every ``ev`` line against the two limits above. It
+does not check the late flag, because the results file does not carry ``BUDGET``.
 
 Three-sector case
 ~~~~~~~~~~~~~~~~~
