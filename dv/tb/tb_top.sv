@@ -17,6 +17,8 @@ module tb_top #(
   localparam int XCHG_BAND = 900;  // width of the edge bands of the exchange tests, in y steps
   /* verilator lint_on UNUSEDPARAM */
   localparam int MAX_ERRORS = 25;
+  localparam int LATENCY_LIMIT = 192;  // up to 32 segments per link
+  localparam int FULL_LATENCY_LIMIT = 1600;  // more than 32 segments on a link
   // Cycles between an event's end at the ports and the release of its bank that the lock bound
   // allows. It covers the link pipeline before a close, the release in event order and the copy.
   localparam int LOCK_SLACK = 16;
@@ -207,11 +209,16 @@ module tb_top #(
   int readouts;
   int max_latency_32;
   int max_latency_all;
+  int occupancy_target;  // words on every enabled link that a processed event must reach, 0 for none
+  int occupancy_events;
   int contributions;
   int tracks_matched;
   int pretrigger_on_commit;
   int commit_on_marker;
-  real daq_min_rate;
+  real daq_min_rate;  // beats per ready cycle, packets of 32 beats or more
+  int daq_rate_packets;
+  longint daq_ready_cycles;
+  longint daq_rate_beats;
   int saturated_positive;
   int saturated_negative;
   int max_candidates;
@@ -556,6 +563,22 @@ module tb_top #(
     ev.latency = int'(cycle - last_input);
     if (ev.latency > max_latency_all) max_latency_all = ev.latency;
     if (ev.result.max_segments <= 32 && ev.latency > max_latency_32) max_latency_32 = ev.latency;
+    if (ev.result.max_segments > 32 && ev.latency > FULL_LATENCY_LIMIT)
+      fail($sformatf(
+           "%s: latency %0d over %0d cycles with %0d segments on a link",
+           event_name(
+               ev
+           ),
+           ev.latency,
+           FULL_LATENCY_LIMIT,
+           ev.result.max_segments
+           ));
+    if (occupancy_target > 0 && !word[53]) begin
+      bit full = 1;
+      for (int j = 0; j < LINKS; j++)
+      if (cfg.link_enabled(j) && ev.result.received[j] < occupancy_target) full = 0;
+      if (full) occupancy_events++;
+    end
     if (!(near_timer && (ev.latency - int'(cfg.budget()) <= 1) && (int'(cfg.budget()) - ev.latency <= 1)))
       if (word[49] != (ev.latency > int'(cfg.budget())))
         fail($sformatf(
@@ -702,8 +725,11 @@ module tb_top #(
         end
       end
       if (packet.beats.size() >= 32) begin
-        real rate = real'(packet.beats.size()) / real'(packet.last_cycle - packet.first_cycle + 1);
+        real rate = real'(packet.beats.size()) / real'(packet.ready_cycles);
         if (rate < daq_min_rate) daq_min_rate = rate;
+        daq_rate_packets++;
+        daq_ready_cycles += packet.ready_cycles;
+        daq_rate_beats += packet.beats.size();
       end
     end
   endfunction
@@ -1404,16 +1430,18 @@ module tb_top #(
       if (daq_current == null) begin
         daq_current = new();
         daq_current.first_cycle = cycle;
+        daq_current.ready_cycles = 0;
         daq_cover.sample({daq_tdata[61:60], daq_tlast});
       end
       daq_current.beats.push_back(daq_tdata);
+      daq_current.ready_cycles++;
       last_output_cycle = cycle;
       if (daq_tlast) begin
         daq_current.last_cycle = cycle;
         daq_packets.push_back(daq_current);
         daq_current = null;
       end
-    end
+    end else if (daq_tready && daq_current != null) daq_current.ready_cycles++;
     check_merger();
     check_daq();
   endfunction
@@ -1838,11 +1866,17 @@ module tb_top #(
         "SUMMARY test=%s seed=%s events=%0d contributions=%0d readouts=%0d merger_drops=%0d tracks_matched=%0d",
         test_name, seed_name, events.size(), contributions, readouts, merger_drops, tracks_matched);
     $display(
-        "SUMMARY max_latency_32=%0d max_latency=%0d daq_min_rate=%0.2f qpt_saturated=%0d/%0d max_candidates=%0d cycles=%0d",
-        max_latency_32, max_latency_all, daq_min_rate, saturated_positive, saturated_negative,
-        max_candidates, cycle);
-    if (max_latency_32 > 192)
-      fail($sformatf("latency %0d over 192 cycles at up to 32 segments per link", max_latency_32));
+        "SUMMARY max_latency_32=%0d max_latency=%0d daq_min_rate=%0.2f daq_beats=%0d/%0d qpt_saturated=%0d/%0d max_candidates=%0d cycles=%0d",
+        max_latency_32, max_latency_all, daq_min_rate, daq_rate_beats, daq_ready_cycles,
+        saturated_positive, saturated_negative, max_candidates, cycle);
+    if (max_latency_32 > LATENCY_LIMIT)
+      fail($sformatf(
+           "latency %0d over %0d cycles at up to 32 segments per link", max_latency_32, LATENCY_LIMIT));
+    if (occupancy_target > 0) begin
+      $display("SUMMARY occupancy=%0d occupancy_events=%0d", occupancy_target, occupancy_events);
+      if (occupancy_events == 0)
+        fail($sformatf("no processed event reached %0d words on every enabled link", occupancy_target));
+    end
     if (results_fd != 0) $fclose(results_fd);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors in test %s", errors, test_name);
@@ -1902,6 +1936,7 @@ module tb_top #(
     readouts = 0;
     max_latency_32 = 0;
     max_latency_all = 0;
+    occupancy_events = 0;
     contributions = 0;
     tracks_matched = 0;
     pretrigger_on_commit = 0;
@@ -1954,12 +1989,16 @@ module tb_top #(
     pins_new_bank = 0;
     last_processed_close = -1;
     daq_min_rate = 1.0;
+    daq_rate_packets = 0;
+    daq_ready_cycles = 0;
+    daq_rate_beats = 0;
     for (int j = 0; j < MAX_LINKS; j++) expiry[j] = NEVER;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     verbose = $test$plusargs("verbose");
     exchange_map = $test$plusargs("exchange");
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "oak";
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 2_000_000;
+    if (!$value$plusargs("occupancy=%d", occupancy_target)) occupancy_target = 0;
     results_fd = 0;
     begin
       string path;
