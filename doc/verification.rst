@@ -224,7 +224,9 @@ late flag                          set exactly when the measured latency exceeds
 latency                            the maximum over events with up to 32 segments per link is at most 192
 merger packet                      header, records as a multiset, contribution word and summary
 merger drops                       the next header counts the packets missing before it
-DAQ packet                         header, link blocks with stored words, records as a multiset, trailer
+DAQ packet                         header, link blocks with stored words, records as a multiset,
+                                   trailer. An event without a slot gives the header alone, with the
+                                   overflow bit, a track count of zero and TLAST
 readout order                      one packet per L2-accepted event, in event order
 configuration                      the ID in the contribution word, merger header and readout header
                                    agree and name a configuration in force at the pretrigger

@@ -641,7 +641,7 @@ package tt_model_pkg;
     logic [63:0] merger_summary;
     logic [63:0] daq_prefix[$];  // header, link blocks, track block header
     logic [63:0] daq_trailer;
-    logic [63:0] daq_overflow_header;
+    logic [63:0] daq_overflow_header;  // packet of an event without a slot
   endclass
 
   // REFERENCE MODEL
@@ -799,8 +799,9 @@ package tt_model_pkg;
       h[59:50] = 10'(r.survivors);
       h[31:24] = 8'(cfg.cfg_id());
       h[23:0] = ev.evnum[23:0];
-      r.daq_overflow_header = h;
       r.daq_prefix.push_back(h);
+      r.daq_overflow_header = h;
+      r.daq_overflow_header[59:50] = '0;
       for (int j = 0; j < links; j++) begin
         logic [63:0] bh = '0;
         bh[61:58] = 4'(j);

@@ -663,8 +663,9 @@ module tb_top #(
       ev = events[readouts_expected[0]];
       if (!ev.contrib_seen) return;
       // A disabled link may close the event after its contribution word. The readout carries
-      // that link's close errors, so the packet is checked once every link has closed.
-      for (int j = 0; j < LINKS; j++) if (!ev.closed[j]) return;
+      // that link's close errors, so the packet is checked once every link has closed. The
+      // header of an event without a slot does not wait for the links.
+      if (!ev.contrib[52]) for (int j = 0; j < LINKS; j++) if (!ev.closed[j]) return;
       void'(daq_packets.pop_front());
       void'(readouts_expected.pop_front());
       readouts++;
@@ -675,9 +676,7 @@ module tb_top #(
         continue;
       end
       if (ev.contrib[52]) begin
-        logic [63:0] zero_count = ev.result.daq_overflow_header;
-        zero_count[59:50] = '0;
-        if (packet.beats.size() != 1 || (header !== ev.result.daq_overflow_header && header !== zero_count))
+        if (packet.beats.size() != 1 || header !== ev.result.daq_overflow_header)
           fail($sformatf(
                "%s: overflow readout %0d beats, header %016h, expected %016h",
                event_name(
@@ -1630,7 +1629,11 @@ module tb_top #(
   function automatic bit settled(tt_tb_event ev);
     if (ev.discarded) return 1;
     if (!ev.pretriggered || !ev.contrib_seen) return 0;
-    return ev.fate == FATE_REJECTED || ev.fate == FATE_LOST || (ev.fate == FATE_READOUT && ev.daq_done);
+    if (ev.fate == FATE_REJECTED || ev.fate == FATE_LOST) return 1;
+    if (ev.fate != FATE_READOUT || !ev.daq_done) return 0;
+    // The readout of an event without a slot can leave before its links close
+    for (int j = 0; j < LINKS; j++) if (!ev.closed[j]) return 0;
+    return 1;
   endfunction
 
   // Events that still hold a queue entry, as far as the testbench can tell.
