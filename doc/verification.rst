@@ -269,7 +269,8 @@ ring latency                       in ``top_xboth_traffic``, at most 192 cycles 
 =================================  ===============================================================
 
 The latency of an event is counted from the last word or marker on an enabled link, or from the
-timer expiry when a timer closed the link, to the cycle of ``contrib_valid_o``. The late flag is not
+timer expiry when a timer closed the link, to the cycle of ``contrib_valid_o``. An event with no
+link enabled counts from its pretrigger. The late flag is not
 checked where a timer closed the event and the latency is within one cycle of ``BUDGET``.
 
 Every test has a cycle watchdog (``+watchdog``, 2,000,000 cycles unless given) that ends the run
@@ -337,6 +338,10 @@ top_dr7_unprocessed_commit  a not-processed event keeps link 7 open across a com
 top_disabled_link_errors    disabled links that stay silent, babble past the event
                             limit, send bad parity, miscount their marker or overrun
                             ``SEGS_PER_LINK``, with L2 before and after they close
+top_no_links                12 events with every link disabled, some with silent links
+                            closed by their timers. ``BUDGET`` is set from 2 below to 2
+                            above the latency of the first event, counted from the
+                            pretrigger, so the late flag is set and clear
 top_dr8_daq_rate            readout of full links while the same links take the next      DR-8
                             event, rate measured
 top_dr9_oldest_held         the oldest slot waits for L2 while 28 later events are        DR-9

@@ -1563,6 +1563,46 @@ task automatic test_disabled_link_errors();
   expect_some(reached[3] == rounds, "overrun of a disabled link in every round");
 endtask
 
+// Events with every link disabled. The budget sits around the latency of the first one, so the
+// late flag is both set and clear. Every third event leaves its links silent, so that their
+// timers close it after its contribution word.
+task automatic test_no_links();
+  /* verilator no_inline_task */
+  int rounds = plusarg_int("events", 12);
+  int first_latency = -1;
+  int late = 0;
+  int on_time = 0;
+  knobs.max_segments = 6;
+  generated_config(0);
+  set_timers(60, 400);
+  for (int round = 0; round < rounds; round++) begin
+    tt_tb_event ev = new_event();
+    if (round > 0) begin
+      int budget = first_latency + round % 5 - 2;
+      apb_write(ADDR_CFG_ID, take_cfg_id());
+      apb_write(ADDR_BUDGET, budget < 0 ? 0 : budget);
+      apb_write(ADDR_COMMIT, 1);
+    end
+    generator.make_event(ev, shadow, knobs);
+    if (round % 3 == 2) for (int j = 0; j < LINKS; j++) ev.plan[j].delete();
+    ev.l1_plan = STROBE_ACCEPT;
+    ev.l2_plan = STROBE_ACCEPT;
+    send_event(ev, 1);
+    wait_cycles(600);
+
+    if (!ev.contrib_seen || !ev.daq_done) begin
+      fail($sformatf("%s: no contribution word or readout", event_name(ev)));
+      continue;
+    end
+    if (round == 0) first_latency = ev.latency;
+    else if (ev.contrib[49]) late++;
+    else on_time++;
+  end
+  $display("no links enabled: latency %0d cycles from the pretrigger, late flag set on %0d events and clear on %0d",
+           first_latency, late, on_time);
+  expect_some(late > 0 && on_time > 0, "events without links on both sides of the budget");
+endtask
+
 // APB ACCESS TIMING
 // An event whose marker on the test link follows its last word after a pause, so it holds its bank
 function automatic tt_tb_event paused_event(int pause);
@@ -3222,6 +3262,7 @@ endtask
 `define TB_TEST_dr6_turn
 `define TB_TEST_dr7_unprocessed_commit
 `define TB_TEST_disabled_link_errors
+`define TB_TEST_no_links
 `define TB_TEST_apb_wait_states
 `define TB_TEST_apb_after_reset
 `define TB_TEST_xchg_registers
@@ -3342,6 +3383,9 @@ task automatic run_test();
 `endif
 `ifdef TB_TEST_disabled_link_errors
     "disabled_link_errors": test_disabled_link_errors();
+`endif
+`ifdef TB_TEST_no_links
+    "no_links": test_no_links();
 `endif
 `ifdef TB_TEST_apb_wait_states
     "apb_wait_states": test_apb_wait_states();

@@ -446,7 +446,7 @@ module tb_top #(
     tt_event_input input_data;
     tt_config cfg;
     bit allowed;
-    longint last_input = 0;
+    longint last_input;
     bit near_timer = 0;
     logic [63:0] mask = ~(64'd1 << 49);
     contributions++;
@@ -504,6 +504,8 @@ module tb_top #(
         xchg_error_open++;
       end
     end
+    // An event with no link enabled counts its pretrigger cycle as its last input
+    last_input = ev.pre_cycle;
     for (int j = 0; j < LINKS; j++) begin
       if (!cfg.link_enabled(j)) continue;
       if (!ev.closed[j])
