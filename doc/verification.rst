@@ -286,11 +286,11 @@ port events (the pretrigger, the close of every link and the contribution word) 
 12 cycles after the later of the last link close and the contribution word (interface specification,
 section "Configuration"). ``tt_shadow_lock`` in ``dv/model/tt_model_pkg.sv`` applies the commit,
 swap and copy rules twice, once with every release one cycle before the event's end at the ports and
-once 16 cycles after it with one more cycle for the copy, and H must lie between the two results.
-The upper run is looser than the bound of the specification. With no event of the shadow bank in
-flight and no commit near, both are zero and the check is exact. The unit testbench of ``tt_cfg``
-uses the same model on the releases it drives itself, with one cycle either side, and adds the
-cycles by which its table owner delays an answer.
+once 12 cycles after it, which is the bound of the specification, with the copy in the next cycle.
+H must lie between the two results. With no event of the shadow bank in flight and no commit near,
+both are zero and the check is exact. The unit testbench of ``tt_cfg`` uses the same model on the
+releases it drives itself, with one cycle either side, and adds the cycles by which its table owner
+delays an answer.
 
 At the end of each run the testbench prints summary lines with the maximum latency, at up to 32
 segments per link and over all events, and the lowest DAQ rate in beats per cycle over packets of

@@ -17,9 +17,9 @@ module tb_top #(
   localparam int XCHG_BAND = 900;  // width of the edge bands of the exchange tests, in y steps
   /* verilator lint_on UNUSEDPARAM */
   localparam int MAX_ERRORS = 25;
-  // Cycles between an event's end at the ports and the release of its bank that the lock bound
-  // allows. It covers the link pipeline before a close, the release in event order and the copy.
-  localparam int LOCK_SLACK = 16;
+  // Last cycle of an event's lock, counted from the later of its last link close and its
+  // contribution word. The copy follows in the next cycle.
+  localparam int LOCK_SLACK = 12;
 
   // DUT SIGNALS
   logic                   clk_i;
@@ -1926,7 +1926,7 @@ module tb_top #(
     end
     apb_lock = new(1);
     lock_early = new(-1, 0);
-    lock_late = new(LOCK_SLACK, 1);
+    lock_late = new(LOCK_SLACK, 0);
     apb_open = 0;
     apb_across_reset = 0;
     apb_last_done = -10;
