@@ -33,9 +33,11 @@ The testbench contains these models:
 A link tracker in the monitor applies the attribution rule of the specification at the ports. Each
 word or marker belongs to the oldest event that its link has not closed, and a link closes an event
 at its marker or when the inactivity timer or the event limit expires. The tracker keeps the words
-of each event per link, the close cycle and whether a timer closed the event. The link drivers never
-send a word within four cycles of a timer expiry on that link, which keeps the attribution
-independent of the exact cycle in which the design counts the timer.
+of each event per link, the close cycle and whether a timer closed the event. A word in the expiry
+cycle of the inactivity timer belongs to the event and restarts the timer, and a word in the expiry
+cycle of the event limit belongs to the event that the limit then closes. The link drivers send no
+random word within four cycles of a timer expiry on that link. Only words pinned to a cycle, as in
+``top_timer_expiry_word``, are sent there.
 
 Builds
 ------
@@ -342,6 +344,12 @@ top_no_links                12 events with every link disabled, some with silent
                             closed by their timers. ``BUDGET`` is set from 2 below to 2
                             above the latency of the first event, counted from the
                             pretrigger, so the late flag is set and clear
+top_timer_expiry_word       four rounds of two events. A word of A comes in the expiry
+                            cycle of its inactivity timer on one link and of its event
+                            limit on the other half-chamber, and a word of B in the
+                            cycle after A's close on each. A has 1 or 2 words and the
+                            timeout on the first link and 10 on the second, and B's
+                            marker counts one word
 top_dr8_daq_rate            readout of full links while the same links take the next      DR-8
                             event, rate measured
 top_dr9_oldest_held         the oldest slot waits for L2 while 28 later events are        DR-9

@@ -1603,6 +1603,105 @@ task automatic test_no_links();
   expect_some(late > 0 && on_time > 0, "events without links on both sides of the budget");
 endtask
 
+// TIMER EXPIRY
+// Queues a word for an exact cycle, behind what the link already has queued
+function automatic void queue_word_at(tt_tb_event owner, int link, logic [31:0] data, longint at);
+  tt_link_item_t item;
+  item.data = data;
+  item.parity = ~^data;
+  item.gap = 0;
+  item.event_index = owner.index;
+  item.pin = int'(at - owner.pre_cycle);
+  if (link_queue[link].size() == 0) link_hold[link] = 0;
+  link_queue[link].push_back(item);
+endfunction
+
+// Event A gets a word in the expiry cycle of its inactivity timer on the test link and in the
+// expiry cycle of its event limit on the other half-chamber of the layer. B, pretriggered behind
+// it, gets a word on each link in the cycle after A's close there, then its marker. Odd rounds
+// send an earlier word of A first, so the timer runs from a word and not from the pretrigger.
+task automatic test_timer_expiry_word();
+  /* verilator no_inline_task */
+  int timeout = 40;
+  int limit = 200;
+  int rounds = plusarg_int("events", 4);
+  int j = test_link();
+  int k = j ^ 1;
+  knobs.max_segments = 4;
+  knobs.pretrigger_gap_min = 3;
+  knobs.pretrigger_gap_max = 3;
+  generated_config();
+  set_timers(timeout, limit);
+  for (int round = 0; round < rounds; round++) begin
+    tt_tb_event a = new_event();
+    tt_tb_event b = new_event();
+    longint p;
+    longint restart;
+    logic [31:0] next_j = generator.random_segment();
+    logic [31:0] next_k = generator.random_segment();
+    int expected_words = round % 2 == 1 ? 2 : 1;
+    generator.make_event(a, shadow, knobs);
+    generator.make_event(b, shadow, knobs);
+    a.plan[j].delete();
+    a.plan[k].delete();
+    b.plan[j].delete();
+    b.plan[k].delete();
+    a.l1_plan = STROBE_ACCEPT;
+    a.l2_plan = STROBE_ACCEPT;
+    b.l1_plan = STROBE_ACCEPT;
+    b.l2_plan = STROBE_ACCEPT;
+    if (open_events[j].size() != 0 || open_events[k].size() != 0)
+      fail($sformatf("round %0d: links %0d and %0d are not idle before the pretrigger", round, j, k));
+    send_event(a, 0);
+    send_event(b, 0);
+    p = a.pre_cycle;
+
+    // Inactivity timer on link j
+    restart = p + timeout;
+    if (round % 2 == 1) begin
+      queue_word_at(a, j, generator.random_segment(), p + 7);
+      restart = p + 7 + timeout;
+    end
+    queue_word_at(a, j, generator.random_segment(), restart);
+    queue_word_at(b, j, next_j, restart + timeout + 1);
+    queue_word_at(b, j, make_marker(1), restart + timeout + 5);
+
+    // Event limit on link k, with words often enough to keep the inactivity timer running
+    for (int at = 20; at <= limit; at += 20) queue_word_at(a, k, generator.random_segment(), p + at);
+    queue_word_at(b, k, next_k, p + limit + 1);
+    queue_word_at(b, k, make_marker(1), p + limit + 5);
+    wait_cycles(limit + 600);
+
+    // Attribution at the ports
+    if (a.words[j].size() != expected_words || !a.timer_close[j] || a.close_cycle[j] != restart + timeout)
+      fail($sformatf("%s: link %0d has %0d words and closed in cycle %0d (timer %0d), expected %0d words and the timer in cycle %0d",
+                     event_name(a), j, a.words[j].size(), a.close_cycle[j], a.timer_close[j], expected_words,
+                     restart + timeout));
+    if (a.words[k].size() != limit / 20 || !a.timer_close[k] || a.close_cycle[k] != p + limit)
+      fail($sformatf("%s: link %0d has %0d words and closed in cycle %0d (timer %0d), expected %0d words and the limit in cycle %0d",
+                     event_name(a), k, a.words[k].size(), a.close_cycle[k], a.timer_close[k], limit / 20, p + limit));
+    if (b.words[j].size() != 2 || b.words[j][0] !== next_j || b.words[k].size() != 2 || b.words[k][0] !== next_k)
+      fail($sformatf("%s: the words after the close of the previous event on links %0d and %0d are not its own",
+                     event_name(b), j, k));
+
+    // Flags at the outputs
+    if (!a.contrib_seen || !b.contrib_seen || !a.daq_done || !b.daq_done) begin
+      fail($sformatf("round %0d: events %0d and %0d without a contribution word or readout", round, a.evnum, b.evnum));
+      continue;
+    end
+    if (!a.contrib[51]) fail($sformatf("%s: no timeout flag", event_name(a)));
+    for (int n = 0; n < 2; n++) begin
+      int link = n == 0 ? j : k;
+      if (a.daq_trailer[3*link+:3] !== 3'b100)
+        fail($sformatf("%s: trailer errors of link %0d are %03b, expected the timeout alone", event_name(a),
+                       link, a.daq_trailer[3*link+:3]));
+      if (b.daq_trailer[3*link+:3] !== 3'b000)
+        fail($sformatf("%s: trailer errors of link %0d are %03b, expected none", event_name(b), link,
+                       b.daq_trailer[3*link+:3]));
+    end
+  end
+endtask
+
 // APB ACCESS TIMING
 // An event whose marker on the test link follows its last word after a pause, so it holds its bank
 function automatic tt_tb_event paused_event(int pause);
@@ -3263,6 +3362,7 @@ endtask
 `define TB_TEST_dr7_unprocessed_commit
 `define TB_TEST_disabled_link_errors
 `define TB_TEST_no_links
+`define TB_TEST_timer_expiry_word
 `define TB_TEST_apb_wait_states
 `define TB_TEST_apb_after_reset
 `define TB_TEST_xchg_registers
@@ -3386,6 +3486,9 @@ task automatic run_test();
 `endif
 `ifdef TB_TEST_no_links
     "no_links": test_no_links();
+`endif
+`ifdef TB_TEST_timer_expiry_word
+    "timer_expiry_word": test_timer_expiry_word();
 `endif
 `ifdef TB_TEST_apb_wait_states
     "apb_wait_states": test_apb_wait_states();

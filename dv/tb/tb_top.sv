@@ -1438,8 +1438,10 @@ module tb_top #(
         link_hold[j]--;
         continue;
       end
-      if (expiry[j] != NEVER && cycle >= expiry[j] - GUARD && cycle <= expiry[j] + GUARD) continue;
       item = link_queue[j][0];
+      // Pinned words go out in their cycle, next to a timer expiry too
+      if (item.pin == 0 && expiry[j] != NEVER && cycle >= expiry[j] - GUARD && cycle <= expiry[j] + GUARD)
+        continue;
       if (item.pin > 0) begin
         tt_tb_event owner = events[item.event_index];
         if (!owner.pretriggered || cycle < owner.pre_cycle + item.pin) continue;
