@@ -33,9 +33,11 @@ The testbench contains these models:
 A link tracker in the monitor applies the attribution rule of the specification at the ports. Each
 word or marker belongs to the oldest event that its link has not closed, and a link closes an event
 at its marker or when the inactivity timer or the event limit expires. The tracker keeps the words
-of each event per link, the close cycle and whether a timer closed the event. The link drivers never
-send a word within four cycles of a timer expiry on that link, which keeps the attribution
-independent of the exact cycle in which the design counts the timer.
+of each event per link, the close cycle and whether a timer closed the event. A word in the expiry
+cycle of the inactivity timer belongs to the event and restarts the timer, and a word in the expiry
+cycle of the event limit belongs to the event that the limit then closes. The link drivers send no
+random word within four cycles of a timer expiry on that link. Only words pinned to a cycle, as in
+``top_timer_expiry_word``, are sent there.
 
 Builds
 ------
@@ -224,7 +226,9 @@ late flag                          set exactly when the measured latency exceeds
 latency                            the maximum over events with up to 32 segments per link is at most 192
 merger packet                      header, records as a multiset, contribution word and summary
 merger drops                       the next header counts the packets missing before it
-DAQ packet                         header, link blocks with stored words, records as a multiset, trailer
+DAQ packet                         header, link blocks with stored words, records as a multiset,
+                                   trailer. An event without a slot gives the header alone, with the
+                                   overflow bit, a track count of zero and TLAST
 readout order                      one packet per L2-accepted event, in event order
 configuration                      the ID in the contribution word, merger header and readout header
                                    agree and name a configuration in force at the pretrigger
@@ -267,7 +271,8 @@ ring latency                       in ``top_xboth_traffic``, at most 192 cycles 
 =================================  ===============================================================
 
 The latency of an event is counted from the last word or marker on an enabled link, or from the
-timer expiry when a timer closed the link, to the cycle of ``contrib_valid_o``. The late flag is not
+timer expiry when a timer closed the link, to the cycle of ``contrib_valid_o``. An event with no
+link enabled counts from its pretrigger. The late flag is not
 checked where a timer closed the event and the latency is within one cycle of ``BUDGET``.
 
 Every test has a cycle watchdog (``+watchdog``, 2,000,000 cycles unless given) that ends the run
@@ -283,11 +288,11 @@ port events (the pretrigger, the close of every link and the contribution word) 
 12 cycles after the later of the last link close and the contribution word (interface specification,
 section "Configuration"). ``tt_shadow_lock`` in ``dv/model/tt_model_pkg.sv`` applies the commit,
 swap and copy rules twice, once with every release one cycle before the event's end at the ports and
-once 16 cycles after it with one more cycle for the copy, and H must lie between the two results.
-The upper run is looser than the bound of the specification. With no event of the shadow bank in
-flight and no commit near, both are zero and the check is exact. The unit testbench of ``tt_cfg``
-uses the same model on the releases it drives itself, with one cycle either side, and adds the
-cycles by which its table owner delays an answer.
+once 12 cycles after it, which is the bound of the specification, with the copy in the next cycle.
+H must lie between the two results. With no event of the shadow bank in flight and no commit near,
+both are zero and the check is exact. The unit testbench of ``tt_cfg`` uses the same model on the
+releases it drives itself, with one cycle either side, and adds the cycles by which its table owner
+delays an answer.
 
 At the end of each run the testbench prints summary lines with the maximum latency, at up to 32
 segments per link and over all events, and the DAQ rate over packets of 32 beats or more. A ready
@@ -339,6 +344,16 @@ top_dr7_unprocessed_commit  a not-processed event keeps link 7 open across a com
 top_disabled_link_errors    disabled links that stay silent, babble past the event
                             limit, send bad parity, miscount their marker or overrun
                             ``SEGS_PER_LINK``, with L2 before and after they close
+top_no_links                12 events with every link disabled, some with silent links
+                            closed by their timers. ``BUDGET`` is set from 2 below to 2
+                            above the latency of the first event, counted from the
+                            pretrigger, so the late flag is set and clear
+top_timer_expiry_word       four rounds of two events. A word of A comes in the expiry
+                            cycle of its inactivity timer on one link and of its event
+                            limit on the other half-chamber, and a word of B in the
+                            cycle after A's close on each. A has 1 or 2 words and the
+                            timeout on the first link and 10 on the second, and B's
+                            marker counts one word
 top_dr8_daq_rate            readout of full links while the same links take the next      DR-8
                             event, fails on a ready cycle without a beat in a packet of
                             32 beats or more

@@ -19,9 +19,9 @@ module tb_top #(
   localparam int MAX_ERRORS = 25;
   localparam int LATENCY_LIMIT = 192;  // up to 32 segments per link
   localparam int FULL_LATENCY_LIMIT = 1600;  // more than 32 segments on a link
-  // Cycles between an event's end at the ports and the release of its bank that the lock bound
-  // allows. It covers the link pipeline before a close, the release in event order and the copy.
-  localparam int LOCK_SLACK = 16;
+  // Last cycle of an event's lock, counted from the later of its last link close and its
+  // contribution word. The copy follows in the next cycle.
+  localparam int LOCK_SLACK = 12;
 
   // DUT SIGNALS
   logic                   clk_i;
@@ -453,7 +453,7 @@ module tb_top #(
     tt_event_input input_data;
     tt_config cfg;
     bit allowed;
-    longint last_input = 0;
+    longint last_input;
     bit near_timer = 0;
     logic [63:0] mask = ~(64'd1 << 49);
     contributions++;
@@ -511,6 +511,8 @@ module tb_top #(
         xchg_error_open++;
       end
     end
+    // An event with no link enabled counts its pretrigger cycle as its last input
+    last_input = ev.pre_cycle;
     for (int j = 0; j < LINKS; j++) begin
       if (!cfg.link_enabled(j)) continue;
       if (!ev.closed[j])
@@ -686,8 +688,9 @@ module tb_top #(
       ev = events[readouts_expected[0]];
       if (!ev.contrib_seen) return;
       // A disabled link may close the event after its contribution word. The readout carries
-      // that link's close errors, so the packet is checked once every link has closed.
-      for (int j = 0; j < LINKS; j++) if (!ev.closed[j]) return;
+      // that link's close errors, so the packet is checked once every link has closed. The
+      // header of an event without a slot does not wait for the links.
+      if (!ev.contrib[52]) for (int j = 0; j < LINKS; j++) if (!ev.closed[j]) return;
       void'(daq_packets.pop_front());
       void'(readouts_expected.pop_front());
       readouts++;
@@ -698,9 +701,7 @@ module tb_top #(
         continue;
       end
       if (ev.contrib[52]) begin
-        logic [63:0] zero_count = ev.result.daq_overflow_header;
-        zero_count[59:50] = '0;
-        if (packet.beats.size() != 1 || (header !== ev.result.daq_overflow_header && header !== zero_count))
+        if (packet.beats.size() != 1 || header !== ev.result.daq_overflow_header)
           fail($sformatf(
                "%s: overflow readout %0d beats, header %016h, expected %016h",
                event_name(
@@ -1465,8 +1466,10 @@ module tb_top #(
         link_hold[j]--;
         continue;
       end
-      if (expiry[j] != NEVER && cycle >= expiry[j] - GUARD && cycle <= expiry[j] + GUARD) continue;
       item = link_queue[j][0];
+      // Pinned words go out in their cycle, next to a timer expiry too
+      if (item.pin == 0 && expiry[j] != NEVER && cycle >= expiry[j] - GUARD && cycle <= expiry[j] + GUARD)
+        continue;
       if (item.pin > 0) begin
         tt_tb_event owner = events[item.event_index];
         if (!owner.pretriggered || cycle < owner.pre_cycle + item.pin) continue;
@@ -1658,7 +1661,11 @@ module tb_top #(
   function automatic bit settled(tt_tb_event ev);
     if (ev.discarded) return 1;
     if (!ev.pretriggered || !ev.contrib_seen) return 0;
-    return ev.fate == FATE_REJECTED || ev.fate == FATE_LOST || (ev.fate == FATE_READOUT && ev.daq_done);
+    if (ev.fate == FATE_REJECTED || ev.fate == FATE_LOST) return 1;
+    if (ev.fate != FATE_READOUT || !ev.daq_done) return 0;
+    // The readout of an event without a slot can leave before its links close
+    for (int j = 0; j < LINKS; j++) if (!ev.closed[j]) return 0;
+    return 1;
   endfunction
 
   // Events that still hold a queue entry, as far as the testbench can tell.
@@ -1956,7 +1963,7 @@ module tb_top #(
     end
     apb_lock = new(1);
     lock_early = new(-1, 0);
-    lock_late = new(LOCK_SLACK, 1);
+    lock_late = new(LOCK_SLACK, 0);
     apb_open = 0;
     apb_across_reset = 0;
     apb_last_done = -10;
