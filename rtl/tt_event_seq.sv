@@ -728,9 +728,17 @@ module tt_event_seq
   end
 
   // BUSY
+  // A pretrigger that the queue takes raises busy_o in the next cycle, the cycle of its open. A
+  // processed event takes the front end, and an event that is not processed finds the front end or
+  // both banks taken, so every term it changes is covered. The slot count takes off the allocation
+  // of this cycle, not the frees, which can hold busy_o one cycle longer than the slots need.
   logic [QIDX_W:0] count_next;
   logic            fe_active_next;
   logic [     1:0] bank_busy_next;
+  logic [SLOT_W:0] slots_free_next;
+  logic            processed_next;
+  logic            busy_next;
+  logic            full_next;
 
   always_comb begin
     count_next = count_q;
@@ -747,15 +755,21 @@ module tt_event_seq
     if (open_event && processed) begin
       bank_busy_next[be_bank] = 1'b1;
     end
+    slots_free_next = slots_free_i;
+    if (alloc_valid_o && slots_free_i != '0) begin
+      slots_free_next = slots_free_i - 1'b1;
+    end
   end
+
+  assign processed_next = !fe_active_next && bank_busy_next != 2'b11;
+  assign busy_next = !processed_next || slots_free_next < (SLOT_W + 1)'(ctrl_i.slot_thresh)
+      || FULL - count_next < (QIDX_W + 1)'(ctrl_i.queue_thresh);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_o <= 1'b1;
     end else begin
-      busy_o <= fe_active_next || bank_busy_next == 2'b11
-          || slots_free_i < (SLOT_W + 1)'(ctrl_i.slot_thresh)
-          || FULL - count_next < (QIDX_W + 1)'(ctrl_i.queue_thresh);
+      busy_o <= busy_next || (pretrigger_i && !full_next);
     end
   end
 
@@ -765,8 +779,6 @@ module tt_event_seq
   // QUEUE FULL
   // Registered, so that the open is an AND of two flops. A retire always leaves room, because an
   // open cannot come with it while the queue is full.
-  logic full_next;
-
   assign full_next = !retire && (full_q || (open_event && count_q == FULL - 1'b1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -781,11 +793,9 @@ module tt_event_seq
   // Each exchange receiver takes the open, the processed decision, the entry and the event number
   // from flops of its own, set from the next state of the originals. Without the keep attribute
   // synthesis joins the equal copies into one flop that drives both receivers again.
-  logic               processed_next;
   logic [PTR_W-1:0]   tail_next;
 
-  assign processed_next = !fe_active_next && bank_busy_next != 2'b11;
-  assign tail_next      = open_event ? next_ptr(tail_q) : tail_q;
+  assign tail_next = open_event ? next_ptr(tail_q) : tail_q;
 
   (* keep *) logic               xin_open_q      [2];
   (* keep *) logic               xin_processed_q [2];
@@ -871,6 +881,9 @@ module tt_event_seq
 
   assert property (alloc_valid_o |-> ev_open_o)
   else $error("slot allocated without an event");
+
+  assert property (ev_open_o |-> busy_o)
+  else $error("event opened while busy was low");
 
   assert property (dec_req_valid_o && !dec_req_ready_i |=> dec_req_valid_o && $stable(dec_req_o))
   else $error("decision request changed while waiting");

@@ -260,6 +260,7 @@ module tb_event_seq;
   bit           [        1:0] bank_busy;
   int                         entered;
   bit                         expect_busy;
+  logic         [   SLOT_W:0] slots_left;
   int unsigned                model_count           [    7];
   int unsigned                dut_count             [    7];
 
@@ -710,9 +711,11 @@ module tb_event_seq;
       end
     end
 
-    // busy, from the state at the end of the previous cycle
-    check(busy === (expect_busy || queue_free < (QIDX_W + 1)'(ctrl.queue_thresh)), $sformatf(
-          "busy %b, expected %b", busy, expect_busy));
+    // busy, from the state at the end of the previous cycle. A processed event holds the front end
+    // from its pretrigger, so busy is already high in the cycle of its open.
+    check(busy === (expect_busy || queue_free < (QIDX_W + 1)'(ctrl.queue_thresh)
+                    || pretrigger_last && !expect_drop_last && !fe_busy && bank_busy != 2'b11),
+          $sformatf("busy %b, expected %b", busy, expect_busy));
 
     // Counters
     dut_count[0] += event_count.pretrigger;
@@ -741,7 +744,8 @@ module tb_event_seq;
     end
     if (fe_done) fe_busy = 1'b0;
     if (be_release) bank_busy[be_release_bank] = 1'b0;
-    expect_busy = fe_busy || bank_busy == 2'b11 || slots_free < (SLOT_W + 1)'(ctrl.slot_thresh);
+    slots_left = alloc_valid && slots_free != '0 ? slots_free - 1'b1 : slots_free;
+    expect_busy = fe_busy || bank_busy == 2'b11 || slots_left < (SLOT_W + 1)'(ctrl.slot_thresh);
 
     if (pretrigger) begin
       last_valid_model = 1'b1;
