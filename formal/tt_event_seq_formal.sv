@@ -45,7 +45,7 @@ module tt_event_seq_formal
     input logic                    dec_req_ready_i,
     input logic                    dec_done_i,
     input logic      [ QIDX_W-1:0] dec_done_qidx_i,
-    input logic                    meb_cmd_ready_i
+    input logic                    meb_readout_ready_i
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -80,8 +80,10 @@ module tt_event_seq_formal
   logic            [      1:0] be_cfg_bank;
   logic                        dec_req_valid;
   tt_dec_req_t                 dec_req;
-  logic                        meb_cmd_valid;
-  tt_meb_cmd_t                 meb_cmd;
+  logic                        meb_free_valid;
+  logic            [SLOT_W-1:0] meb_free_slot;
+  logic                        meb_readout_valid;
+  tt_meb_cmd_t                 meb_readout;
   tt_event_count_t             event_count;
   logic                        commit_due;
   tt_evnum_valid_t             last_evnum;
@@ -154,9 +156,11 @@ module tt_event_seq_formal
       .dec_done_i         (dec_done_i),
       .dec_done_qidx_i    (dec_done_qidx_i),
       .late_entries_o     (late_entries),
-      .meb_cmd_valid_o    (meb_cmd_valid),
-      .meb_cmd_o          (meb_cmd),
-      .meb_cmd_ready_i    (meb_cmd_ready_i),
+      .meb_free_valid_o   (meb_free_valid),
+      .meb_free_slot_o    (meb_free_slot),
+      .meb_readout_valid_o(meb_readout_valid),
+      .meb_readout_o      (meb_readout),
+      .meb_readout_ready_i(meb_readout_ready_i),
       .event_count_o      (event_count)
   );
 
@@ -228,6 +232,10 @@ module tt_event_seq_formal
   logic        [PTR_W-1:0]            cmd_index;
   logic                               cmd_single;
   tt_meb_cmd_t                        cmd;
+  logic                               free_take;
+  logic        [PTR_W-1:0]            free_index;
+  logic                               free_single;
+  logic                               free_taken_q;
 
   always_comb begin
     count = '0;
@@ -242,18 +250,32 @@ module tt_event_seq_formal
   assign retire = u_seq.retire;
   assign dec_take = dec_req_valid && dec_req_ready_i;
   assign dec_index = dec_req.qidx[PTR_W-1:0];
-  assign cmd_push = u_seq.cmd_push && u_seq.cmd_ready;
-  assign cmd = u_seq.cmd;
+  assign cmd_push = u_seq.readout_push && u_seq.readout_ready;
+  assign cmd = u_seq.readout_cmd;
+  assign free_take = u_seq.free_pick != '0;
 
-  // Picked entry of the sequencer
+  // Picked entries of the sequencer, the readout and the free
   always_comb begin
-    cmd_index = '0;
+    cmd_index  = '0;
+    free_index = '0;
     for (int entry = 0; entry < DEPTH; entry++) begin
-      if (u_seq.cmd_pick[entry]) cmd_index = PTR_W'(entry);
+      if (u_seq.readout_pick[entry]) cmd_index = PTR_W'(entry);
+      if (u_seq.free_pick[entry]) free_index = PTR_W'(entry);
     end
   end
 
-  assign cmd_single = u_seq.cmd_pick != '0 && (u_seq.cmd_pick & (u_seq.cmd_pick - 1'b1)) == '0;
+  assign cmd_single = u_seq.readout_pick != '0
+      && (u_seq.readout_pick & (u_seq.readout_pick - 1'b1)) == '0;
+  assign free_single = (u_seq.free_pick & (u_seq.free_pick - 1'b1)) == '0;
+
+  // A free leaves on the port in the cycle after its pick
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_taken_q <= 1'b0;
+    end else begin
+      free_taken_q <= free_take;
+    end
+  end
 
   // Oldest entry that a collector has not reported yet, per side
   logic [1:0]            xout_any;
@@ -275,7 +297,7 @@ module tt_event_seq_formal
 
   assign unused_outputs = ^{commit_due, last_evnum, late_entries, busy, now, bank_acquire, bank_acquire_bank, bank_release,
       bank_release_bank, alloc_valid, alloc, queue_free, ev_tag, xin_tag, fe_start, fe_be_bank, fe_cfg_bank,
-      be_cfg_bank, dec_req, meb_cmd_valid, meb_cmd, event_count, cmd};
+      be_cfg_bank, dec_req, meb_free_slot, meb_readout_valid, meb_readout, event_count, cmd};
 
   function automatic logic [LINKS-1:0] enabled_links(logic bank);
     return evcfg_i[bank].link_enable[LINKS-1:0];
@@ -392,7 +414,7 @@ module tt_event_seq_formal
         if (dec_done_i && dec_done_qidx_i == QIDX_W'(entry)) begin
           decided_q[entry] <= 1'b1;
         end
-        if (cmd_push && cmd_index == PTR_W'(entry)) begin
+        if (cmd_push && cmd_index == PTR_W'(entry) || free_take && free_index == PTR_W'(entry)) begin
           commanded_q[entry] <= 1'b1;
         end
         for (int side = 0; side < 2; side++) begin
@@ -512,7 +534,7 @@ module tt_event_seq_formal
       end
 
       if (PROGRESS) begin
-        assume (dec_req_ready_i && meb_cmd_ready_i);
+        assume (dec_req_ready_i && meb_readout_ready_i);
         assume (dec_done_i == (past_valid_q && dec_take_q));
         assume (dec_done_qidx_i == dec_qidx_q);
       end
@@ -611,18 +633,22 @@ module tt_event_seq_formal
       end
 
       // Buffer commands: a readout for an L2 accept in event order, a free for a rejected event
-      // with a slot, and one command at most per event
+      // with a slot, sent in the next cycle, and one command at most per event
       if (cmd_push) begin
         assert (cmd_single);
         assert (valid_q[cmd_index] && !commanded_q[cmd_index]);
-        if (cmd.op == MEB_READOUT) begin
-          assert (trigger_q[cmd_index] == ACCEPTED && older_commanded);
-        end else begin
-          assert (trigger_q[cmd_index] == REJECTED && slot_valid_q[cmd_index]);
-        end
+        assert (cmd.op == MEB_READOUT);
+        assert (trigger_q[cmd_index] == ACCEPTED && older_commanded);
         assert (cmd.evnum == EVNUM_W'(evnum_q[cmd_index]));
         assert (cmd.slot_valid == slot_valid_q[cmd_index]);
       end
+      assert (free_single);
+      if (free_take) begin
+        assert (valid_q[free_index] && !commanded_q[free_index]);
+        assert (trigger_q[free_index] == REJECTED && slot_valid_q[free_index]);
+        assert (!cmd_push || cmd_index != free_index);
+      end
+      assert (meb_free_valid == free_taken_q);
 
       // Entries retire oldest first, once every duty of the event is done
       if (retire) begin
@@ -747,13 +773,20 @@ module tt_event_seq_formal
       && older_requested)
   else $error("decision request out of order, repeated, or before the close and both reports");
 
-  assert property (cmd_push && cmd.op == MEB_READOUT |-> trigger_q[cmd_index] == ACCEPTED
+  assert property (cmd_push |-> cmd.op == MEB_READOUT && trigger_q[cmd_index] == ACCEPTED
       && !commanded_q[cmd_index] && older_commanded)
   else $error("readout command without an L2 accept or out of event order");
 
-  assert property (cmd_push && cmd.op == MEB_FREE |-> trigger_q[cmd_index] == REJECTED
-      && slot_valid_q[cmd_index] && !commanded_q[cmd_index])
-  else $error("free command for an event that is not rejected or has no slot");
+  assert property (free_single)
+  else $error("buffer free picked from several entries");
+
+  assert property (free_take |-> valid_q[free_index] && trigger_q[free_index] == REJECTED
+      && slot_valid_q[free_index] && !commanded_q[free_index]
+      && !(cmd_push && cmd_index == free_index))
+  else $error("free for an event that is not rejected, has no slot or has a command");
+
+  assert property (meb_free_valid == free_taken_q)
+  else $error("free not sent in the cycle after its pick");
 
   assert property (retire |-> valid_q[head] && oldest && requested_q[head] && decided_q[head]
       && closed_q[head] == '1 && xout_done_q[head] == 2'b11

@@ -24,6 +24,8 @@ module tt_meb_formal
     input tt_trk_wr_t                trk_wr_i,
     input logic                      trk_done_valid_i,
     input tt_trk_done_t              trk_done_i,
+    input logic                      free_valid_i,
+    input logic          [SLOT_W-1:0] free_slot_i,
     input logic                      cmd_valid_i,
     input tt_meb_cmd_t               cmd_i,
     input logic                      daq_tready_i
@@ -49,33 +51,36 @@ module tt_meb_formal
   tt_meb #(
       .BUILD(BUILD)
   ) u_meb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .slot_avail_o    (slot_avail),
-      .slot_next_o     (slot_next),
-      .slots_free_o    (slots_free),
-      .alloc_valid_i   (alloc_valid_i),
-      .alloc_i         (alloc_i),
-      .raw_valid_i     (raw_valid_i),
-      .raw_i           (raw_i),
-      .close_valid_i   (close_valid_i),
-      .close_i         (close_i),
-      .trk_wr_valid_i  (trk_wr_valid_i),
-      .trk_wr_i        (trk_wr_i),
-      .trk_done_valid_i(trk_done_valid_i),
-      .trk_done_i      (trk_done_i),
-      .cmd_valid_i     (cmd_valid_i),
-      .cmd_i           (cmd_i),
-      .cmd_ready_o     (cmd_ready),
-      .daq_tvalid_o    (daq_tvalid),
-      .daq_tready_i    (daq_tready_i),
-      .daq_tdata_o     (daq_tdata),
-      .daq_tlast_o     (daq_tlast),
-      .readout_o       (readout)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .slot_avail_o       (slot_avail),
+      .slot_next_o        (slot_next),
+      .slots_free_o       (slots_free),
+      .alloc_valid_i      (alloc_valid_i),
+      .alloc_i            (alloc_i),
+      .raw_valid_i        (raw_valid_i),
+      .raw_i              (raw_i),
+      .close_valid_i      (close_valid_i),
+      .close_i            (close_i),
+      .trk_wr_valid_i     (trk_wr_valid_i),
+      .trk_wr_i           (trk_wr_i),
+      .trk_done_valid_i   (trk_done_valid_i),
+      .trk_done_i         (trk_done_i),
+      .free_valid_i       (free_valid_i),
+      .free_slot_i        (free_slot_i),
+      .readout_cmd_valid_i(cmd_valid_i),
+      .readout_cmd_i      (cmd_i),
+      .readout_cmd_ready_o(cmd_ready),
+      .daq_tvalid_o       (daq_tvalid),
+      .daq_tready_i       (daq_tready_i),
+      .daq_tdata_o        (daq_tdata),
+      .daq_tlast_o        (daq_tlast),
+      .readout_o          (readout)
   );
 
   // GHOST STATE
-  // The sequencer's view of each slot: allocated, closed per link, tracks done, command given.
+  // The sequencer's view of each slot: allocated, closed per link, tracks done, free or readout
+  // given.
   logic [EVENTS-1:0]            owned_q;
   logic [EVENTS-1:0][LINKS-1:0] closed_q;
   logic [EVENTS-1:0]            done_q;
@@ -101,7 +106,7 @@ module tt_meb_formal
       read_command_number_q <= '0;
       read_done_number_q    <= '0;
     end else begin
-      if (cmd_accepted && cmd_i.op == MEB_READOUT) begin
+      if (cmd_accepted) begin
         read_command_number_q <= read_command_number_q + 1'b1;
       end
       if (u_meb.readout_pop) begin
@@ -145,8 +150,12 @@ module tt_meb_formal
           end
           if (cmd_accepted && cmd_i.slot_valid && cmd_i.slot == SLOT_W'(slot)) begin
             commanded_q[slot]   <= 1'b1;
-            readout_q[slot]     <= cmd_i.op == MEB_READOUT;
+            readout_q[slot]     <= 1'b1;
             read_number_q[slot] <= read_command_number_q;
+          end
+          if (free_valid_i && free_slot_i == SLOT_W'(slot)) begin
+            commanded_q[slot] <= 1'b1;
+            readout_q[slot]   <= 1'b0;
           end
         end
       end
@@ -155,7 +164,8 @@ module tt_meb_formal
 
   // ENVIRONMENT
   // The sequencer allocates the offered slot, and the links, the formatter and the sequencer send
-  // one close per link, one track done and one command per allocated slot.
+  // one close per link, one track done and one free or readout per allocated slot. A readout
+  // waits for ready, a free does not.
   /* verilator lint_off PROCASSINIT */  // the initial value marks the first cycle of the proof
   logic past_valid_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
@@ -186,9 +196,17 @@ module tt_meb_formal
         assume (int'(trk_done_i.slot) < EVENTS);
         assume (owned_q[trk_done_i.slot[SLOT_BITS-1:0]] && !done_q[trk_done_i.slot[SLOT_BITS-1:0]]);
       end
+      if (cmd_valid_i) begin
+        assume (cmd_i.op == MEB_READOUT);
+      end
       if (cmd_valid_i && cmd_i.slot_valid) begin
         assume (int'(cmd_i.slot) < EVENTS);
         assume (owned_q[cmd_i.slot[SLOT_BITS-1:0]] && !commanded_q[cmd_i.slot[SLOT_BITS-1:0]]);
+      end
+      if (free_valid_i) begin
+        assume (int'(free_slot_i) < EVENTS);
+        assume (owned_q[free_slot_i[SLOT_BITS-1:0]] && !commanded_q[free_slot_i[SLOT_BITS-1:0]]);
+        assume (!(cmd_valid_i && cmd_i.slot_valid && cmd_i.slot == free_slot_i));
       end
     end
     if (past_valid_q && rst_ni && $past(rst_ni) && $past(cmd_valid_i && !cmd_ready)) begin
@@ -233,12 +251,9 @@ module tt_meb_formal
   end
 
   // READOUT ORDER
-  // The induction reads both command queues of the buffer entry by entry, oldest first. A readout
-  // command waiting in the command queue takes the number after every readout ahead of it.
-  localparam int unsigned CMD_DEPTH = 2;
+  // The induction reads the readout queue of the buffer entry by entry, oldest first.
   localparam int unsigned READOUT_DEPTH = EVENTS;
   localparam logic [2:0] STATE_FILLING = 3'd1;
-  localparam logic [2:0] STATE_HELD = 3'd2;
   localparam logic [2:0] STATE_READING = 3'd4;
 
 `ifdef FORMAL
@@ -247,31 +262,18 @@ module tt_meb_formal
   localparam bit CHECK_ORDER = 1'b1;
 `endif
 
-  tt_meb_cmd_t [    CMD_DEPTH-1:0]                cmd_entry;
   tt_meb_cmd_t [READOUT_DEPTH-1:0]                readout_entry;
-  logic        [    CMD_DEPTH-1:0][SLOT_BITS-1:0] cmd_slot;
   logic        [READOUT_DEPTH-1:0][SLOT_BITS-1:0] readout_slot;
-  logic        [    CMD_DEPTH-1:0][  ORDER_W-1:0] cmd_entry_number;
   logic        [      ORDER_W-1:0]                queued_number;
   logic                                           reading;
 
   always_comb begin
-    for (int entry = 0; entry < CMD_DEPTH; entry++) begin
-      cmd_entry[entry] = u_meb.u_cmd_fifo.storage_q[1'(u_meb.u_cmd_fifo.read_ptr_q + 1'(entry))];
-      cmd_slot[entry]  = cmd_entry[entry].slot[SLOT_BITS-1:0];
-    end
     for (int entry = 0; entry < READOUT_DEPTH; entry++) begin
       readout_entry[entry] =
           u_meb.u_readout_fifo.storage_q[2'(u_meb.u_readout_fifo.read_ptr_q + 2'(entry))];
       readout_slot[entry] = readout_entry[entry].slot[SLOT_BITS-1:0];
     end
     queued_number = read_done_number_q + ORDER_W'(u_meb.u_readout_fifo.count_q);
-    for (int entry = 0; entry < CMD_DEPTH; entry++) begin
-      cmd_entry_number[entry] = queued_number;
-      if (entry < int'(u_meb.u_cmd_fifo.count_q) && cmd_entry[entry].op == MEB_READOUT) begin
-        queued_number += 1'b1;
-      end
-    end
     reading = u_meb.out_state_q != '0;
   end
 
@@ -282,32 +284,11 @@ module tt_meb_formal
 `endif
     if (rst_ni && CHECK_ORDER) begin
       // Queue pointers follow the counts
-      assert (int'(u_meb.u_cmd_fifo.count_q) <= CMD_DEPTH);
-      assert (u_meb.u_cmd_fifo.write_ptr_q
-              == 1'(u_meb.u_cmd_fifo.read_ptr_q + u_meb.u_cmd_fifo.count_q));
       assert (int'(u_meb.u_readout_fifo.count_q) <= READOUT_DEPTH);
       assert (u_meb.u_readout_fifo.write_ptr_q
               == 2'(u_meb.u_readout_fifo.read_ptr_q + u_meb.u_readout_fifo.count_q));
       assert (read_command_number_q == queued_number);
 
-      // Waiting commands name distinct slots that their own command left in its state
-      for (int entry = 0; entry < CMD_DEPTH; entry++) begin
-        if (entry < int'(u_meb.u_cmd_fifo.count_q) && cmd_entry[entry].slot_valid) begin
-          assert (int'(cmd_entry[entry].slot) < EVENTS);
-          assert (owned_q[cmd_slot[entry]]);
-          assert (commanded_q[cmd_slot[entry]]);
-          assert (readout_q[cmd_slot[entry]] == cmd_entry[entry].op);
-          assert (u_meb.state_q[cmd_slot[entry]] inside {STATE_FILLING, STATE_HELD});
-          assert (!u_meb.release_q[cmd_slot[entry]]);
-          if (cmd_entry[entry].op == MEB_READOUT) begin
-            assert (read_number_q[cmd_slot[entry]] == cmd_entry_number[entry]);
-          end
-        end
-      end
-      if (u_meb.u_cmd_fifo.count_q == 2'd2 && cmd_entry[0].slot_valid
-          && cmd_entry[1].slot_valid) begin
-        assert (cmd_entry[0].slot != cmd_entry[1].slot);
-      end
       for (int entry = 0; entry < READOUT_DEPTH; entry++) begin
         if (entry < int'(u_meb.u_readout_fifo.count_q)) begin
           assert (readout_entry[entry].op == MEB_READOUT);
@@ -406,9 +387,7 @@ module tt_meb_formal
   end
 
   // Induction lemmas of the readout order
-  assert property (int'(u_meb.u_cmd_fifo.count_q) <= CMD_DEPTH
-      && u_meb.u_cmd_fifo.write_ptr_q == 1'(u_meb.u_cmd_fifo.read_ptr_q + u_meb.u_cmd_fifo.count_q)
-      && int'(u_meb.u_readout_fifo.count_q) <= READOUT_DEPTH
+  assert property (int'(u_meb.u_readout_fifo.count_q) <= READOUT_DEPTH
       && u_meb.u_readout_fifo.write_ptr_q
       == 2'(u_meb.u_readout_fifo.read_ptr_q + u_meb.u_readout_fifo.count_q))
   else $error("queue pointers differ from the counts");
@@ -416,29 +395,12 @@ module tt_meb_formal
   assert property (read_command_number_q == queued_number)
   else $error("readout commands taken differ from those queued and done");
 
-  assert property (u_meb.u_cmd_fifo.count_q == 2'd2 && cmd_entry[0].slot_valid
-      && cmd_entry[1].slot_valid |-> cmd_entry[0].slot != cmd_entry[1].slot)
-  else $error("two waiting commands for one slot");
-
   assert property (reading |-> u_meb.u_readout_fifo.count_q != '0
       && readout_entry[0].slot_valid && readout_entry[0].slot == u_meb.read_slot_q)
   else $error("packet sent for a slot that is not the head of the readout queue");
 
   assert property (int'(u_meb.out_state_q) <= 6)
   else $error("output sequence in an unknown state");
-
-  for (genvar entry = 0; entry < CMD_DEPTH; entry++) begin : g_cmd_entry
-    logic [SLOT_BITS-1:0] slot;
-
-    assign slot = cmd_slot[entry];
-
-    assert property (entry < int'(u_meb.u_cmd_fifo.count_q) && cmd_entry[entry].slot_valid |->
-        int'(cmd_entry[entry].slot) < EVENTS && owned_q[slot] && commanded_q[slot]
-        && readout_q[slot] == cmd_entry[entry].op
-        && u_meb.state_q[slot] inside {STATE_FILLING, STATE_HELD} && !u_meb.release_q[slot]
-        && (cmd_entry[entry].op != MEB_READOUT || read_number_q[slot] == cmd_entry_number[entry]))
-    else $error("command queue entry %0d does not match its slot", entry);
-  end
 
   for (genvar entry = 0; entry < READOUT_DEPTH; entry++) begin : g_readout_entry
     logic [SLOT_BITS-1:0] slot;

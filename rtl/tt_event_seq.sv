@@ -76,10 +76,12 @@ module tt_event_seq
     input  logic            [     QIDX_W-1:0] dec_done_qidx_i,
     // Entries left on the old bank by a late scheduled commit
     output logic            [QUEUE_DEPTH-1:0] late_entries_o,
-    // Buffer commands
-    output logic                              meb_cmd_valid_o,
-    output tt_meb_cmd_t                       meb_cmd_o,
-    input  logic                              meb_cmd_ready_i,
+    // Buffer frees and readouts
+    output logic                              meb_free_valid_o,
+    output logic            [     SLOT_W-1:0] meb_free_slot_o,
+    output logic                              meb_readout_valid_o,
+    output tt_meb_cmd_t                       meb_readout_o,
+    input  logic                              meb_readout_ready_i,
     // Counters
     output tt_event_count_t                   event_count_o
 );
@@ -210,8 +212,8 @@ module tt_event_seq
   tt_entry_mask_t                 requested_q;
   tt_entry_mask_t                 dec_done_q;
   tt_entry_mask_t                 released_q;
-  tt_entry_mask_t                 cmd_pending_q;
-  tt_meb_op_e                     cmd_op_q      [DEPTH];
+  tt_entry_mask_t                 free_pending_q;
+  tt_entry_mask_t                 readout_pending_q;
 
   logic           [  EVNUM_W-1:0] evnum_q       [DEPTH];
   logic           [  CFGID_W-1:0] cfg_id_q      [DEPTH];
@@ -382,15 +384,39 @@ module tt_event_seq
   assign l1_lost    = l1_taken & ~l1_request;
   assign l2_lost    = l2_taken & ~l2_request;
 
-  // BUFFER COMMANDS
-  tt_entry_mask_t                           cmd_pick;
-  logic                                     cmd_push;
-  logic           [$clog2(CMD_DEPTH+1)-1:0] cmd_count;
-  logic                                     cmd_ready;
-  tt_meb_cmd_t                              cmd;
+  // BUFFER FREES
+  // Frees take no backpressure, so a free never waits behind a readout that the DAQ sink holds.
+  tt_entry_mask_t              free_pick;
+  logic           [SLOT_W-1:0] free_slot;
 
-  assign cmd_pick = cmd_pending_q & ~ahead(cmd_pending_q, from_head_q);
-  assign cmd_push = cmd_pending_q != '0;
+  assign free_pick = free_pending_q & ~ahead(free_pending_q, from_head_q);
+
+  always_comb begin
+    free_slot = '0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      free_slot |= free_pick[entry] ? slot_q[entry] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meb_free_valid_o <= 1'b0;
+      meb_free_slot_o  <= '0;
+    end else begin
+      meb_free_valid_o <= free_pending_q != '0;
+      meb_free_slot_o  <= free_slot;
+    end
+  end
+
+  // BUFFER READOUTS
+  tt_entry_mask_t                           readout_pick;
+  logic                                     readout_push;
+  logic           [$clog2(CMD_DEPTH+1)-1:0] readout_count;
+  logic                                     readout_ready;
+  tt_meb_cmd_t                              readout_cmd;
+
+  assign readout_pick = readout_pending_q & ~ahead(readout_pending_q, from_head_q);
+  assign readout_push = readout_pending_q != '0;
 
   // The pick selects its command by an AND-OR over the entries, without encoding an index.
   tt_meb_cmd_t entry_cmd[DEPTH];
@@ -398,7 +424,7 @@ module tt_event_seq
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_cmd
     always_comb begin
       entry_cmd[entry]            = '0;
-      entry_cmd[entry].op         = cmd_op_q[entry];
+      entry_cmd[entry].op         = MEB_READOUT;
       entry_cmd[entry].slot_valid = slot_valid_q[entry];
       entry_cmd[entry].slot       = slot_q[entry];
       entry_cmd[entry].evnum      = evnum_q[entry];
@@ -408,9 +434,9 @@ module tt_event_seq
   end
 
   always_comb begin
-    cmd = '0;
+    readout_cmd = '0;
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      cmd |= cmd_pick[entry] ? entry_cmd[entry] : '0;
+      readout_cmd |= readout_pick[entry] ? entry_cmd[entry] : '0;
     end
   end
 
@@ -420,13 +446,13 @@ module tt_event_seq
   ) u_cmd_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(cmd_push),
-      .push_ready_o(cmd_ready),
-      .push_data_i (cmd),
-      .pop_valid_o (meb_cmd_valid_o),
-      .pop_ready_i (meb_cmd_ready_i),
-      .pop_data_o  (meb_cmd_o),
-      .count_o     (cmd_count)
+      .push_valid_i(readout_push),
+      .push_ready_o(readout_ready),
+      .push_data_i (readout_cmd),
+      .pop_valid_o (meb_readout_valid_o),
+      .pop_ready_i (meb_readout_ready_i),
+      .pop_data_o  (meb_readout_o),
+      .count_o     (readout_count)
   );
 
   // DECISION REQUESTS
@@ -479,7 +505,8 @@ module tt_event_seq
   // Entries leave in queue order, which keeps the tag of every entry its age position.
   logic retire;
 
-  assign retire = valid_q[head_q] && released_q[head_q] && !cmd_pending_q[head_q]
+  assign retire = valid_q[head_q] && released_q[head_q] && !free_pending_q[head_q]
+      && !readout_pending_q[head_q]
       && (trig_q[head_q] == TRIG_ACCEPTED || trig_q[head_q] == TRIG_REJECTED);
 
   // QUEUE UPDATE
@@ -587,28 +614,29 @@ module tt_event_seq
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        valid_q[entry]       <= 1'b0;
-        trig_q[entry]        <= TRIG_WAIT_L1;
-        closed_q[entry]      <= '0;
-        requested_q[entry]   <= 1'b0;
-        dec_done_q[entry]    <= 1'b0;
-        released_q[entry]    <= 1'b0;
-        cmd_pending_q[entry] <= 1'b0;
-        cmd_op_q[entry]      <= MEB_FREE;
-        late_q[entry]        <= 1'b0;
-        xin_closed_q[entry]  <= '0;
-        xout_done_q[entry]   <= '0;
+        valid_q[entry]           <= 1'b0;
+        trig_q[entry]            <= TRIG_WAIT_L1;
+        closed_q[entry]          <= '0;
+        requested_q[entry]       <= 1'b0;
+        dec_done_q[entry]        <= 1'b0;
+        released_q[entry]        <= 1'b0;
+        free_pending_q[entry]    <= 1'b0;
+        readout_pending_q[entry] <= 1'b0;
+        late_q[entry]            <= 1'b0;
+        xin_closed_q[entry]      <= '0;
+        xout_done_q[entry]       <= '0;
       end else if (opened) begin
-        valid_q[entry]       <= 1'b1;
-        trig_q[entry]        <= TRIG_WAIT_L1;
-        closed_q[entry]      <= '0;
-        requested_q[entry]   <= 1'b0;
-        dec_done_q[entry]    <= 1'b0;
-        released_q[entry]    <= 1'b0;
-        cmd_pending_q[entry] <= 1'b0;
-        late_q[entry]        <= open_late;
-        xin_closed_q[entry]  <= '0;
-        xout_done_q[entry]   <= '0;
+        valid_q[entry]           <= 1'b1;
+        trig_q[entry]            <= TRIG_WAIT_L1;
+        closed_q[entry]          <= '0;
+        requested_q[entry]       <= 1'b0;
+        dec_done_q[entry]        <= 1'b0;
+        released_q[entry]        <= 1'b0;
+        free_pending_q[entry]    <= 1'b0;
+        readout_pending_q[entry] <= 1'b0;
+        late_q[entry]            <= open_late;
+        xin_closed_q[entry]      <= '0;
+        xout_done_q[entry]       <= '0;
       end else if (retired) begin
         valid_q[entry] <= 1'b0;
       end else begin
@@ -632,11 +660,15 @@ module tt_event_seq
         end else if (l2_taken[entry]) begin
           trig_q[entry] <= l2_accepted ? TRIG_ACCEPTED : TRIG_REJECTED;
         end
-        if ((l2_taken[entry] && l2_accepted) || (rejected && slot_valid_q[entry])) begin
-          cmd_pending_q[entry] <= 1'b1;
-          cmd_op_q[entry]      <= l2_accepted ? MEB_READOUT : MEB_FREE;
-        end else if (cmd_push && cmd_ready && cmd_pick[entry]) begin
-          cmd_pending_q[entry] <= 1'b0;
+        if (rejected && slot_valid_q[entry]) begin
+          free_pending_q[entry] <= 1'b1;
+        end else if (free_pick[entry]) begin
+          free_pending_q[entry] <= 1'b0;
+        end
+        if (l2_taken[entry] && l2_accepted) begin
+          readout_pending_q[entry] <= 1'b1;
+        end else if (readout_ready && readout_pick[entry]) begin
+          readout_pending_q[entry] <= 1'b0;
         end
       end
     end
@@ -907,14 +939,20 @@ module tt_event_seq
   assert property ($onehot0(l1_hit) && $onehot0(l2_hit))
   else $error("strobe applied to more than one entry");
 
-  assert property ($onehot0(cmd_pick))
-  else $error("buffer command picked from more than one entry");
+  assert property ($onehot0(free_pick) && $onehot0(readout_pick))
+  else $error("buffer free or readout picked from more than one entry");
 
-  assert property (meb_cmd_valid_o == (cmd_count != '0))
+  assert property (free_pending_q != '0 |=> meb_free_valid_o)
+  else $error("pending free not sent in the next cycle");
+
+  assert property (meb_readout_valid_o == (readout_count != '0))
   else $error("command FIFO valid disagrees with its count");
 
-  assert property ((cmd_pending_q & ~valid_q) == '0)
+  assert property (((free_pending_q | readout_pending_q) & ~valid_q) == '0)
   else $error("buffer command pending on a free entry");
+
+  assert property ((free_pending_q & (readout_pending_q | ~slot_valid_q)) == '0)
+  else $error("free pending on an entry without a slot or with a readout");
 
   assert property (fe_start_o |=> !fe_start_o)
   else $error("front-end start longer than one cycle");

@@ -20,9 +20,11 @@ module tt_meb
     input  tt_trk_wr_t                 trk_wr_i,
     input  logic                       trk_done_valid_i,
     input  tt_trk_done_t               trk_done_i,
-    input  logic                       cmd_valid_i,
-    input  tt_meb_cmd_t                cmd_i,
-    output logic                       cmd_ready_o,
+    input  logic                       free_valid_i,
+    input  logic          [SLOT_W-1:0] free_slot_i,
+    input  logic                       readout_cmd_valid_i,
+    input  tt_meb_cmd_t                readout_cmd_i,
+    output logic                       readout_cmd_ready_o,
     output logic                       daq_tvalid_o,
     input  logic                       daq_tready_i,
     output logic          [WORD_W-1:0] daq_tdata_o,
@@ -44,7 +46,6 @@ module tt_meb
   localparam int unsigned BEAT_W = TRACKS_W;  // word index within a block
   localparam int unsigned FETCH_DEPTH = 4;
   localparam int unsigned FETCH_COUNT_W = $clog2(FETCH_DEPTH + 1);
-  localparam int unsigned CMD_DEPTH = 2;
   localparam int unsigned READOUT_DEPTH = EVENTS;
 
   typedef logic [SEG_ADDR_W-1:0] seg_addr_t;
@@ -138,36 +139,18 @@ module tt_meb
   end
 
   // COMMANDS
-  logic cmd_valid;
-  tt_meb_cmd_t cmd;
-  logic cmd_pop;
+  // A free goes to its slot's state at once. Readouts wait in event order for the output sequence.
   logic readout_push_ready;
   logic readout_valid;
   tt_meb_cmd_t readout_head;
   logic readout_pop;
   logic cmd_free;
   logic cmd_readout;
-  logic [$clog2(CMD_DEPTH+1)-1:0] cmd_count;
   logic [$clog2(READOUT_DEPTH+1)-1:0] readout_count;
 
-  tt_fifo #(
-      .T    (tt_meb_cmd_t),
-      .DEPTH(CMD_DEPTH)
-  ) u_cmd_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(cmd_valid_i),
-      .push_ready_o(cmd_ready_o),
-      .push_data_i (cmd_i),
-      .pop_valid_o (cmd_valid),
-      .pop_ready_i (cmd_pop),
-      .pop_data_o  (cmd),
-      .count_o     (cmd_count)
-  );
-
-  assign cmd_pop = cmd_valid && (cmd.op == MEB_FREE || readout_push_ready);
-  assign cmd_free = cmd_pop && cmd.op == MEB_FREE && cmd.slot_valid;
-  assign cmd_readout = cmd_pop && cmd.op == MEB_READOUT && cmd.slot_valid;
+  assign readout_cmd_ready_o = readout_push_ready;
+  assign cmd_free = free_valid_i;
+  assign cmd_readout = readout_cmd_valid_i && readout_push_ready && readout_cmd_i.slot_valid;
 
   tt_fifo #(
       .T    (tt_meb_cmd_t),
@@ -175,9 +158,9 @@ module tt_meb
   ) u_readout_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(cmd_valid && cmd.op == MEB_READOUT),
+      .push_valid_i(readout_cmd_valid_i),
       .push_ready_o(readout_push_ready),
-      .push_data_i (cmd),
+      .push_data_i (readout_cmd_i),
       .pop_valid_o (readout_valid),
       .pop_ready_i (readout_pop),
       .pop_data_o  (readout_head),
@@ -197,8 +180,8 @@ module tt_meb
     logic release_slot;
 
     assign allocate = alloc_valid_i && alloc_i.slot == SLOT_W'(slot);
-    assign free_command = cmd_free && cmd.slot == SLOT_W'(slot);
-    assign readout_command = cmd_readout && cmd.slot == SLOT_W'(slot);
+    assign free_command = cmd_free && free_slot_i == SLOT_W'(slot);
+    assign readout_command = cmd_readout && readout_cmd_i.slot == SLOT_W'(slot);
 
     assign release_slot = state_q[slot] == SLOT_FILLING && complete[slot]
         && (release_q[slot] || free_command) && !readout_command
@@ -730,8 +713,8 @@ module tt_meb
   assign daq_tlast_o = daq_beat.last;
 
   logic unused_signals;
-  assign unused_signals = ^{read_desc_q.closed, read_desc_q.trk_done, readout_head.op, cmd_count,
-                            readout_count, fetch_push_ready};
+  assign unused_signals = ^{read_desc_q.closed, read_desc_q.trk_done, readout_head.op, readout_count,
+                            fetch_push_ready};
 
   // ASSERTIONS
   if (SEGS % 4 != 0) begin : g_segs_check
@@ -779,11 +762,20 @@ module tt_meb
       && int'(trk_wr_i.index) < SLOTS_PER_EVENT)
   else $error("track record for a free slot or over the ring");
 
-  assert property (cmd_free |-> state_q[cmd.slot] inside {SLOT_FILLING, SLOT_HELD})
-  else $error("free command for a slot that is not filled or held");
+  assert property (free_valid_i |-> int'(free_slot_i) < EVENTS
+      && state_q[free_slot_i] inside {SLOT_FILLING, SLOT_HELD}
+      && (release_q & (EVENTS'(1) << free_slot_i)) == '0)
+  else $error("free for a slot that is not filling or held, or freed twice");
 
-  assert property (cmd_readout |-> state_q[cmd.slot] inside {SLOT_FILLING, SLOT_HELD})
+  assert property (cmd_readout |-> state_q[readout_cmd_i.slot] inside {SLOT_FILLING, SLOT_HELD})
   else $error("readout command for a slot that is not filled or held");
+
+  assert property (free_valid_i && cmd_readout |-> free_slot_i != readout_cmd_i.slot)
+  else $error("free and readout for one slot in one cycle");
+
+  assert property (readout_cmd_valid_i && !readout_cmd_ready_o
+      |=> readout_cmd_valid_i && $stable(readout_cmd_i))
+  else $error("readout command changed while waiting");
 
   assert property (read_start |-> desc_q[readout_head.slot].evnum == readout_head.evnum)
   else $error("readout command does not match the slot's event");

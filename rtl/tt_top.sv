@@ -191,9 +191,11 @@ module tt_top
   logic dec_req_ready;
   logic dec_done;
   logic [QIDX_W-1:0] dec_done_qidx;
-  logic meb_cmd_valid;
-  tt_meb_cmd_t meb_cmd;
-  logic meb_cmd_ready;
+  logic meb_free_valid;
+  logic [SLOT_W-1:0] meb_free_slot;
+  logic meb_readout_valid;
+  tt_meb_cmd_t meb_readout;
+  logic meb_readout_ready;
   logic [QUEUE_DEPTH-1:0] late_entries;
 
   tt_event_seq #(
@@ -254,9 +256,11 @@ module tt_top
       .dec_done_i         (dec_done),
       .dec_done_qidx_i    (dec_done_qidx),
       .late_entries_o     (late_entries),
-      .meb_cmd_valid_o    (meb_cmd_valid),
-      .meb_cmd_o          (meb_cmd),
-      .meb_cmd_ready_i    (meb_cmd_ready),
+      .meb_free_valid_o   (meb_free_valid),
+      .meb_free_slot_o    (meb_free_slot),
+      .meb_readout_valid_o(meb_readout_valid),
+      .meb_readout_o      (meb_readout),
+      .meb_readout_ready_i(meb_readout_ready),
       .event_count_o      (seq_count)
   );
 
@@ -704,29 +708,31 @@ module tt_top
   tt_meb #(
       .BUILD(BUILD)
   ) u_meb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_sync_n),
-      .slot_avail_o    (slot_avail),
-      .slot_next_o     (slot_next),
-      .slots_free_o    (slots_free),
-      .alloc_valid_i   (alloc_valid),
-      .alloc_i         (alloc),
-      .raw_valid_i     (raw_valid),
-      .raw_i           (raw),
-      .close_valid_i   (close_valid),
-      .close_i         (close),
-      .trk_wr_valid_i  (trk_wr_valid),
-      .trk_wr_i        (trk_wr),
-      .trk_done_valid_i(trk_done_valid),
-      .trk_done_i      (trk_done),
-      .cmd_valid_i     (meb_cmd_valid),
-      .cmd_i           (meb_cmd),
-      .cmd_ready_o     (meb_cmd_ready),
-      .daq_tvalid_o    (daq_tvalid_o),
-      .daq_tready_i    (daq_tready_i),
-      .daq_tdata_o     (daq_tdata_o),
-      .daq_tlast_o     (daq_tlast_o),
-      .readout_o       (readout)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .slot_avail_o       (slot_avail),
+      .slot_next_o        (slot_next),
+      .slots_free_o       (slots_free),
+      .alloc_valid_i      (alloc_valid),
+      .alloc_i            (alloc),
+      .raw_valid_i        (raw_valid),
+      .raw_i              (raw),
+      .close_valid_i      (close_valid),
+      .close_i            (close),
+      .trk_wr_valid_i     (trk_wr_valid),
+      .trk_wr_i           (trk_wr),
+      .trk_done_valid_i   (trk_done_valid),
+      .trk_done_i         (trk_done),
+      .free_valid_i       (meb_free_valid),
+      .free_slot_i        (meb_free_slot),
+      .readout_cmd_valid_i(meb_readout_valid),
+      .readout_cmd_i      (meb_readout),
+      .readout_cmd_ready_o(meb_readout_ready),
+      .daq_tvalid_o       (daq_tvalid_o),
+      .daq_tready_i       (daq_tready_i),
+      .daq_tdata_o        (daq_tdata_o),
+      .daq_tlast_o        (daq_tlast_o),
+      .readout_o          (readout)
   );
 
   // COUNTERS

@@ -16,6 +16,7 @@ module tb_event_seq;
   localparam int unsigned DISABLED_LINK = 5;
   localparam int unsigned LAYERS = BUILD.layers;
   localparam int unsigned XIN_DELAY = 8;  // receiver close after the closing beat or timeout
+  localparam int FREE_DELAY = 3;  // reject in the model to its free on the port, no other waiting
 
   // DUT
   logic                          clk;
@@ -62,9 +63,11 @@ module tb_event_seq;
   logic                          dec_req_ready;
   logic                          dec_done;
   logic            [ QIDX_W-1:0] dec_done_qidx;
-  logic                          meb_cmd_valid;
-  tt_meb_cmd_t                   meb_cmd;
-  logic                          meb_cmd_ready;
+  logic                          meb_free_valid;
+  logic            [ SLOT_W-1:0] meb_free_slot;
+  logic                          meb_readout_valid;
+  tt_meb_cmd_t                   meb_readout;
+  logic                          meb_readout_ready;
   tt_event_count_t               event_count;
   tt_commit_at_t                 commit_at;
   logic                          commit_due;
@@ -136,9 +139,11 @@ module tb_event_seq;
       .dec_done_i         (dec_done),
       .dec_done_qidx_i    (dec_done_qidx),
       .late_entries_o     (late_entries),
-      .meb_cmd_valid_o    (meb_cmd_valid),
-      .meb_cmd_o          (meb_cmd),
-      .meb_cmd_ready_i    (meb_cmd_ready),
+      .meb_free_valid_o   (meb_free_valid),
+      .meb_free_slot_o    (meb_free_slot),
+      .meb_readout_valid_o(meb_readout_valid),
+      .meb_readout_o      (meb_readout),
+      .meb_readout_ready_i(meb_readout_ready),
       .event_count_o      (event_count)
   );
 
@@ -222,6 +227,7 @@ module tb_event_seq;
     logic [SLOT_W-1:0]  slot;
     logic [CFGID_W-1:0] cfg_id;
     logic               processed;
+    int                 cycle;
   } model_cmd_t;
 
   // Responder state
@@ -299,6 +305,7 @@ module tb_event_seq;
     command.slot = events[serial].tag.slot;
     command.cfg_id = events[serial].cfg_id;
     command.processed = events[serial].tag.processed;
+    command.cycle = cycle;
     expected_cmds.push_back(command);
     if (op == MEB_READOUT) readout_order.push_back(serial);
   endfunction
@@ -684,30 +691,50 @@ module tb_event_seq;
       end
     end
 
-    // Buffer commands
-    if (meb_cmd_valid && meb_cmd_ready) begin
+    // Buffer readouts in event order
+    if (meb_readout_valid && meb_readout_ready) begin
       int found;
       found = -1;
-      // Free commands may leave in any order, so the whole command is looked up
       foreach (expected_cmds[index]) begin
-        if (found < 0 && expected_cmds[index].op == meb_cmd.op
-            && expected_cmds[index].evnum == meb_cmd.evnum
-            && expected_cmds[index].slot_valid == meb_cmd.slot_valid
-            && expected_cmds[index].cfg_id == meb_cmd.cfg_id
-            && expected_cmds[index].processed == meb_cmd.processed
-            && (!meb_cmd.slot_valid || expected_cmds[index].slot == meb_cmd.slot)) begin
+        if (found < 0 && expected_cmds[index].op == MEB_READOUT
+            && expected_cmds[index].evnum == meb_readout.evnum
+            && expected_cmds[index].slot_valid == meb_readout.slot_valid
+            && expected_cmds[index].cfg_id == meb_readout.cfg_id
+            && expected_cmds[index].processed == meb_readout.processed
+            && (!meb_readout.slot_valid || expected_cmds[index].slot == meb_readout.slot)) begin
           found = index;
         end
       end
-      check(found >= 0, $sformatf("unexpected buffer command %p", meb_cmd));
+      check(meb_readout.op == MEB_READOUT && found >= 0,
+            $sformatf("unexpected buffer readout %p", meb_readout));
       if (found >= 0) begin
+        int serial;
         expected_cmds.delete(found);
-        if (meb_cmd.op == MEB_READOUT) begin
-          int serial;
-          serial = readout_order.pop_front();
-          check(events[serial].evnum == meb_cmd.evnum && events[serial].tag.slot == meb_cmd.slot,
-                "readout out of event order");
+        serial = readout_order.pop_front();
+        check(events[serial].evnum == meb_readout.evnum
+                && events[serial].tag.slot == meb_readout.slot, "readout out of event order");
+      end
+    end
+
+    // Buffer frees, which may leave in any order but never wait for the readouts. The earliest
+    // expected free of the slot is taken, because slots repeat in this testbench.
+    if (meb_free_valid) begin
+      int found;
+      found = -1;
+      foreach (expected_cmds[index]) begin
+        if (found < 0 && expected_cmds[index].op == MEB_FREE
+            && expected_cmds[index].slot == meb_free_slot) begin
+          found = index;
         end
+      end
+      check(found >= 0, $sformatf("unexpected buffer free of slot %0d", meb_free_slot));
+      if (found >= 0) expected_cmds.delete(found);
+    end
+    foreach (expected_cmds[index]) begin
+      if (expected_cmds[index].op == MEB_FREE
+          && cycle - expected_cmds[index].cycle == int'(DEPTH) + FREE_DELAY) begin
+        check(1'b0, $sformatf("free of %0d not sent within %0d cycles of its reject",
+                              expected_cmds[index].evnum, int'(DEPTH) + FREE_DELAY));
       end
     end
 
@@ -798,7 +825,7 @@ module tb_event_seq;
         import_idle[layer] = !idle_hold[layer] && $urandom_range(0, 99) >= idle_chance;
       end
       dec_req_ready = $urandom_range(0, 99) < ready_chance;
-      meb_cmd_ready = $urandom_range(0, 99) < cmd_ready_chance;
+      meb_readout_ready = $urandom_range(0, 99) < cmd_ready_chance;
       if (rst_n) begin
         if (auto_close) begin
           for (int link = 0; link < int'(LINKS); link++) begin
@@ -916,7 +943,7 @@ module tb_event_seq;
       step();
       waited++;
       if (oldest_l1 < 0 && oldest_l2 < 0 && queue_free == (QIDX_W + 1)'(DEPTH)
-          && expected_cmds.size() == 0 && !meb_cmd_valid && next_release == events.size()) begin
+          && expected_cmds.size() == 0 && !meb_readout_valid && next_release == events.size()) begin
         break;
       end
     end
@@ -1077,6 +1104,27 @@ module tb_event_seq;
       send_l2(24'd303, 1'b0, 1'b1);
       step();
       idle(4);
+      drain();
+
+      // A free leaves while the readouts ahead of it wait for the buffer
+      cmd_ready_chance = 0;
+      for (int event_number = 0; event_number < 7; event_number++) begin
+        send_pretrigger(EVNUM_W'(350 + event_number));
+        step();
+      end
+      for (int event_number = 0; event_number < 6; event_number++) begin
+        send_l1(EVNUM_W'(350 + event_number), 1'b1, 1'b0);
+        step();
+        send_l2(EVNUM_W'(350 + event_number), 1'b1, 1'b0);
+        step();
+      end
+      send_l1(24'd356, 1'b0, 1'b1);
+      step();
+      idle(int'(DEPTH) + FREE_DELAY + 2);
+      check(meb_readout_valid && expected_cmds.size() == 6,
+            $sformatf("%0d buffer commands waiting, expected the six readouts",
+                      expected_cmds.size()));
+      cmd_ready_chance = 100;
       drain();
 
       // Stray strobes: unknown number, both accept and reject, L2 for an event still waiting at L1

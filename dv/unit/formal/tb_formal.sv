@@ -68,6 +68,8 @@ module tb_formal;
   tt_close_t     [LINKS-1:0] meb_close = '0;
   logic                      meb_done_valid = 1'b0;
   tt_trk_done_t              meb_done = '0;
+  logic                      meb_free_valid = 1'b0;
+  logic          [SLOT_W-1:0] meb_free_slot = '0;
   logic                      meb_cmd_valid = 1'b0;
   tt_meb_cmd_t               meb_cmd = '0;
   logic                      meb_daq_ready = 1'b0;
@@ -86,6 +88,8 @@ module tb_formal;
       .trk_wr_i        ('0),
       .trk_done_valid_i(meb_done_valid),
       .trk_done_i      (meb_done),
+      .free_valid_i    (meb_free_valid),
+      .free_slot_i     (meb_free_slot),
       .cmd_valid_i     (meb_cmd_valid),
       .cmd_i           (meb_cmd),
       .daq_tready_i    (meb_daq_ready)
@@ -220,7 +224,7 @@ module tb_formal;
         .dec_req_ready_i   (mode == 1 || seq_dec_ready),
         .dec_done_i        (seq_dec_done[mode]),
         .dec_done_qidx_i   (seq_dec_done_qidx[mode]),
-        .meb_cmd_ready_i   (mode == 1 || seq_cmd_ready)
+        .meb_readout_ready_i(mode == 1 || seq_cmd_ready)
     );
 
     // Model state that the drivers read
@@ -246,7 +250,7 @@ module tb_formal;
         readouts <= 0;
         retired  <= 0;
       end else begin
-        if (u_seq.cmd_push && u_seq.cmd.op == MEB_READOUT) readouts <= readouts + 1;
+        if (u_seq.cmd_push) readouts <= readouts + 1;
         if (u_seq.retire) retired <= retired + 1;
       end
     end
@@ -602,13 +606,19 @@ module tb_formal;
 
     if (!meb_cmd_valid || meb_cmd_taken_q) begin
       slot = $urandom_range(EVENTS - 1);
-      meb_cmd_valid = u_meb.owned_q[slot] && !u_meb.commanded_q[slot] && chance(30);
+      meb_cmd_valid = u_meb.owned_q[slot] && !u_meb.commanded_q[slot] && chance(15);
       meb_cmd = '0;
-      meb_cmd.op = chance(50) ? MEB_READOUT : MEB_FREE;
+      meb_cmd.op = MEB_READOUT;
       meb_cmd.slot_valid = 1'b1;
       meb_cmd.slot = SLOT_W'(slot);
       meb_cmd.evnum = u_meb.u_meb.desc_q[slot].evnum;
     end
+
+    // A free never names the slot of a readout still waiting on the port
+    slot = $urandom_range(EVENTS - 1);
+    meb_free_valid = u_meb.owned_q[slot] && !u_meb.commanded_q[slot] && chance(15)
+        && !(meb_cmd_valid && meb_cmd.slot == SLOT_W'(slot));
+    meb_free_slot = SLOT_W'(slot);
     meb_daq_ready = chance(70);
   endtask
 

@@ -69,6 +69,8 @@ module tb_meb;
   end
   logic trk_done_valid;
   tt_trk_done_t trk_done;
+  logic free_valid;
+  logic [SLOT_W-1:0] free_slot;
   logic cmd_valid;
   tt_meb_cmd_t cmd;
   logic cmd_ready;
@@ -81,29 +83,31 @@ module tb_meb;
   tt_meb #(
       .BUILD(BUILD)
   ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .slot_avail_o    (slot_avail),
-      .slot_next_o     (slot_next),
-      .slots_free_o    (slots_free),
-      .alloc_valid_i   (alloc_valid),
-      .alloc_i         (alloc),
-      .raw_valid_i     (raw_valid),
-      .raw_i           (raw),
-      .close_valid_i   (close_valid),
-      .close_i         (close),
-      .trk_wr_valid_i  (trk_wr_valid),
-      .trk_wr_i        (trk_wr),
-      .trk_done_valid_i(trk_done_valid),
-      .trk_done_i      (trk_done),
-      .cmd_valid_i     (cmd_valid),
-      .cmd_i           (cmd),
-      .cmd_ready_o     (cmd_ready),
-      .daq_tvalid_o    (daq_tvalid),
-      .daq_tready_i    (daq_tready),
-      .daq_tdata_o     (daq_tdata),
-      .daq_tlast_o     (daq_tlast),
-      .readout_o       (readout)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .slot_avail_o       (slot_avail),
+      .slot_next_o        (slot_next),
+      .slots_free_o       (slots_free),
+      .alloc_valid_i      (alloc_valid),
+      .alloc_i            (alloc),
+      .raw_valid_i        (raw_valid),
+      .raw_i              (raw),
+      .close_valid_i      (close_valid),
+      .close_i            (close),
+      .trk_wr_valid_i     (trk_wr_valid),
+      .trk_wr_i           (trk_wr),
+      .trk_done_valid_i   (trk_done_valid),
+      .trk_done_i         (trk_done),
+      .free_valid_i       (free_valid),
+      .free_slot_i        (free_slot),
+      .readout_cmd_valid_i(cmd_valid),
+      .readout_cmd_i      (cmd),
+      .readout_cmd_ready_o(cmd_ready),
+      .daq_tvalid_o       (daq_tvalid),
+      .daq_tready_i       (daq_tready),
+      .daq_tdata_o        (daq_tdata),
+      .daq_tlast_o        (daq_tlast),
+      .readout_o          (readout)
   );
 
   // CLOCK AND WATCHDOG
@@ -405,6 +409,7 @@ module tb_meb;
     join_none
   endtask
 
+  // A free is a single cycle on its own port, a readout waits for ready
   task automatic send_command(event_c ev, bit accept);
     while (!ev.allocated) @(posedge clk);
     ev.readout = accept;
@@ -413,8 +418,16 @@ module tb_meb;
       return;
     end
     @(posedge clk);
+    if (!accept) begin
+      free_valid <= 1'b1;
+      free_slot  <= ev.slot;
+      @(posedge clk);
+      free_valid <= 1'b0;
+      ev.command_sent = 1'b1;
+      return;
+    end
     cmd_valid <= 1'b1;
-    cmd.op <= accept ? MEB_READOUT : MEB_FREE;
+    cmd.op <= MEB_READOUT;
     cmd.slot_valid <= ev.slotted;
     cmd.slot <= ev.slot;
     cmd.evnum <= ev.evnum;
@@ -423,7 +436,7 @@ module tb_meb;
     @(posedge clk);
     while (!cmd_ready) @(posedge clk);
     cmd_valid <= 1'b0;
-    if (accept) expected_packets.push_back(ev);
+    expected_packets.push_back(ev);
     ev.command_sent = 1'b1;
   endtask
 
@@ -746,6 +759,8 @@ module tb_meb;
     trk_wr = '0;
     trk_done_valid = 1'b0;
     trk_done = '0;
+    free_valid = 1'b0;
+    free_slot = '0;
     cmd_valid = 1'b0;
     cmd = '0;
     foreach (link_ticket[link]) begin
