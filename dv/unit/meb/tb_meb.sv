@@ -729,6 +729,51 @@ module tb_meb;
     end
   endtask
 
+  // A free applied from two cycles before to two cycles after the slot completes with its trk_done
+  task automatic run_free_at_completion();
+    event_c ev;
+    ready_percent = 100;
+    for (int offset = -2; offset <= 2; offset++) begin
+      ev = new_event(1'b1);
+      allocate(ev);
+      check(ev.slotted, "no slot for the event of the free");
+      for (int link = 0; link < LINKS; link++) begin
+        automatic int l = link;
+        fork
+          send_link(ev, l, 3, 100, 1'b0);
+        join_none
+      end
+      while (track_serving != ev.track_ticket || !all_closed(ev)) @(posedge clk);
+      wait_cycles(3);
+      ev.readout = 1'b0;
+      for (int step = 0; step < 6; step++) begin
+        @(posedge clk);
+        trk_done_valid <= step == 2;
+        trk_done.slot <= ev.slot;
+        trk_done.count <= '0;
+        trk_done.xstatus[0] <= ev.xstatus[0];
+        trk_done.xstatus[1] <= ev.xstatus[1];
+        free_valid <= step == 2 + offset;
+        free_slot <= ev.slot;
+      end
+      @(posedge clk);
+      trk_done_valid <= 1'b0;
+      free_valid <= 1'b0;
+      ev.command_sent = 1'b1;
+      track_serving++;
+      wait_cycles(8);
+      check(int'(slots_free) == EVENTS, $sformatf(
+            "slot %0d not returned with its free %0d cycles from its completion", ev.slot, offset));
+    end
+
+    // One readout after them, so the run ends with a packet
+    ev = new_event(1'b1);
+    allocate(ev);
+    start_event(ev, 2, 1'b0, 1);
+    send_command(ev, 1'b1);
+    wait_idle();
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
@@ -780,6 +825,7 @@ module tb_meb;
     if (test_name inside {"all", "free"}) run_free_outstanding();
     if (test_name inside {"all", "rate"}) run_rate();
     if (test_name inside {"all", "overlap"}) run_close_overlap();
+    if (test_name inside {"all", "completion"}) run_free_at_completion();
     if (test_name inside {"all", "random"}) begin
       ready_percent = 100;
       link_word_percent = 70;
@@ -790,7 +836,7 @@ module tb_meb;
       link_word_percent = 100;
       run_random(max_events);
     end
-    if (!(test_name inside {"all", "alloc", "free", "rate", "overlap", "random", "backpressure"})) begin
+    if (!(test_name inside {"all", "alloc", "free", "rate", "overlap", "completion", "random", "backpressure"})) begin
       $fatal(1, "unknown test %s", test_name);
     end
 
