@@ -318,3 +318,46 @@ in ``make test``, and the directed tests of the plan that are still owed.
      - A data beat is at ``xin``, and the event closes a few cycles later or in the same cycle, by its marker or by the timeout. The close goes from the check stage to the side AND and ``xin_close`` at once. The sequencer closes the input and raises ``fe_start`` while the import is still in the transform and projection stages, because ``import_idle`` sees only the queue. The import enters the stream during the walk, or after ``fe_done`` in the stream of the next processed event.
      - The close of a lane travels the datapath behind its last import, and the sequencer sees ``xin_close`` eight cycles after the closing beat or the timeout cycle (section "Receiver" of the microarchitecture).
      - xchg_in_xm5_close_behind_import at unit level (the close eight cycles after the closing beat and after the last import; passes). Owed, not yet built: top_xm5_import_at_close, which checks ``fe_start`` against the last import in the top.
+
+Buffer commands
+---------------
+
+Frees and readouts left the sequencer on one in-order channel, so a reject's free could wait behind
+a readout that the stalled DAQ sink kept out of the buffer. The change to two channels (section
+"Buffer commands" of the microarchitecture) was read before its RTL by a reviewer who had only the
+requirements, the specification and that section. The BC rows are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 30 30 28
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - BC-1
+     - high
+     - An event without a slot gets its L2 accept while its links still send. Its header-only packet leaves before the links close, and its track count cannot be known then.
+     - No RTL change. The specification states that such a header leaves once its L2 accept is taken, without waiting for the links, with a track count of zero (section "DAQ readout"). The model gives zero and the testbench compares the header exactly.
+     - top_dr2_buffer_full, top_free_behind_readouts, top_l4_free_behind_readouts (events without a slot read out while the sink stalls)
+   * - BC-2
+     - high
+     - A free reaches a filling slot in the cycle of its last ``close`` or ``trk_done``. If the return were taken on the completion edge alone, the slot would stay marked and held until reset.
+     - The mark of a free is a level, and a marked slot returns in any cycle in which it is complete (section "Buffer commands").
+     - meb_free_at_completion (free from two cycles before to two cycles after the completion)
+   * - BC-3
+     - medium
+     - The section said the rejected events return their slots within a few cycles. A reject before the slot completes waits for the completion, and one strobe can make up to ``EVENTS - 1`` slotted events lost, whose frees leave one per cycle.
+     - The section gives the bound of ``EVENTS + 2`` cycles from the later of the reject and the completion.
+     - top_free_behind_readouts (slot free within 40 cycles of its reject with the sink stalled), event_seq (every free within the queue depth plus three cycles of its reject)
+   * - BC-4
+     - medium
+     - The specification did not say when a freed slot can be allocated again, which decides the overflow bit of a pretrigger near a full buffer.
+     - The specification gives the slot of a read-out event free from the cycle of its TLAST beat and the ``FREE`` register within four cycles of a free (sections "Events" and "Access timing"). The testbench keeps a window for the pretrigger that meets a returning slot.
+     - top_dr2_buffer_full, top_free_behind_readouts
+   * - BC-5
+     - low
+     - The section said a slot belongs to its event until it is freed or read out, while a free of a filling slot returns it only at completion.
+     - The section says until it returns to the pool.
+     - wording
