@@ -370,6 +370,10 @@ module tt_meb
   logic [1:0] fetch_valid;
   logic [1:0][63:0] fetch_head;
   logic [1:0] fetch_pop;
+  logic [1:0] fetch_take;  // output takes the bank's next word
+  logic [1:0] fetch_direct;  // word taken straight from the read
+  logic [1:0] word_valid;
+  logic [1:0][63:0] word_head;
   logic [1:0] fetch_push_ready;
   logic [1:0][63:0] trk_rdata;
 
@@ -424,7 +428,8 @@ module tt_meb
       end
     end
 
-    // Read data is only defined in the cycle after the read, so it is pushed at once
+    // Read data is only defined in the cycle after the read. A word that finds its queue empty goes
+    // straight to the output, so the first read of a packet or block can wait one cycle for a write.
     always_comb begin
       fetch_data[bank] = trk_rdata[bank];
       for (int link = 0; link < LINKS; link++) begin
@@ -434,7 +439,11 @@ module tt_meb
       end
     end
 
-    assign fetch_push[bank] = fetch_inflight_q[bank];
+    assign fetch_direct[bank] = fetch_take[bank] && fetch_inflight_q[bank] && !fetch_valid[bank];
+    assign fetch_push[bank] = fetch_inflight_q[bank] && !fetch_direct[bank];
+    assign fetch_pop[bank] = fetch_take[bank] && fetch_valid[bank];
+    assign word_valid[bank] = fetch_valid[bank] || fetch_inflight_q[bank];
+    assign word_head[bank] = fetch_valid[bank] ? fetch_head[bank] : fetch_data[bank];
 
     tt_fifo #(
         .T    (logic [63:0]),
@@ -542,7 +551,7 @@ module tt_meb
   end
   assign out_last_link = int'(out_link_q) == LINKS - 1;
   assign word_bank = {out_word_q[0], !out_word_q[0]};
-  assign word_data = out_word_q[0] ? fetch_head[1] : fetch_head[0];
+  assign word_data = out_word_q[0] ? word_head[1] : word_head[0];
 
   always_comb begin
     summary = '0;
@@ -557,7 +566,7 @@ module tt_meb
     beat_valid = 1'b0;
     beat_last  = 1'b0;
     beat_data  = '0;
-    fetch_pop  = '0;
+    fetch_take = '0;
     unique case (out_state_q)
       OUT_IDLE: begin
         if (overflow_header) begin
@@ -586,8 +595,8 @@ module tt_meb
         beat_data[7:0]   = out_count;
       end
       OUT_LINK_DATA: begin
-        beat_valid = |(fetch_valid & word_bank);
-        fetch_pop  = word_bank & {2{beat_ready}};
+        beat_valid = |(word_valid & word_bank);
+        fetch_take = word_bank & {2{beat_ready}};
         beat_data  = word_data;
         // An odd count leaves the upper half of the last word empty
         if (out_count[0] && out_word_q == out_words - 1'b1) begin
@@ -600,8 +609,8 @@ module tt_meb
         beat_data[9:0]   = read_desc_q.tracks;
       end
       OUT_TRACK_DATA: begin
-        beat_valid = |(fetch_valid & word_bank);
-        fetch_pop  = word_bank & {2{beat_ready}};
+        beat_valid = |(word_valid & word_bank);
+        fetch_take = word_bank & {2{beat_ready}};
         beat_data  = word_data;
       end
       OUT_TRAILER: begin

@@ -290,7 +290,7 @@ Each figure names the target that measured it. Targets of the requirements are g
 | latency at 128 segments per link | 280 to 292 cycles over the 6 events with 128 words or more on every link, late flag set on each; every top-level test fails an event with more than 32 segments on a link above 1,600 cycles, and the case fails without such an event | 1,600 with the late flag | `make test` (`top_case_occupancy_128`) |
 | q/pt against a NumPy float64 version of the same fit, pt >= 1 GeV/c | max abs(delta(1/pt)) 0.00154 c/GeV over 659 tracks | 0.01 c/GeV | `make test` (`physics_noise200`, `physics_accuracy`) |
 | efficiency, pt >= 3 GeV/c, five or more layers, 200 noise segments per event | 97.86% (504 of 515, misses printed) | 95% | `make test` (`physics_noise200`) |
-| DAQ readout rate while the same link is written | 3,193 beats in 3,193 cycles with TREADY high over 8 packets of 32 beats or more; the test fails on any such cycle without a beat. Other top-level tests lose a ready cycle now and then (known issues) | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
+| DAQ readout rate while the same link is written | 3,193 beats in 3,193 cycles with TREADY high over 8 packets of 32 beats or more; the test fails on any such cycle without a beat | one beat per cycle | `make test` (`top_dr8_daq_rate`) |
 | remover intake with every port busy | 3, 9 and 15 candidates per cycle at 4, 6 and 8 layers, no stall | one per lane | `make test` (`dedup_l4_dense`, `dedup_dense`, `dedup_l8_dense`) |
 | line and branch coverage of the RTL, release 1.1 | 100.0% of lines and 99.9% of branches (97.4% and 93.1% counted per instance), 8 points excluded with reasons, 50 of 50 cover points; the one branch not hit is in `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
 | formal proofs | 18 jobs pass: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, the remover's slot bookkeeping and final flag (unbounded, with the slot allocator replaced by its proved contract) and its claims and survivor set (bounded, depth 8 and 9), all with imports of both sides among the candidates, configuration lock (bounded, depth 10), the slot allocator itself (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces; `dedup_slots` takes 762 s alone; CI runs the four remover jobs as bounded checks at smaller depths (`formal/README.rst`, "Tiers") | | `make regress` (`make formal TIER=all`, `formal/README.rst`) |
@@ -346,12 +346,12 @@ Each figure names the target that measured it. Targets of the requirements are g
 - Event queue entries are freed in event order. An event held at L2 keeps `busy_o` high once
   `2 * EVENTS` later events have arrived, even with free buffer slots, until its L2 strobe (or a
   later one that marks it lost) arrives.
-- The DAQ readout does not take a beat in every ready cycle of every run. Over packets of 32 beats
-  or more, `top_smoke` took 427 beats in 428 cycles with TREADY high, `top_case_physics_accuracy`
-  3,251 in 3,252 and `top_l4s32_random_bp` 2,060 in 2,061, a lowest rate of 0.97 beats per ready
-  cycle in one packet. Only `top_dr8_daq_rate` fails on such a cycle, and it meets one beat per
-  cycle exactly. The cause has not been traced. The fix of DR-8 lets a clash of the readout with a
-  write to the same word bank cost one cycle, so one beat per cycle is not a bound of the design.
+- One beat per ready cycle is not a bound of the DAQ readout. A word read from a ring goes straight
+  to the output when its fetch queue is empty, so the first read of a packet or of a link or track
+  block can wait one cycle for a write to the same word bank. A second clash on that bank before the
+  fetch has run ahead costs one cycle, as DR-8 allows. Over packets of 32 beats or more, `top_smoke`
+  (427 beats), `top_case_physics_accuracy` (3,251) and `top_l4s32_random_bp` (2,060) take a beat in
+  every cycle with TREADY high, and only `top_dr8_daq_rate` fails on a ready cycle without a beat.
 - q/pt itself cannot reach saturation with tables built from the detector geometry. Saturation is
   exercised on the intermediate values of the fit (`top_case_saturation`, `top_pt_saturation`).
 - The later-work items of the requirements after the exchange (charge-based PID, displaced tracks,
