@@ -118,7 +118,7 @@ nor one of at most two waivers, and on a table that does not hold 62 rows.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the six shipped builds (4 to 8 layers) |
-| `make test` | generator self-check, the tests of the tier (`TIER=ci` by default, 272 of the 293 of `dv/tests.txt`; `TIER=all` for all) in one run with coverage counters, then the accuracy and efficiency checks |
+| `make test` | generator self-check, the tests of the tier (`TIER=ci` by default, 273 of the 294 of `dv/tests.txt`; `TIER=all` for all) in one run with coverage counters, then the accuracy and efficiency checks |
 | `make coverage` | line and branch coverage of the RTL from the run of the tier (`build/cov`, `build/cov-all` for `TIER=all`) |
 | `make elab` | synthesis lint with the chip rules (no latch, loop, undriven or multiply driven net) |
 | `make formal` | SymbiYosys proofs of `formal/` at small sizes; at `TIER=ci` the remover's four jobs as bounded checks (`formal/README.rst`, "Tiers") |
@@ -146,7 +146,7 @@ every test, proof and mutant row of the project. `make regress` is run before ev
 | step | CI (`.ci/run`, tier `ci`) | `make regress` (`.ci/run --tier all`) |
 |---|---|---|
 | lint, elab | all six builds and both exchange units | the same |
-| test | 272 of the 293 tests of `dv/tests.txt`, on fixed seeds, with assertions, coverage counters and the random initial state (`+verilator+rand+reset+2`) of every run; the generator self-check and the physics checks | all 293 tests, the same way |
+| test | 273 of the 294 tests of `dv/tests.txt`, on fixed seeds, with assertions, coverage counters and the random initial state (`+verilator+rand+reset+2`) of every run; the generator self-check and the physics checks | all 294 tests, the same way |
 | coverage | of CI's run (`build/cov`): 90% of lines and branches and every cover point | of the regress run (`build/cov-all`), reported beside CI's |
 | formal | all 18 jobs, the remover's four as bounded checks at a smaller depth (`formal/README.rst`, "Tiers") | all 18 jobs as written |
 | mutants | all 62 rows: the recorded killing test first and the row's other tests only when it does not kill; a proof kept without a run when its job and every file it reads are unchanged since the commit on which it last passed (`dv/mutants/proofs.tsv`, else release 1.1 in `dv/mutants/reference.txt`); waived rows against all their tests | all 62 rows against every named test, fastest first, and every proof again; the killing tests recorded in `dv/mutants/kills.tsv` |
