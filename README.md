@@ -295,11 +295,10 @@ Each figure names the target that measured it. Targets of the requirements are g
 | line and branch coverage of the RTL, release 1.1 | 100.0% of lines and 99.9% of branches (97.4% and 93.1% counted per instance), 8 points excluded with reasons, 50 of 50 cover points; the one branch not hit is in `tt_xchg_out` | 90%, every cover point | `make coverage` on the data of a clean-clone `make test` |
 | formal proofs | 18 jobs pass: FIFO, stream slice, buffer slots, buffer readout order (unbounded, k-induction), event order and retirement of the sequencer, link timers, the remover's slot bookkeeping and final flag (unbounded, with the slot allocator replaced by its proved contract) and its claims and survivor set (bounded, depth 8 and 9), all with imports of both sides among the candidates, configuration lock (bounded, depth 10), the slot allocator itself (induction at 3 ports and 19 slots, and at 2 ports and 16 slots), and the exchange receiver's event matching and close bound (k-induction at 2 layers and at the default build) with its cover traces; `dedup_slots` takes 762 s alone; CI runs the four remover jobs as bounded checks at smaller depths (`formal/README.rst`, "Tiers") | | `make regress` (`make formal TIER=all`, `formal/README.rst`) |
 | mutants | 62 rows, 31 of them in control logic: 55 killed, m09, m35, m44, m52 and m66 proved equivalent by eqy (m44 and m66 at reduced builds), m03 and m29 waived; 30 rows drawn at release 1.0, 6 drawn later for `tt_projection`, `tt_xchg_out` and `tt_xchg_in`, 16 (m41 to m56) for those three units and the files that the exchange changed, where only m54 fell on exchange logic, and 10 (m58 to m67) from the exchange logic of `tt_cfg`, `tt_event_seq`, `tt_link_input`, `tt_zsel`, `tt_fit` and `tt_decision` (`draw.py --exchange`), 9 of them killed and m66 proved; m57 replaced m14, whose line left the register file's read mux with the address decode, and is killed by `cfg_schedule` | 30 drawn, at most 2 waived, new units add rows | `make mutants` in the release 1.1 run of `.ci/run` (1,326 s) for m01 to m56, `dv/mutants/run.py --ids m58,...,m67 --tier all` (508 s on two cores, `doc/verification.rst`, "Rows on the exchange logic") for m58 to m67, now `make regress`; CI runs every row against its recorded killing test |
-| synthesis per unit at the slow corner | every unit meets the clock in the report and the estimate; `tt_dedup` +165 ps (estimate 0 ps) with the import claims and a pool of 276 slots; `tt_zsel` +303 ps (estimate +56 ps) with the import queue, streams of 142 entries and its own front-end bank and link enables; `tt_cfg` +291.7 ps (estimate +167 ps) with the APB address decoded in the setup phase; `tt_outfmt` +1,007.4 ps (estimate +851 ps); `tt_event_seq` +311 ps (estimate +210 ps) with the close rule and the receivers' open registers; `tt_fit` +360 ps (estimate +440 ps) with the line-fit products in carry-save form; `tt_xchg_out` +649 ps, `tt_xchg_in` +45 ps (estimate +7 ps) with the transform product in carry-save form; others in `syn/README.rst` | 2,600 ps | `make synth-unit-MODULE` (`NUM_CORES=2` for `tt_dedup`, `tt_zsel`, `tt_cfg`, `tt_event_seq`, `tt_fit`, `tt_xchg_out`, `tt_xchg_in`) |
+| synthesis per unit at the slow corner | on the present constraints (the synthesis step of each unit layout): `tt_meb` +134.3 ps, `tt_xchg_out` +354.2 ps, `tt_xchg_in` +59 ps, `tt_outfmt` +490 ps, `tt_link_input` (nine read ports) +438 ps; `tt_event_seq` -488.3 ps, `tt_fit` -169 ps and `tt_cfg` -157 ps, each on paths from an input port to an output port only, which get no time of their own under half-period port budgets; on the earlier port budgets of 30% of the period, every other unit meets the clock in the report and the estimate: `tt_dedup` +165 ps, `tt_zsel` +303 ps, `tt_finder` +158 ps, `tt_fit_tables` +83 ps, `tt_decision` +441.1 ps (`syn/README.rst`, section "Units") | 2,600 ps | `make pnr PNR_TOP=MODULE` (synthesis step), `make synth-unit-MODULE` for the rows on the earlier budgets |
 | synthesis of `tt_decision`, `tt_link_input` and `tt_finder` at nine ports, slow corner | `tt_decision` +441.1 ps in the report and +29 ps in the estimate, with its track records in 45 register files and a copy of the record read address per file (-68.1 ps before the copies); `tt_link_input` +437 ps (estimate +574 ps) with the edge path of the exchange; `tt_finder` +158 ps (estimate +20 ps) with the padded stream of imports | 2,600 ps | `make synth-unit-tt_decision NUM_CORES=2`, `make synth-run SYNTH_RUN=unit-tt_link_input-ports9 SYNTH_RUN_TOP=tt_link_input SYNTH_RUN_PARAMS=READ_PORTS=9`, `make synth-unit-tt_finder` |
-| synthesis of the whole default build at the slow corner | 3,805,607 cells, 410,521 registers, 572,669 um2, no latch; -126.5 ps in the report with 1,284 failing endpoints (1,244 from the finders' walk flag through the top's front-end done into the clear of the selectors' sorters, 22 from the active bank of the register file into the receivers, 18 in the fit's q/pt add), layout estimate met with 22 ps to spare; 14 minutes at a peak of 18.9 GB on three cores; release 1.1 as first built gave -756.9 ps with 574 endpoints (`syn/README.rst`, section "Whole build with the copies and the carry-save products") | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables tt_decision tt_xchg_in tt_xchg_out"` |
-| layout of `tt_event_seq`, `tt_meb`, `tt_cfg` and `tt_outfmt` (default build) and `tt_zsel` (small build), RTL before the allocator, APB and strobe-match changes; `tt_dedup` (small build) on the current remover | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_dedup_small` with the allocator of registered prefix sums and the delayed generation raise at +823.0 ps setup and +32.1 ps hold slack at the slow corner and +907.0 ps and +17.5 ps at the fast one; `tt_event_seq` and `tt_zsel_small` laid out again with the sequencer's register copies, at +250.1 ps and +932.4 ps setup and +31.9 ps and +41.4 ps hold slack at the slow corner; `tt_cfg` and `tt_outfmt` laid out again after the record read change, at +415.9 ps and +1,251.9 ps setup slack at the slow corner (`syn/README.rst`, section "Layout after the record read change") | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE` (`tt_event_seq`, `tt_zsel_small`, `tt_dedup_small` with `NUM_CORES=2`), then `make equiv` (`PNR_TOP=tt_dedup_small`) |
-| layout of the exchange units `tt_xchg_out` and `tt_xchg_in` (default build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_xchg_in` with the carry-save transform product at +297.8 ps setup and +18.2 ps hold slack at the slow corner and +1,070.4 ps and +16.9 ps at the fast one; synthesis +649 ps and +45 ps in the report | routed, no DRC violation, setup and hold met at both corners; 2,600 ps | `make synth-unit-tt_xchg_out`, `make synth-unit-tt_xchg_in`, `make pnr PNR_TOP=tt_xchg_out`, `make pnr PNR_TOP=tt_xchg_in` (`syn/README.rst`) |
+| synthesis of the whole default build at the slow corner, on the RTL before the busy, buffer command and collector status mends (not run again since) | 3,805,607 cells, 410,521 registers, 572,669 um2, no latch; -126.5 ps in the report with 1,284 failing endpoints (1,244 from the finders' walk flag through the top's front-end done into the clear of the selectors' sorters, 22 from the active bank of the register file into the receivers, 18 in the fit's q/pt add), layout estimate met with 22 ps to spare; 14 minutes at a peak of 18.9 GB on three cores; release 1.1 as first built gave -756.9 ps with 574 endpoints (`syn/README.rst`, section "Whole build with the copies and the carry-save products") | 2,600 ps | `make synth NUM_CORES=3 SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables tt_decision tt_xchg_in tt_xchg_out"` |
+| layout of 13 units on the present constraints (half of the period for each side of a unit port, the reset timed as the synchronized reset): `tt_event_seq`, `tt_meb`, `tt_cfg`, `tt_outfmt`, `tt_fit`, `tt_xchg_in`, `tt_xchg_out`, `tt_link_input` (default build, nine read ports) and `tt_zsel`, `tt_fit_tables`, `tt_finder`, `tt_dedup`, `tt_decision` (small build) | every unit routed with no unrouted net and no router DRC violation, hold, recovery and removal met at both corners, every routed netlist proved equal to its RTL; setup met at both corners by 8 units (`tt_meb` +506.5 ps, `tt_xchg_out` +503.0 ps, `tt_xchg_in` +344.6 ps at the slow corner), missed by 5 on paths from an input port to an output port only: `tt_event_seq` -539.7 ps, `tt_dedup_small` -262.7 ps, `tt_fit` -206.5 ps, `tt_decision_small` -183.7 ps, `tt_cfg` -183.1 ps at the slow corner (`syn/README.rst`, section "Layout") | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=MODULE NUM_CORES=2` (wrappers `tt_link_input_default`, `tt_zsel_small`, `tt_fit_tables_small`, `tt_finder_small`, `tt_dedup_small`, `tt_decision_small`), then `make equiv PNR_TOP=MODULE` |
 | exchange at the top level, neighbour models on both inputs, default build | 13 lane tests pass (`top_xsend_*`, `top_xrecv_*`, `top_xboth_traffic`, `top_xreset_traffic`) against the model of tracking with imports, with the ceded-track counter checked; latency at most 75 cycles over 138 processed events with both sides enabled, counted from the last link word of the block or of a neighbour model | 192 | `make test` |
 | dense-edge latency, 32 segments per link, full edge bands both ways, neighbours' last edge word at the forwarding bound | 146 cycles at 4 layers, 132 at 6 and 126 at 8, from the last front-end word of the block and its two neighbours, every event checked against the model | 192 | `make test` (`top_xedge_latency_l4`, `top_xedge_latency`, `top_xedge_latency_l8`) |
 | ring of three blocks, `small` build, scheduled commits on time and held by the lock | exactly once: 15 of 15 and 12 of 12 counted boundary tracks reported by one sector (2 more found by neither), `xchg_error` on every event outside the conditions, every lane beat, packet and counter of the three blocks equal to their models; worst latency from the last front-end word of the ring 55 cycles | exactly once, 192 | `make test` (`ring_xr1_exactly_once`, `ring_xr1_exactly_once_plover`) |
@@ -307,13 +306,23 @@ Each figure names the target that measured it. Targets of the requirements are g
 | exactly once on the block, three sectors replayed with the neighbours' lanes from the case | `exchange_ring`: 12 counted, 10 once, 2 found by neither; `exchange_ring_window`: 266 counted, 208 once, 3 lost and 1 doubled (each a window test that the two frames decide differently), 54 found by neither | exactly once inside the conditions | `make test` (`top_xsector_ring`, `top_xsector_window`) |
 | three-sector efficiency, pt >= 3 GeV/c, five or more layers, 200 noise segments per sector, on the block's records | 93.1% with the exchange on (529 of 568), 91.7% off (521 of 568), misses printed; the reference model gives the same figures | 95% with the exchange on | `make test` (`top_xsector_noise200`, `top_xsector_noise200_off`, `xchg_model_ring_noise200`) |
 | exchange units against the exchange reference model | collector and receiver tests pass at 6 layers, and their clean, full-band and random tests at 4 and 8 layers as well, plus the designers' own smoke and random tests and the model's check against the three-sector generator | | `make test` (`xchg_out_*`, `xchg_in_*`, `xchg_model_ring`) |
-| layout of `tt_fit`, `tt_link_input` (default build, nine read ports), `tt_fit_tables` and `tt_finder` (small build) | routed, no DRC violation, setup and hold met at both corners, equivalent to RTL; `tt_fit` with the carry-save products at +585.0 ps setup and +25.5 ps hold slack at the slow corner and +883.4 ps and +15.1 ps at the fast one | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_fit`, `tt_link_input_default`, `tt_fit_tables_small` and `tt_finder_small`, then `make equiv` |
-| layout of `tt_decision` (small build, six register files since the imports) | routed, no DRC violation, setup and hold met at both corners (register files placed by a script), equivalent to RTL; with the copies of the record read address +784.2 ps setup and +24.8 ps hold slack at the slow corner, +896.2 ps and +15.7 ps at the fast one; the first two runs at three files left 319 and 655 router DRC violations | routed, no DRC violation, setup and hold met at both corners | `make pnr PNR_TOP=tt_decision_small` (`NUM_CORES=2`, which ends with the proof) |
 | gate-level run of the synthesized small build | reset check and smoke test with the reference model pass from unknown state (20 events, `ID`, `BUILD` and `VERSION` read as specified); the small build meets 2,600 ps in the synthesis report by 72.2 ps with no failing end and in the estimate by 18 ps (779,187 cells), with the products of the fit and of the receivers in carry-save form; before them the report missed by 247.1 ps in the receivers' transform product | 2,600 ps | `make gls NUM_CORES=2` (`syn/README.rst`) |
 | whole suite in the four-state simulator, on the release RTL | 130 of 130 tests passed (2,123 s at two jobs), every test but `top_reconfig_pinned` and `top_commit_at_pretrigger`, which were added after the run (`top_commit_at_pretrigger` passed there alone later) | | `make sim-alt TEST_ARGS="-j 2"` |
 
 ## Known issues
 
+- Five unit layouts miss setup on the present constraints, every failing end on a path from an
+  input port to an output port with no flop between: `tt_event_seq` by 539.7 ps, `tt_dedup_small`
+  by 262.7 ps, `tt_fit` by 206.5 ps, `tt_decision_small` by 183.7 ps and `tt_cfg` by 183.1 ps at
+  the slow corner (`make pnr PNR_TOP=MODULE`, `syn/README.rst`, section "Layout"). With half of the
+  period on each side of a unit port, such a path has 50 ps less than nothing before its first
+  cell, so no layout setting can meet it. Every flop-bounded path of these units meets setup and
+  hold at both corners, and every routed netlist is proved equal to its RTL. The ways out are to
+  register these outputs in the RTL or to give the interfaces that carry such a path a budget in
+  three parts. Neither is done.
+- The whole default build was not synthesized again after the busy, buffer command and collector
+  status mends, because it needs about 19 GB and the machine was shared with the unit layouts. Its
+  figures are those of the RTL before them.
 - The whole default build misses 2,600 ps in the synthesis report by 126.5 ps with 1,284 failing
   endpoints, while the layout estimate meets it with 22 ps to spare (`make synth NUM_CORES=3
   SYNTH_KEEP="tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables tt_decision tt_xchg_in
