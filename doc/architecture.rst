@@ -90,7 +90,8 @@ They leave oldest first, one per cycle. The mark of a free is a level in the slo
 applied in the cycle of the slot's last ``close`` or ``trk_done`` returns the slot in the next cycle,
 and every slot can return in the same cycle as others.
 
-A stalled readout holds its own entry, and with in-order retirement every later entry, so a long DAQ
+Once the sequencer's command FIFO (4 entries) and the buffer's readout FIFO (``EVENTS``) are full, a
+stalled readout holds its own entry, and with in-order retirement every later entry, so a long DAQ
 stall fills the event queue and raises ``busy_o`` through ``QUEUE_THRESH``. The rejected events
 behind it still return their slots, each at most ``EVENTS + 2`` cycles after the later of its reject
 and its completion.
