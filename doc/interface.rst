@@ -140,8 +140,8 @@ pretrigger with a full event queue is dropped and counted in ``CNT_QUEUE_FULL``.
 Queue entries are freed in event order. An entry is freed once every link has closed the event, its
 contribution word and exchange markers have left, its L2 accept, a reject or a loss has come, and
 its readout or free request, if it has one, has been passed to the buffer. The DAQ sink may stall
-for any time. The buffer takes up to ``EVENTS + 4`` readout requests ahead of the one it is sending,
-and later ones wait in the event queue in event order, so a long stall fills the queue and raises
+for any time. Readout requests beyond the few that the buffer holds wait in the event queue in
+event order, so a long stall fills the queue and raises
 ``busy_o`` through ``QUEUE_THRESH``, and pretriggers are dropped once it is full. The
 contribution words of the queued events still leave.
 
