@@ -141,9 +141,8 @@ Queue entries are freed in event order. An entry is freed once every link has cl
 contribution word and exchange markers have left, its L2 accept, a reject or a loss has come, and
 its readout or free request, if it has one, has been passed to the buffer. The DAQ sink may stall
 for any time. Readout requests beyond the few that the buffer holds wait in the event queue in
-event order, so a long stall fills the queue and raises
-``busy_o`` through ``QUEUE_THRESH``, and pretriggers are dropped once it is full. The
-contribution words of the queued events still leave.
+event order, so a long stall fills the queue and raises ``busy_o`` through ``QUEUE_THRESH``, and
+pretriggers are dropped once it is full. The contribution words of the queued events still leave.
 
 Trigger strobes
 ~~~~~~~~~~~~~~~
