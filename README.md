@@ -259,6 +259,7 @@ read unchanged since. The proof of m66, added after release 1.1, passed on commi
 | clean clone, empty HOME, tier `ci` | 8 | `46dd942` | failed in coverage only: two exclusions of `dv/coverage_exclusions.txt` named lines that the register copies had moved (fixed in `4f44579`); lint 187 s, test 696 s (259 passed), coverage 3 s (99.7% of lines and branches, 50 of 50 cover points), elab 3 s, formal 63 s (18 of 18), mutants 422 s; peak memory 7.6 GB (test) | 1,374 s (22.9 minutes) | `env -i PATH=$PATH HOME= .ci/run` in `git clone` of the branch, on 2026-12-22, nothing else on the machine |
 | clean clone, empty HOME, tier `ci` | 8 | `4f44579` | failed in mutants only: the proof of m52, which runs again because `tt_fit` changed since release 1.1, stopped at its limit of 1,800 s on the loaded machine; lint 408 s, test 2,283 s (259 passed), coverage 16 s (100.0% of lines, 99.9% of branches, 50 of 50 cover points), elab 15 s, formal 928 s (18 of 18), mutants 2,048 s (46 killed, 3 proved with m09 proved again, 2 waived); peak memory 7.5 GB (test) | 5,704 s | the same, on 2026-12-22, with eight other jobs on the machine (load about 20), so its times are no eight-core figure |
 | clean clone, empty HOME, tier `ci` | 4 (`taskset -c 0-3`, 4 jobs) | `a6cd0e5` | passed: lint 279 s, test 3,751 s (262 passed), coverage 11 s (100.0% of lines, 99.9% of branches, 50 of 50 cover points), elab 8 s, formal 317 s (18 of 18), mutants 1,065 s (62 rows: 55 killed, 5 proofs carried over from `dv/mutants/proofs.tsv`, 2 waived); peak memory 5.0 GB (test) | 5,432 s | `env -i PATH=$PATH HOME= taskset -c 0-3 .ci/run` in `git clone` of main, on 2026-12-23, with other jobs on the other four cores (load about 10), so its times are no four-core figure |
+| clean clone, empty HOME, tier `ci` | 8 | `499b1c5` | passed: lint 180 s, test 1,192 s (273 passed), coverage 7 s (100.0% of lines, 99.9% of branches, 50 of 50 cover points), elab 5 s, formal 136 s (18 of 18), mutants 721 s (62 rows: 55 killed, 5 proofs carried over, 2 waived); peak memory 7.8 GB (test) | 2,242 s | `env -i PATH=$PATH HOME= CI=true bash .ci/run` in `git clone` of main, on 2026-12-23, with no other large job on the machine |
 | `make regress` (tier `all`) | | | **not run yet on this structure**; it runs before the next change of `VERSION`, and its result, date and core count go here | | `make regress` |
 
 The commits after `22fa2d4` change CI in three ways, none of them measured in a whole run: the
@@ -429,7 +430,7 @@ Each figure names the target that measured it. Targets of the requirements are g
   (`doc/interface.rst`, "Forwarding bound"), and the top-level testbench keeps every beat within it.
 - A clean-clone `.ci/run` took 87 minutes (5,234 s) on eight cores at release 1.1 and could not
   finish on two. It took 81.6 minutes (4,894 s) on two cores (`taskset -c 0,1`, commit `22fa2d4`)
-  and 22.9 minutes (1,374 s) on eight (commit `46dd942`), section "CI and regress". The two-core
+  and 37.4 minutes (2,242 s) on eight (commit `499b1c5`), section "CI and regress". The two-core
   run came before the 20 exchange model tests and the register copies and carry-save products were
   merged, so it has not been repeated on the tree as it stands, and with 81.6 minutes it leaves
   little room under the 100 minutes we allow there. The test step (3,619 s on two cores) is
