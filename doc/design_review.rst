@@ -354,7 +354,7 @@ requirements, the specification and that section. The BC rows are its findings.
    * - BC-4
      - medium
      - The specification did not say when a freed slot can be allocated again, which decides the overflow bit of a pretrigger near a full buffer.
-     - The specification gives the slot of a read-out event free from the cycle of its TLAST beat and the ``FREE`` register within four cycles of a free (sections "Events" and "Access timing"). The testbench takes the overflow bit from the contribution word and requires a slot for every pretrigger that saw ``busy_o`` low, so a slot that returns late is caught through ``SLOT_THRESH``.
+     - The specification gives the cycles in which the slot of a read-out event is free for a pretrigger, from the third-last beat of its packet to its TLAST beat, and the ``FREE`` register within four cycles of a free (sections "Events" and "Access timing"). The testbench takes the overflow bit from the contribution word and requires a slot for every pretrigger that saw ``busy_o`` low, so a slot that returns late is caught through ``SLOT_THRESH``.
      - top_dr2_buffer_full, top_free_behind_readouts
    * - BC-5
      - low

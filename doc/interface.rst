@@ -157,7 +157,9 @@ strobe may arrive before the event's contribution word or before its input has c
 
 L1 and L2 rejects free the event's buffer slot once all of its writes are done, whatever the state
 of the DAQ readout. An L2 accept requests the event's readout. Readouts leave in event order. The
-slot of a read-out event is free for a pretrigger from the cycle in which its TLAST beat is taken.
+slot of a read-out event is freed when its trailer beat enters the two-beat DAQ output register. A
+pretrigger finds it free at the earliest in the cycle after the third-last beat of the packet is
+taken, and at the latest in the cycle before the TLAST beat is taken.
 
 Contribution word
 ~~~~~~~~~~~~~~~~~
