@@ -395,15 +395,20 @@ module tb_meb;
     track_serving++;
   endtask
 
-  // Every link with the same word count, then the formatter, all in the background
-  task automatic start_event(event_c ev, int unsigned words, bit close_with_last,
-                             int unsigned tracks);
+  // Every link with the same word count, in the background
+  task automatic start_links(event_c ev, int unsigned words, bit close_with_last);
     for (int link = 0; link < LINKS; link++) begin
       automatic int l = link;
       fork
         send_link(ev, l, words, 100, close_with_last);
       join_none
     end
+  endtask
+
+  // Every link with the same word count, then the formatter, all in the background
+  task automatic start_event(event_c ev, int unsigned words, bit close_with_last,
+                             int unsigned tracks);
+    start_links(ev, words, close_with_last);
     fork
       send_tracks(ev, tracks, 100);
     join_none
@@ -737,12 +742,7 @@ module tb_meb;
       ev = new_event(1'b1);
       allocate(ev);
       check(ev.slotted, "no slot for the event of the free");
-      for (int link = 0; link < LINKS; link++) begin
-        automatic int l = link;
-        fork
-          send_link(ev, l, 3, 100, 1'b0);
-        join_none
-      end
+      start_links(ev, 3, 1'b0);
       while (track_serving != ev.track_ticket || !all_closed(ev)) @(posedge clk);
       wait_cycles(3);
       ev.readout = 1'b0;
