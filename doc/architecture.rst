@@ -1028,3 +1028,54 @@ streams of 128 entries. The estimate's worst path is the insert broadcast (``syn
 The claim read of S1 grows from 256 to 284 claims per layer and must be timed again before the
 exchange is built. The import stores add ``P`` read ports per side, and the fit's hit
 select grows from two to four words per layer.
+
+Unit boundaries
+---------------
+
+Every unit is laid out alone (``syn/README.rst``, "Layout by unit"), and its constraints give each
+side of an internal interface half of the clock period. A path from an input of a unit to one of
+its outputs with no flop between is charged both halves and misses the clock before its first
+cell. We therefore keep a flop on every path from an input of a unit to an output of the same
+unit. Where the old boundary had such a path, the register moved across the boundary or the logic
+moved to the unit that owns its inputs, and every event keeps the cycles it had at the block's
+ports. The rule covers every unit of the layout list, and ``tt_top`` holds only wiring between
+them, apart from the reset synchronizer, the front-end walk mask and the selects of the collectors'
+settings.
+
+================================  =======================================================================
+old path                          new boundary
+================================  =======================================================================
+active bank, slot offer through   The top assembles ``ev_tag`` and ``xin_tag`` from the sequencer's queue
+the sequencer into ``ev_tag``,    entry, processed flag and back-end bank, the register file's active bank
+``xin_tag`` and ``alloc``         and the buffer's slot offer. ``alloc`` carries the event number and the
+                                  processed flag, and its valid is the open. The buffer takes its own
+                                  offered slot on an open while it offers one. The configuration number
+                                  of the DAQ header comes from the readout command, which already holds
+                                  it.
+acquire bank into                 The register file counts an acquire on its own active bank, which is
+``bank_copy``                     the bank that the sequencer took in the same cycle.
+pretrigger port through the       The register file takes ``pretrigger_i`` and ``pretrigger_evnum_i``
+sequencer into ``commit_due``     from the block's ports, compares them with the scheduled number and
+and ``last_evnum``                keeps the last pretrigger number with its bypass. The swap still lands
+                                  in the cycle of the pretrigger.
+link enables into                 The sequencer keeps the link enables of each entry in a register set at
+``dec_req_valid``                 the open. The bank of an event is acquired at the open and never
+                                  written while the event holds it, so the register equals the bank.
+candidate bank into               The remover gives ``cand_ready`` per port and bank. A finder lane
+``cand_ready``                    takes the ready of its head candidate's bank.
+fit request into the reads        The remover sends the fit request of S2 without a register, and each
+                                  fit pipeline registers it and issues its segment and import reads from
+                                  that register, in the same cycle as before.
+read data into the tilt pad       Each fit pipeline sends the tables the one-hot source of each layer's
+row                               hit from a flop. The tables take the pad rows of the four read words
+                                  of each layer from the link stores and the import stores, select the
+                                  hit's row and register the tilt as before.
+request data into                 The decision registers the request in a holding register, which is free
+``dec_req_ready``                 when ``dec_req_ready`` is high. The counts select, the readiness of the
+                                  counts and the accept work on the held request, so the contribution
+                                  leaves in the same cycle as before.
+================================  =======================================================================
+
+The fit keeps its 18 cycles from the remover's S2, the tilt still arrives in stage 2, and the
+latency budget stands. The decision accepts an event in the same cycle as before, and the sequencer
+offers the next request in the cycle after the held one was accepted, as it did before.
