@@ -129,8 +129,8 @@ synth-paths:
 # LAYOUT
 # Layout takes one unit alone at its default parameters (PNR_TOP), a reduced unit by the name of its
 # wrapper in syn/units/, or the top with a shipped build (PNR_TOP=tt_top PNR_BUILD=NAME), from the
-# same config and constraints.
-PNR_TOP ?= tt_event_seq
+# same config and constraints. Without PNR_TOP, pnr lays out every unit of PNR_UNITS.
+PNR_TOP ?=
 PNR_BUILD ?= small
 PNR_RUN := $(if $(filter $(TOP),$(PNR_TOP)),$(PNR_BUILD),unit-$(PNR_TOP))
 PNR_PARAMS := $(if $(filter $(TOP),$(PNR_TOP)),$(call build_params,$(call build_by_name,$(PNR_BUILD))))
@@ -141,6 +141,30 @@ FLOW_MAKE := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) TT_TOP=$(PNR_TOP) \
   TT_NETLIST=$(PNR_NETLIST) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(NUM_CORES)
 
+# PNR_JOBS layouts run at once, each on its share of NUM_CORES, with its log in build/pnr-all. A
+# unit that fails does not stop the others, and the target fails when any unit failed.
+PNR_JOBS ?= 2
+PNR_ALL_DIR := $(FLOW_ROOT)/pnr-all
+PNR_UNIT_CORES := $(shell n=$$(( $(NUM_CORES) / $(PNR_JOBS) )); echo $$(( n > 0 ? n : 1 )))
+
+ifeq ($(PNR_TOP),)
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	rm -rf $(PNR_ALL_DIR)
+	mkdir -p $(PNR_ALL_DIR)
+	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time on $(PNR_UNIT_CORES) cores each"
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || true
+	$(PYTHON) tools/pnr_summary.py --flow-dir $(FLOW_ROOT) --units "$(PNR_UNITS)" \
+	  | tee $(PNR_ALL_DIR)/summary.txt
+
+pnr-unit-%:
+	@echo "pnr $*: started, log in $(PNR_ALL_DIR)/$*.log"
+	@start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory -j 1 pnr PNR_TOP=$* NUM_CORES=$(PNR_UNIT_CORES) \
+	    > $(PNR_ALL_DIR)/$*.log 2>&1; then result=pass; else result=fail; fi; \
+	  echo "$$result $$(($$(date +%s) - start))" > $(PNR_ALL_DIR)/$*.result; \
+	  echo "pnr $*: $$result"; test $$result = pass
+else
 pnr: synth-$(PNR_RUN)
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	rm -rf $(PNR_DIR)
@@ -151,12 +175,14 @@ pnr: synth-$(PNR_RUN)
 	@cat $(PNR_DIR)/signoff/signoff.rpt
 	@grep -qx 'result pass' $(PNR_DIR)/signoff/signoff.rpt || { echo "pnr: sign-off checks failed" >&2; exit 1; }
 	$(MAKE) --no-print-directory equiv
+endif
 
 # hold-paths groups the ends below the hold margin by start and end, on a saved step of the last
 # pnr (HOLD_STEP, by default the clock tree).
 HOLD_STEP ?= 4_cts
 
 hold-paths:
+	@test -n "$(PNR_TOP)" || { echo "hold-paths: set PNR_TOP to the unit of the layout" >&2; exit 1; }
 	@test -f $(PNR_RESULTS)/$(HOLD_STEP).odb || { echo "hold-paths: no $(HOLD_STEP).odb, run make pnr" >&2; exit 1; }
 	cd $(PNR_DIR) && HOLD_STEP=$(HOLD_STEP) HOLD_DIR=$(PNR_DIR)/hold $(FLOW_MAKE) \
 	  RUN_SCRIPT=$(CURDIR)/syn/hold_paths.tcl RUN_LOG_NAME_STEM=hold_paths run 2>&1 | tee $(PNR_DIR)/hold_paths.log
@@ -174,6 +200,7 @@ empty :=
 space := $(empty) $(empty)
 
 equiv:
+	@test -n "$(PNR_TOP)" || { echo "equiv: set PNR_TOP to the unit of the layout" >&2; exit 1; }
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist, run make pnr" >&2; exit 1; }
 	rm -rf $(EQ_DIR)
 	mkdir -p $(EQ_DIR)/in
