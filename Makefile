@@ -34,6 +34,14 @@ MODULES := $(basename $(notdir $(filter-out %_pkg.sv,$(filter %.sv,$(RTL_FILES))
 # Units in the file list that the top does not instantiate yet, checked alone by lint and elab
 UNITS := tt_xchg_out tt_xchg_in
 
+# LAYOUT LIST
+# Every unit of the block, laid out alone at its own defaults or through its wrapper in syn/units/
+# (syn/README.rst, "Layout by unit"). make pnr without PNR_TOP lays out each of them, the largest
+# first.
+PNR_UNITS := tt_dedup_small tt_zsel_small tt_cfg tt_fit_tables_small tt_finder_small \
+  tt_link_input_default tt_xchg_in tt_meb tt_decision_small tt_event_seq tt_xchg_out tt_fit \
+  tt_outfmt tt_reset_sync
+
 comma := ,
 build_name = $(word 1,$(subst :, ,$(1)))
 build_params = $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))

@@ -42,6 +42,13 @@ endif
 ifeq ($(TT_TOP),tt_finder_small)
 export CORE_UTILIZATION = 28
 endif
+# The reset synchronizer is two flops, and a die sized by utilization is too narrow for the power
+# straps, so it gets a fixed die instead.
+ifeq ($(TT_TOP),tt_reset_sync)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 30 30
+export CORE_AREA = 3 3 27 27
+endif
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
