@@ -1032,15 +1032,14 @@ select grows from two to four words per layer.
 Unit boundaries
 ---------------
 
-Every unit is laid out alone (``syn/README.rst``, "Layout by unit"), and its constraints give each
+Every unit is laid out alone (flow notes, section "Layout by unit"), and its constraints give each
 side of an internal interface half of the clock period. A path from an input of a unit to one of
 its outputs with no flop between is charged both halves and misses the clock before its first
 cell. We therefore keep a flop on every path from an input of a unit to an output of the same
 unit. Where the old boundary had such a path, the register moved across the boundary or the logic
 moved to the unit that owns its inputs, and every event keeps the cycles it had at the block's
 ports. The rule covers every unit of the layout list, and ``tt_top`` holds only wiring between
-them, apart from the reset synchronizer, the front-end walk mask and the selects of the collectors'
-settings.
+them and the reset synchronizer, because logic in the top would be timed by no unit layout.
 
 ================================  =======================================================================
 old path                          new boundary
@@ -1070,12 +1069,27 @@ read data into the tilt pad       Each fit pipeline sends the tables the one-hot
 row                               hit from a flop. The tables take the pad rows of the four read words
                                   of each layer from the link stores and the import stores, select the
                                   hit's row and register the tilt as before.
-request data into                 The decision registers the request in a holding register, which is free
-``dec_req_ready``                 when ``dec_req_ready`` is high. The counts select, the readiness of the
-                                  counts and the accept work on the held request, so the contribution
-                                  leaves in the same cycle as before.
+request data into                 The decision has a holding register for one request, and
+``dec_req_ready``                 ``dec_req_ready`` is high while it is empty. While it is empty, the
+                                  counts select, the readiness of the counts and the accept work on the
+                                  offered request, and only a request that is not accepted in its first
+                                  cycle is captured. While it is full, they work on the held copy. A
+                                  request that can be accepted at once, such as a not-processed event,
+                                  is therefore not delayed.
+walk ends into the selectors'     Each selector and the sequencer keep their own copy of the mask of
+clear and ``fe_done``             pending walks, set by ``fe_start`` and cleared by each finder's
+                                  ``walk_done``, and form the end of the walk from it in the same cycle
+                                  as before.
+bank settings into the            Each collector takes the enable bit, the configuration number and the
+collectors                        link enables of both banks with the event's bank, and selects them
+                                  itself.
 ================================  =======================================================================
 
+The handshake of ``dec_req`` now marks the transfer of the request into the decision, not its
+accept. The sequencer's take advances only its request pointer, and the bank and the queue entry
+are released on ``dec_done`` as before.
+
 The fit keeps its 18 cycles from the remover's S2, the tilt still arrives in stage 2, and the
-latency budget stands. The decision accepts an event in the same cycle as before, and the sequencer
-offers the next request in the cycle after the held one was accepted, as it did before.
+latency budget stands. The decision accepts an event in the same cycle as before. The sequencer
+offers the next request in the cycle after the transfer, and it waits while the register is full,
+so it is accepted no sooner than before.

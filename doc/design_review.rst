@@ -361,3 +361,51 @@ requirements, the specification and that section. The BC rows are its findings.
      - The section said a slot belongs to its event until it is freed or read out, while a free of a filling slot returns it only at completion.
      - The section says until it returns to the pool.
      - wording
+
+Unit boundaries
+---------------
+
+The unit boundaries that keep a flop on every path from an input to an output of a unit (section
+"Unit boundaries" of the microarchitecture) were read before their RTL by a reviewer who had only
+the requirements, the specification and that section. The UB rows are its findings. The reviewer
+also worked eight cases that hold as written: an acquire in the cycle of a release on the same
+bank, the late flag of an entry opened in the cycle of a late write, the bypass of the last
+pretrigger number, which only the lateness compare uses, a tag that is valid only in its open
+cycle, a slot offer that never names the slot taken in the same cycle, the ready of each bank
+from the allocator's flops, the exchange wait of an entry registered at its open, and the remover's
+S2 output, which gets half of the period in the remover's own layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 30 30 28
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - UB-1
+     - high
+     - The decision captured every request in its holding register and selected and accepted only the held copy. A not-processed request offered to an idle decision was then accepted one cycle later than before, and its contribution word and ``dec_done`` slipped by a cycle.
+     - ``dec_req_ready`` is high while the holding register is empty. While it is empty, the select, the readiness of the counts and the accept work on the offered request, and only a request that is not accepted in its first cycle is captured.
+     - DEC_TEST; the top-level tests against the model, and the port traces of the block before and after the change (the same in every cycle)
+   * - UB-2
+     - medium
+     - The section said that the ``dec_req`` handshake marks the accept. With the holding register it marks the transfer, and a reader could release the bank or the queue entry on it.
+     - The section says that the sequencer's take advances only its request pointer and that the bank and the entry are released on ``dec_done`` as before.
+     - wording
+   * - UB-3
+     - low
+     - A request held in the decision keeps the fields it had at the transfer, so a late flag or an exchange status that changed after it would be lost.
+     - No change. A request is offered only once its input has closed and both collectors are done, so its fields are final, and the sequencer's assertion keeps an offered request stable. The late flag is read live through ``late_entries`` by the queue index.
+     - top_commit_at_late_write, top_commit_at_access_cycle, top_xboth_traffic
+   * - UB-4
+     - medium
+     - The front-end walk mask and the selects of the collectors' bank settings stayed in ``tt_top``, where no unit layout times them.
+     - The selectors and the sequencer keep their own copies of the walk mask, and each collector selects its bank settings itself (rows "walk ends" and "bank settings" of the section). ``tt_top`` holds only wiring and the reset synchronizer.
+     - layouts of ``tt_zsel_small``, ``tt_event_seq`` and ``tt_xchg_out``; the top assertion that the walk mask copies agree; the top-level tests
+   * - UB-5
+     - low
+     - The section named a file for a fact of the flow notes.
+     - The section names the flow notes' section.
+     - wording
