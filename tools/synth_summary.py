@@ -40,6 +40,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("run_dir", type=Path)
     parser.add_argument("--macros", default="", help="names of the SRAM macros")
+    parser.add_argument("--require-slack", action="store_true",
+                        help="fail when the worst setup slack of the report is negative")
     args = parser.parse_args()
 
     try:
@@ -89,10 +91,15 @@ def main():
     print(summary)
     (args.run_dir / "summary.txt").write_text(summary + "\n")
 
+    status = 0
     if latches:
         print(f"synth summary: {latches} latch cells in the netlist", file=sys.stderr)
-        return 1
-    return 0
+        status = 1
+    if args.require_slack and (float(worst) < 0 or violating):
+        print(f"synth summary: the clock is missed by {-float(worst):.1f} ps at "
+              f"{len(violating)} endpoints", file=sys.stderr)
+        status = 1
+    return status
 
 
 if __name__ == "__main__":

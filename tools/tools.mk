@@ -94,7 +94,7 @@ synth-unit-%:
 synth-%:
 	@test -n "$(call build_by_name,$*)" || { echo "synth: no build named $*" >&2; exit 1; }
 	$(MAKE) --no-print-directory synth-run SYNTH_RUN=$* SYNTH_RUN_TOP=$(TOP) \
-	  SYNTH_RUN_PARAMS="$(call build_params,$(call build_by_name,$*))"
+	  SYNTH_RUN_PARAMS="$(call build_params,$(call build_by_name,$*))" SYNTH_SUMMARY_ARGS=--require-slack
 
 # The file list of a run is the RTL list with the wrapper of a reduced unit, if any, at the end.
 synth-run:
@@ -110,7 +110,7 @@ synth-run:
 	  SYNTH_TIE_HIGH="TIEHIx1_ASAP7_75t_R H" SYNTH_TIE_LOW="TIELOx1_ASAP7_75t_R L" \
 	  SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) SYNTH_THREADS=$(NUM_CORES) SYNTH_KEEP="$(SYNTH_KEEP)" \
 	  $(GATESYN) tools/synth.tcl 2>&1 | tee $(call synth_dir,$(SYNTH_RUN))/synth.log
-	$(PYTHON) tools/synth_summary.py --macros "$(MACROS)" $(call synth_dir,$(SYNTH_RUN))
+	$(PYTHON) tools/synth_summary.py --macros "$(MACROS)" $(SYNTH_SUMMARY_ARGS) $(call synth_dir,$(SYNTH_RUN))
 
 # synth-paths times the netlist of one synthesis run again and reports its worst paths into the
 # pins PATHS_TO, for a path that the reports of the run do not list.
