@@ -94,7 +94,8 @@ synth-unit-%:
 synth-%:
 	@test -n "$(call build_by_name,$*)" || { echo "synth: no build named $*" >&2; exit 1; }
 	$(MAKE) --no-print-directory synth-run SYNTH_RUN=$* SYNTH_RUN_TOP=$(TOP) \
-	  SYNTH_RUN_PARAMS="$(call build_params,$(call build_by_name,$*))" SYNTH_SUMMARY_ARGS=--require-slack
+	  SYNTH_RUN_PARAMS="$(call build_params,$(call build_by_name,$*))" SYNTH_SUMMARY_ARGS=--require-slack \
+	  SYNTH_KEEP="$(if $(filter command line environment,$(origin SYNTH_KEEP)),$(SYNTH_KEEP),$(SYNTH_KEEP_$*))"
 
 # The file list of a run is the RTL list with the wrapper of a reduced unit, if any, at the end.
 synth-run:
