@@ -42,6 +42,14 @@ PNR_UNITS := tt_dedup_small tt_zsel_small tt_cfg tt_fit_tables_small tt_finder_s
   tt_link_input_default tt_xchg_in tt_meb tt_decision_small tt_event_seq tt_xchg_out tt_fit \
   tt_outfmt tt_reset_sync
 
+# SYNTHESIS HIERARCHY
+# Units that the synthesis of a shipped build keeps as hierarchy of their own, each repeated unit
+# built once. A flat run of the default build needs more than the 24 GB of the machine, and this
+# list keeps it near 19 GB (syn/README.rst, "Default build"). SYNTH_KEEP on the command line
+# overrides it.
+SYNTH_KEEP_default := tt_link_input tt_zsel tt_finder tt_fit tt_dedup tt_fit_tables tt_decision \
+  tt_xchg_in tt_xchg_out
+
 comma := ,
 build_name = $(word 1,$(subst :, ,$(1)))
 build_params = $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
