@@ -213,8 +213,37 @@ module tt_decision
   // after the decision, when every live slot holds its current result.
   assign slot_ceded_o = ceded_q;
 
+  // REQUEST HOLDING
+  // The ready comes from the holding register alone, so the handshake marks the transfer of a
+  // request and not its accept. While the register is empty the offered request is worked on
+  // directly, so a request that can be accepted at once is not delayed, and only one that waits
+  // is captured.
+  logic        held_valid_q;
+  tt_dec_req_t held_q;
+  logic        req_valid;
+  tt_dec_req_t req;
+  logic        accept;
+
+  assign dec_req_ready_o = !held_valid_q;
+  assign req_valid       = held_valid_q || dec_req_valid_i;
+  assign req             = held_valid_q ? held_q : dec_req_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+    end else begin
+      held_valid_q <= req_valid && !accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dec_req_valid_i && dec_req_ready_o && !accept) begin
+      held_q <= dec_req_i;
+    end
+  end
+
   // SURVIVOR COUNTS
-  // The counts run every cycle on the bank of the waiting request. A snapshot whose
+  // The counts run every cycle on the bank of the current request. A snapshot whose
   // tag shows final and no missing result gives the counts of that event. The bank
   // select is registered because it fans out to every slot. A ceded survivor is left out of
   // the conditions and the track count and counted on its own.
@@ -229,8 +258,8 @@ module tt_decision
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sel_bank_q <= 1'b0;
-    end else if (dec_req_valid_i) begin
-      sel_bank_q <= dec_req_i.be_bank;
+    end else if (req_valid) begin
+      sel_bank_q <= req.be_bank;
     end
   end
 
@@ -288,11 +317,11 @@ module tt_decision
   end
 
   assign counts_ready = tag_final_q[CountLatency-1]
-      && tag_bank_q[CountLatency-1] == dec_req_i.be_bank && count[MissingCount] == '0;
+      && tag_bank_q[CountLatency-1] == req.be_bank && count[MissingCount] == '0;
 
   // REQUEST ACCEPT
   logic                             busy_q;
-  logic                             accept;
+  logic                             accept_ready;
   logic                             stage1_valid_q;
   logic                             stage2_valid_q;
   tt_dec_req_t                      req1_q;
@@ -306,8 +335,8 @@ module tt_decision
   tt_count_t                        ceded1_q;
   tt_count_t                        ceded2_q;
 
-  assign dec_req_ready_o = !busy_q && (!dec_req_i.processed || counts_ready);
-  assign accept = dec_req_valid_i && dec_req_ready_o;
+  assign accept_ready = !busy_q && (!req.processed || counts_ready);
+  assign accept = req_valid && accept_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -328,13 +357,13 @@ module tt_decision
   // COUNTS AGAINST MINIMUM
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      req1_q <= dec_req_i;
+      req1_q <= req;
       for (int unsigned k = 0; k < NUM_CONDITIONS; k++) begin
-        first_q[k]  <= dec_req_i.processed ? count[k] : '0;
-        second_q[k] <= dec_req_i.processed ? count[NUM_CONDITIONS+k] : '0;
+        first_q[k]  <= req.processed ? count[k] : '0;
+        second_q[k] <= req.processed ? count[NUM_CONDITIONS+k] : '0;
       end
-      survivors1_q <= dec_req_i.processed ? count[SurvivorCount] : '0;
-      ceded1_q     <= dec_req_i.processed ? count[CededCount] : '0;
+      survivors1_q <= req.processed ? count[SurvivorCount] : '0;
+      ceded1_q     <= req.processed ? count[CededCount] : '0;
     end
   end
 
@@ -477,7 +506,11 @@ module tt_decision
   else $error("formatter request changed while waiting");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && dec_req_i.processed |-> final_i[dec_req_i.be_bank])
+      dec_req_valid_i && dec_req_ready_o && !busy_q && !dec_req_i.processed |-> accept)
+  else $error("not-processed request held although the decision was idle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && req.processed |-> final_i[req.be_bank])
   else $error("processed event decided before its survivor set was final");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage2_valid_q |-> !fmt_valid_o)

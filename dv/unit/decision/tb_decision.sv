@@ -14,7 +14,10 @@ module tb_decision;
   localparam int unsigned PORTS = tt_ports(BUILD);
   localparam int unsigned QUEUE_DEPTH = tt_queue_depth(BUILD);
   localparam int unsigned WatchdogCycles = 400_000;
-  localparam int unsigned MaxDecisionCycles = 5;
+  localparam int unsigned WordLatency = 3;  // accept to word
+  localparam int unsigned SelectLatency = 4;  // current request to counts of its bank
+  localparam int unsigned FinalLatency = 3;  // final to counts marked final
+  localparam int unsigned MaxDecideCycles = 8;  // last result, final or transfer to word
   localparam int unsigned MaxWaitCycles = 2000;
 
   // SCENARIOS
@@ -25,7 +28,8 @@ module tb_decision;
     ScenarioPrescale,
     ScenarioLate,
     ScenarioDense,
-    ScenarioCeded
+    ScenarioCeded,
+    ScenarioHold
   } scenario_e;
 
   string       scenario_name;
@@ -65,6 +69,7 @@ module tb_decision;
       "late":     scenario = ScenarioLate;
       "dense":    scenario = ScenarioDense;
       "ceded":    scenario = ScenarioCeded;
+      "hold":     scenario = ScenarioHold;
       default:    $fatal(1, "unknown scenario %s", scenario_name);
     endcase
     void'($urandom(seed));
@@ -287,7 +292,15 @@ module tb_decision;
   tt_xside_status_t [1:0]   expected_xstatus  [$];
   bit                       word_xchg_error;
   logic                     request_taken;
-  int unsigned              accept_cycle;
+  int unsigned              transfer_cycles   [$];
+  logic                     expected_be_bank  [$];
+  int unsigned              word_cycles       [$];
+  int unsigned              fmt_cycles        [$];
+  int unsigned              last_fmt_cycle = 0;
+  int unsigned              final_cycle       [2];
+  int unsigned              last_result_cycle [2];
+  bit                       ready_trace       [int unsigned];
+  logic                     selected_bank;
   int unsigned              words_seen = 0;
   int unsigned              fmts_seen = 0;
 
@@ -298,10 +311,8 @@ module tb_decision;
 
   tt_pending_t pending[$];
 
-  // Up to one result per port and cycle, each to a different slot, on randomly chosen ports
-  task automatic deliver_results();
-    int unsigned taken;
-    logic [CSLOT_W-1:0] used[$];
+  // A transferred request leaves the port, which then carries noise
+  task automatic retire_request();
     if (request_taken) begin
       request_taken = 1'b0;
       dec_req_valid = 1'b0;
@@ -309,6 +320,13 @@ module tb_decision;
     if (!dec_req_valid) begin
       dec_req = tt_dec_req_t'({$urandom, $urandom, $urandom, $urandom});
     end
+  endtask
+
+  // Up to one result per port and cycle, each to a different slot, on randomly chosen ports
+  task automatic deliver_results();
+    int unsigned taken;
+    logic [CSLOT_W-1:0] used[$];
+    retire_request();
 
     // The late bits may change at any time, so every cycle before the word matters
     if ($urandom_range(0, 9) == 0) late_entries = QUEUE_DEPTH'({$urandom, $urandom});
@@ -325,6 +343,7 @@ module tb_decision;
         while (res_valid[port]) port = (port + 1) % PORTS;
         res_valid[port] = 1'b1;
         res[port] = pending[i].res;
+        last_result_cycle[pending[i].res.be_bank] = cycle;
         if (port == PORTS - 1) seen_last_port++;
         used.push_back(pending[i].res.cslot);
         pending.delete(i);
@@ -341,11 +360,10 @@ module tb_decision;
 
   // CHECKERS
 
+  // The handshake is the transfer into the decision, which may accept the request later
   always @(posedge clk) begin
-    if (rst_n && dec_req_valid && dec_req_ready) begin
-      accept_cycle  <= cycle;
-      request_taken <= 1'b1;
-    end
+    if (scenario == ScenarioHold) ready_trace[cycle] = dec_req_ready;
+    if (rst_n && dec_req_valid && dec_req_ready) request_taken <= 1'b1;
   end
 
   // The word takes the late bit of its entry from the cycle before it leaves
@@ -354,6 +372,7 @@ module tb_decision;
   end
 
   always @(posedge clk) begin
+    if (rst_n && dec_req_valid && dec_req_ready) transfer_cycles.push_back(cycle);
     if (rst_n && contrib_valid) begin
       tt_contrib_t expected;
       tt_time_t latency;
@@ -361,7 +380,10 @@ module tb_decision;
       tt_xside_status_t [1:0] xstatus;
       bit status_set;
       bit entry_late;
-      if (expected_words.size() == 0) begin
+      int unsigned start;
+      int unsigned decidable;
+      logic bank;
+      if (expected_words.size() == 0 || transfer_cycles.size() == 0) begin
         $error("unexpected contribution word %h", contrib);
         check_errors++;
       end else begin
@@ -390,10 +412,26 @@ module tb_decision;
           $error("event %0d word %h, expected %h", words_seen, contrib, expected);
           check_errors++;
         end
-        if (cycle - accept_cycle > MaxDecisionCycles) begin
-          $error("word left %0d cycles after the request was taken", cycle - accept_cycle);
+        // A not-processed event is accepted once it is transferred and the previous formatter
+        // request is taken, and a processed one no later than its counts can be ready
+        start = transfer_cycles.pop_front();
+        bank  = expected_be_bank.pop_front();
+        if (last_fmt_cycle + 1 > start) start = last_fmt_cycle + 1;
+        decidable = start;
+        if (!expected.not_processed) begin
+          if (final_cycle[bank] > decidable) decidable = final_cycle[bank];
+          if (last_result_cycle[bank] > decidable) decidable = last_result_cycle[bank];
+        end
+        if (expected.not_processed && cycle != start + WordLatency) begin
+          $error("not-processed word left %0d cycles after its transfer, expected %0d",
+                 cycle - start, WordLatency);
           check_errors++;
         end
+        if (cycle < start + WordLatency || cycle > decidable + MaxDecideCycles) begin
+          $error("word left %0d cycles after the event could be decided", cycle - decidable);
+          check_errors++;
+        end
+        word_cycles.push_back(cycle);
         if (!dec_done || dec_done_qidx !== qidx) begin
           $error("dec_done missing or wrong queue entry");
           check_errors++;
@@ -422,6 +460,8 @@ module tb_decision;
         check_errors++;
       end else begin
         expected = expected_fmts.pop_front();
+        last_fmt_cycle = cycle;
+        fmt_cycles.push_back(cycle);
         expected.contrib.late = fmt.contrib.late;
         expected.contrib.xchg_error = word_xchg_error;
         if (fmt !== expected) begin
@@ -566,6 +606,8 @@ module tb_decision;
     dec_req = request;
     dec_req_valid = 1'b1;
     expected_xstatus.push_back(request.xstatus);
+    expected_be_bank.push_back(request.be_bank);
+    selected_bank = request.be_bank;
   endtask
 
   // EXCHANGE STATUS
@@ -808,7 +850,10 @@ module tb_decision;
     final_delay = $urandom_range(0, 45);
     request_delay = $urandom_range(0, 45);
     for (int t = 0; t <= 46; t++) begin
-      if (t == final_delay) survivors_final[bank] = 1'b1;
+      if (t == final_delay) begin
+        survivors_final[bank] = 1'b1;
+        final_cycle[bank] = cycle;
+      end
       if (t == request_delay) begin
         request.last_time = now -
             (scenario == ScenarioLate ? 16'($urandom_range(0, 8)) : 16'($urandom_range(0, 30)));
@@ -846,6 +891,263 @@ module tb_decision;
     return total;
   endfunction
 
+  // HOLDING REGISTER STEPS
+  // Each step waits until the decision is idle and every earlier word and formatter request has
+  // left, so its cycles count from a known state. The bank select then holds the bank of the
+  // last request, which selected_bank follows.
+  int unsigned directed_words = 0;
+  int unsigned directed_index = 0;
+
+  task automatic expect_request(tt_dec_req_t request, tt_evcfg_t cfg, logic cfg_bank, bit kept[],
+                                tt_record_t records[], int hits[]);
+    expected_words.push_back(model_word(request, cfg, kept, records, hits));
+    expected_fmts.push_back(model_fmt(request, expected_words[$], count_survivors(kept)));
+    expected_last_time.push_back(request.last_time);
+    expected_cfg_bank.push_back(cfg_bank);
+    expected_qidx.push_back(request.qidx);
+    expected_ceded.push_back(0);
+    directed_words++;
+  endtask
+
+  task automatic prepare_not_processed(output tt_dec_req_t request);
+    tt_tag_t tag;
+    logic cfg_bank;
+    bit no_survivor[];
+    tt_record_t no_record[];
+    int no_hits[];
+    cfg_bank = 1'($urandom);
+    tag = tt_tag_t'($urandom);
+    tag.processed = 1'b0;
+    tag.cfg_bank = cfg_bank;
+    @(negedge clk);
+    ev_open = 1'b1;
+    ev_tag  = tag;
+    deliver_results();
+    @(negedge clk);
+    ev_open = 1'b0;
+    deliver_results();
+    request = random_request(directed_index++, tag, evcfg[cfg_bank]);
+    request.last_time = now - 16'($urandom_range(0, 10));
+    expect_request(request, evcfg[cfg_bank], cfg_bank, no_survivor, no_record, no_hits);
+  endtask
+
+  // Opens a processed event on the bank and delivers the results of its survivors. The survivor
+  // set is made final at once or left for the step to raise.
+  task automatic prepare_processed(logic bank, logic cfg_bank, bit final_now,
+                                   output tt_dec_req_t request);
+    tt_tag_t tag;
+    tt_evcfg_t cfg;
+    bit kept[];
+    tt_record_t records[];
+    int hits[];
+    cfg = random_config();
+    evcfg[cfg_bank] = cfg;
+    tag = tt_tag_t'($urandom);
+    tag.processed = 1'b1;
+    tag.be_bank = bank;
+    tag.cfg_bank = cfg_bank;
+    kept = new[SLOTS];
+    records = new[SLOTS];
+    hits = new[SLOTS];
+    @(negedge clk);
+    ev_open = 1'b1;
+    ev_tag = tag;
+    survivors_final[bank] = 1'b0;
+    deliver_results();
+    for (int s = 0; s < SLOTS; s++) begin
+      kept[s] = $urandom_range(0, 15) == 0;
+      records[s] = random_record(cfg.cond[$urandom_range(0, NUM_CONDITIONS-1)].qpt_limit);
+      hits[s] = $urandom_range(1, 8);
+      gen[bank][s] = GEN_W'($urandom);
+      live[bank][s] = kept[s];
+      if (kept[s]) begin
+        tt_pending_t item;
+        item.ready = cycle;
+        item.res = '0;
+        item.res.cslot = CSLOT_W'(s);
+        item.res.gen = gen[bank][s];
+        item.res.be_bank = bank;
+        item.res.hits = 4'(hits[s]);
+        item.res.record = records[s];
+        pending.push_back(item);
+      end
+    end
+    @(negedge clk);
+    ev_open = 1'b0;
+    deliver_results();
+    while (pending.size() != 0) idle_cycles(1);
+    idle_cycles(2);
+    if (final_now) begin
+      survivors_final[bank] = 1'b1;
+      final_cycle[bank] = cycle;
+    end
+    request = random_request(directed_index++, tag, cfg);
+    request.last_time = now - 16'($urandom_range(0, 10));
+    expect_request(request, cfg, cfg_bank, kept, records, hits);
+  endtask
+
+  task automatic offer(tt_dec_req_t request, output int unsigned offered);
+    @(negedge clk);
+    deliver_results();
+    present_request(request);
+    offered = cycle;
+  endtask
+
+  // The sequencer offers its next request in the cycle after the transfer of the previous one
+  task automatic offer_next(tt_dec_req_t request, output int unsigned offered);
+    do begin
+      @(negedge clk);
+      deliver_results();
+    end while (dec_req_valid);
+    present_request(request);
+    offered = cycle;
+  endtask
+
+  // Runs beside the offers, so it leaves the results to them
+  task automatic raise_final(logic bank, int unsigned delay, output int unsigned raised);
+    repeat (delay) begin
+      @(negedge clk);
+      retire_request();
+    end
+    survivors_final[bank] = 1'b1;
+    final_cycle[bank] = cycle;
+    raised = cycle;
+  endtask
+
+  task automatic wait_words(int unsigned total);
+    int unsigned waited;
+    waited = 0;
+    while (words_seen < total || fmts_seen < total) begin
+      @(negedge clk);
+      deliver_results();
+      waited++;
+      if (waited > MaxWaitCycles) $fatal(1, "word %0d never came", total - 1);
+    end
+    idle_cycles(2);
+  endtask
+
+  function automatic int unsigned latest(int unsigned first, int unsigned second);
+    return first > second ? first : second;
+  endfunction
+
+  task automatic check_cycle(string what, int unsigned seen, int unsigned expected);
+    if (seen != expected) begin
+      $error("%s in cycle %0d, expected %0d", what, seen, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic check_ready(string what, int unsigned first, int unsigned last, bit expected);
+    for (int unsigned c = first; c <= last; c++) begin
+      if (ready_trace[c] !== expected) begin
+        $error("%s: dec_req_ready %0b in cycle %0d", what, ready_trace[c], c);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  task automatic run_hold_steps();
+    tt_dec_req_t first_request;
+    tt_dec_req_t second_request;
+    int unsigned first_offer;
+    int unsigned second_offer;
+    int unsigned raised;
+    int unsigned accepted;
+    int unsigned second_accepted;
+    int unsigned word;
+    logic bank;
+
+    // Not processed, idle decision: accepted in its cycle and never held
+    prepare_not_processed(first_request);
+    idle_cycles(4);
+    word = words_seen;
+    offer(first_request, first_offer);
+    wait_words(word + 1);
+    check_cycle("idle not-processed word", word_cycles[word], first_offer + WordLatency);
+    check_ready("idle not-processed request", first_offer, word_cycles[word], 1'b1);
+
+    // Processed, counts not ready: held until the survivor set is final
+    bank = !selected_bank;
+    prepare_processed(bank, 1'b0, 1'b0, first_request);
+    word = words_seen;
+    offer(first_request, first_offer);
+    raise_final(bank, 7, raised);
+    wait_words(word + 1);
+    accepted = latest(first_offer + SelectLatency, raised + FinalLatency);
+    check_cycle("held processed word", word_cycles[word], accepted + WordLatency);
+    check_ready("held processed request, transfer", first_offer, first_offer, 1'b1);
+    check_ready("held processed request, waiting", first_offer + 1, accepted, 1'b0);
+    check_ready("held processed request, after accept", accepted + 1, word_cycles[word], 1'b1);
+
+    // Processed on the selected bank with final counts: accepted in its cycle
+    bank = selected_bank;
+    prepare_processed(bank, 1'b1, 1'b1, first_request);
+    idle_cycles(FinalLatency + 2);
+    word = words_seen;
+    offer(first_request, first_offer);
+    wait_words(word + 1);
+    check_cycle("ready processed word", word_cycles[word], first_offer + WordLatency);
+    check_ready("ready processed request", first_offer, word_cycles[word], 1'b1);
+
+    // Held processed request with a not-processed one offered right behind it
+    bank = !selected_bank;
+    prepare_processed(bank, 1'b0, 1'b0, first_request);
+    prepare_not_processed(second_request);
+    idle_cycles(2);
+    word = words_seen;
+    offer(first_request, first_offer);
+    fork
+      offer_next(second_request, second_offer);
+      raise_final(bank, 5, raised);
+    join
+    wait_words(word + 2);
+    accepted = latest(first_offer + SelectLatency, raised + FinalLatency);
+    second_accepted = latest(accepted + 1, fmt_cycles[word] + 1);
+    check_cycle("held processed word ahead of a request", word_cycles[word],
+                accepted + WordLatency);
+    check_cycle("not-processed word behind a held request", word_cycles[word+1],
+                second_accepted + WordLatency);
+    check_ready("request behind a held one, waiting", second_offer, accepted, 1'b0);
+    check_ready("request behind a held one, transfer", accepted + 1, accepted + 1, 1'b1);
+
+    // Two not-processed requests back to back: the second waits for the formatter
+    word = words_seen;
+    prepare_not_processed(first_request);
+    prepare_not_processed(second_request);
+    idle_cycles(2);
+    offer(first_request, first_offer);
+    offer_next(second_request, second_offer);
+    wait_words(word + 2);
+    second_accepted = fmt_cycles[word] + 1;
+    check_cycle("first of two not-processed words", word_cycles[word], first_offer + WordLatency);
+    check_cycle("second of two not-processed words", word_cycles[word+1],
+                second_accepted + WordLatency);
+    check_ready("second not-processed request, transfer", second_offer, second_offer, 1'b1);
+    check_ready("second not-processed request, held", second_offer + 1, second_accepted, 1'b0);
+
+    // Held processed request with a processed one behind it on the other bank, already final
+    bank = !selected_bank;
+    prepare_processed(bank, 1'b0, 1'b0, first_request);
+    prepare_processed(!bank, 1'b1, 1'b1, second_request);
+    idle_cycles(FinalLatency + 2);
+    word = words_seen;
+    offer(first_request, first_offer);
+    fork
+      offer_next(second_request, second_offer);
+      raise_final(bank, 4, raised);
+    join
+    wait_words(word + 2);
+    accepted = latest(first_offer + SelectLatency, raised + FinalLatency);
+    second_accepted = latest(fmt_cycles[word] + 1, accepted + 1 + SelectLatency);
+    check_cycle("held processed word ahead of a processed one", word_cycles[word],
+                accepted + WordLatency);
+    check_cycle("processed word behind a held request", word_cycles[word+1],
+                second_accepted + WordLatency);
+    check_ready("processed request behind a held one, waiting", second_offer, accepted, 1'b0);
+    check_ready("processed request behind a held one, transfer", accepted + 1, accepted + 1, 1'b1);
+  endtask
+
   // MAIN
   initial begin
     int unsigned processed_share;
@@ -865,6 +1167,9 @@ module tb_decision;
     request_taken = 1'b0;
     late_entries = '0;
     next_bank = 1'b0;
+    selected_bank = 1'b0;
+    final_cycle = '{default: 0};
+    last_result_cycle = '{default: 0};
     model_live = '0;
     model_ceded = '0;
     model_prescale_count = '0;
@@ -883,6 +1188,7 @@ module tb_decision;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
+    if (scenario == ScenarioHold) run_hold_steps();
     for (int unsigned index = 0; index < event_total; index++) begin
       if ($urandom_range(0, 99) < processed_share) run_processed(index);
       else run_not_processed(index);
@@ -929,7 +1235,9 @@ module tb_decision;
       errors++;
     end
     errors += check_errors + ceded_errors;
-    if (errors != 0 || checked_words != event_total) $fatal(1, "decision test failed");
+    if (errors != 0 || checked_words != event_total + directed_words) begin
+      $fatal(1, "decision test failed");
+    end
     $display("TEST PASSED");
     $finish;
   end
