@@ -480,7 +480,8 @@ module tt_top
         .imp_i        (imp[layer]),
         .evcfg_i      (evcfg),
         .fe_cfg_bank_i(fe_cfg_bank),
-        .clear_i      (fe_done),
+        .fe_start_i   (fe_start),
+        .walk_done_i  (walk_done),
         .stream_o     (layer_stream[layer]),
         .count_o      (layer_count[layer]),
         .import_idle_o(import_idle[layer])
@@ -770,6 +771,13 @@ module tt_top
     assert property (@(posedge clk_i) disable iff (!rst_sync_n)
         bank_open[bank] |-> !bank_cand[bank] [* FIRST_CAND_GAP])
     else $error("candidate of bank %0d within %0d cycles of its ev_open", bank, FIRST_CAND_GAP);
+  end
+
+  // Walk mask copies of the selectors
+  for (genvar layer = 1; layer < LAYERS; layer++) begin : g_walk_copy
+    assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+        g_layer[layer].u_zsel.walk_pending_q == g_layer[0].u_zsel.walk_pending_q)
+    else $error("walk mask of selector %0d differs from that of selector 0", layer);
   end
 `endif
 

@@ -20,7 +20,8 @@ module tt_zsel
     input  tt_import_t [             1:0]            imp_i,
     input  tt_evcfg_t  [             1:0]            evcfg_i,
     input  logic                                     fe_cfg_bank_i,  // read by the assertions only
-    input  logic                                     clear_i,
+    input  logic                                     fe_start_i,
+    input  logic       [MAX_CHANNELS-1:0]            walk_done_i,
     output tt_entry_t  [MAX_CHANNELS-1:0][DEPTH-1:0] stream_o,
     output logic       [MAX_CHANNELS-1:0][COUNT_W:0] count_o,
     output logic                                     import_idle_o
@@ -53,6 +54,25 @@ module tt_zsel
     end
   end
 
+  // WALK MASK
+  // Each selector keeps its own copy of the mask of pending finder walks, so that the sorters clear
+  // from local flops rather than from one net of the top. The clear comes in the cycle in which the
+  // last walk ends.
+  logic [CHANNELS-1:0] walk_pending_q;
+  logic                clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_pending_q <= '0;
+    end else if (fe_start_i) begin
+      walk_pending_q <= '1;
+    end else begin
+      walk_pending_q <= walk_pending_q & ~walk_done_i;
+    end
+  end
+
+  assign clear = |walk_pending_q && (walk_pending_q & ~walk_done_i) == '0;
+
   // LINK CLOSES OF THE FRONT-END EVENT
   // A disabled link sends no words, and its close is not awaited, so it counts as closed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -62,7 +82,7 @@ module tt_zsel
     end else if (ev_open_i && ev_tag_i.processed) begin
       fe_qidx_q <= ev_tag_i.qidx;
       closed_q  <= '0;
-    end else if (clear_i) begin
+    end else if (clear) begin
       closed_q <= '0;
     end else begin
       for (int link = 0; link < 2; link++) begin
@@ -135,7 +155,7 @@ module tt_zsel
     if (!rst_ni) begin
       fill_q <= '0;
       idle_q <= 1'b1;
-    end else if (clear_i) begin
+    end else if (clear) begin
       fill_q <= '0;
       idle_q <= 1'b1;
     end else begin
@@ -181,7 +201,7 @@ module tt_zsel
     end else begin
       for (int channel = 0; channel < CHANNELS; channel++) begin
         for (int link = 0; link < 2; link++) begin
-          word_valid_q[channel][link] <= !clear_i && port_valid[link] &&
+          word_valid_q[channel][link] <= !clear && port_valid[link] &&
               evcfg_i[bank_q].zsel[LAYER][port_word[link].padrow][channel].member;
         end
       end
@@ -295,7 +315,7 @@ module tt_zsel
       if (!rst_ni) begin
         count_q <= '0;
         used_q  <= '0;
-      end else if (clear_i) begin
+      end else if (clear) begin
         count_q <= '0;
         used_q  <= '0;
       end else if (added != 2'd0) begin
@@ -309,7 +329,7 @@ module tt_zsel
     end
 
     always_ff @(posedge clk_i) begin
-      if (!clear_i && added != 2'd0) begin
+      if (!clear && added != 2'd0) begin
         entry_q <= entry_d;
       end
     end
@@ -340,7 +360,7 @@ module tt_zsel
     else $error("fill mask of channel %0d does not match its count", channel);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !clear_i |-> total <= (COUNT_W + 2)'(DEPTH))
+        !clear |-> total <= (COUNT_W + 2)'(DEPTH))
     else $error("stream of channel %0d overflows, an entry is dropped", channel);
   end
 
@@ -352,8 +372,14 @@ module tt_zsel
       fill_q != '0 |-> link_enabled_q == evcfg_i[fe_cfg_bank_i].link_enable[2*LAYER+:2])
   else $error("link enable copy differs from the front-end bank");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fe_start_i |-> walk_pending_q == '0)
+  else $error("front end started while a walk is pending");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (walk_done_i & ~walk_pending_q) == '0)
+  else $error("walk ended that the front end did not start");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !clear_i |-> fill_next <= (FILL_W + 1)'(IMPORTS))
+      !clear |-> fill_next <= (FILL_W + 1)'(IMPORTS))
   else $error("import queue overflows, an import is dropped");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -25,7 +25,8 @@ module tt_zsel_small
     input  tt_import_t [             1:0]            imp_i,
     input  tt_evcfg_t  [             1:0]            evcfg_i,
     input  logic                                     fe_cfg_bank_i,
-    input  logic                                     clear_i,
+    input  logic                                     fe_start_i,
+    input  logic       [MAX_CHANNELS-1:0]            walk_done_i,
     output tt_entry_t  [MAX_CHANNELS-1:0][DEPTH-1:0] stream_o,
     output logic       [MAX_CHANNELS-1:0][COUNT_W:0] count_o,
     output logic                                     import_idle_o
@@ -47,7 +48,8 @@ module tt_zsel_small
       .imp_i        (imp_i),
       .evcfg_i      (evcfg_i),
       .fe_cfg_bank_i(fe_cfg_bank_i),
-      .clear_i      (clear_i),
+      .fe_start_i   (fe_start_i),
+      .walk_done_i  (walk_done_i),
       .stream_o     (stream_o),
       .count_o      (count_o),
       .import_idle_o(import_idle_o)

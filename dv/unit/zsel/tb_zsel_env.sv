@@ -29,7 +29,8 @@ module tb_zsel_env
   tt_evcfg_t  [         1:0]            evcfg;
   logic                                 cfg_bank;
   logic                                 open_bank;  // bank of the next processed open
-  logic                                 clear;
+  logic                                 fe_start;
+  logic       [CHANNELS-1:0]            walk_done;
   tt_entry_t  [CHANNELS-1:0][DEPTH-1:0] stream;
   logic       [CHANNELS-1:0][COUNT_W:0] count;
   logic                                 import_idle;
@@ -50,7 +51,8 @@ module tb_zsel_env
       .imp_i        (imp),
       .evcfg_i      (evcfg),
       .fe_cfg_bank_i(cfg_bank),
-      .clear_i      (clear),
+      .fe_start_i   (fe_start),
+      .walk_done_i  (walk_done),
       .stream_o     (stream),
       .count_o      (count),
       .import_idle_o(import_idle)
@@ -84,6 +86,8 @@ module tb_zsel_env
   tt_import_t queue[$];
   logic [QIDX_W-1:0] fe_qidx;
   bit closed[2];
+  logic [CHANNELS-1:0] walk_pending;
+  bit clear;
   int unsigned cycle;
   int unsigned errors;
   int unsigned compared;
@@ -94,6 +98,7 @@ module tb_zsel_env
   int unsigned mixed_cycles;  // a link word and an import in the same cycle
   int unsigned full_queues;
   int unsigned queued_clears;
+  int unsigned split_walks;  // walks whose finders ended in different cycles
   int unsigned idle_checks;
 
   function automatic void model_insert(int channel, tt_entry_t entry);
@@ -207,7 +212,11 @@ module tb_zsel_env
         end
         idle_checks++;
 
-        // Advance the model by this edge
+        // Advance the model by this edge. The sorters clear in the cycle in which the last pending
+        // walk ends.
+        clear = walk_pending != '0 && (walk_pending & ~walk_done) == '0;
+        if (fe_start) walk_pending = '1;
+        else walk_pending &= ~walk_done;
         if (clear) begin
           if (queue.size() > 0) queued_clears++;
           for (int channel = 0; channel < CHANNELS; channel++) begin
@@ -239,6 +248,8 @@ module tb_zsel_env
             if (close_valid[link] && close[link].qidx == fe_qidx) closed[link] = 1;
           end
         end
+      end else begin
+        walk_pending = '0;
       end
     end
 
@@ -263,9 +274,40 @@ module tb_zsel_env
     open_bank = rnd(2) != 0;
   endtask
 
-  // One event: the open, words of both links with their closes and imports of both sides, then a
-  // clear. Every fifth event fills both links and sends every import at once, so the queue fills
-  // while no port is free.
+  // The front-end start and the end of every finder's walk, in one cycle or spread over a few
+  task automatic run_walk(bit quick);
+    int unsigned end_at[CHANNELS];
+    int unsigned last;
+    bit spread;
+
+    spread = !quick && rnd(3) != 0;
+    last = 0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      end_at[channel] = quick ? 0 : (spread ? rnd(6) : 2);
+      if (end_at[channel] > last) last = end_at[channel];
+    end
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if (end_at[channel] != last) begin
+        split_walks++;
+        break;
+      end
+    end
+
+    fe_start <= 1'b1;
+    @(posedge clk);
+    fe_start <= 1'b0;
+    for (int unsigned elapsed = 0; elapsed <= last; elapsed++) begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        walk_done[channel] <= end_at[channel] == elapsed;
+      end
+      @(posedge clk);
+    end
+    walk_done <= '0;
+  endtask
+
+  // One event: the open, words of both links with their closes and imports of both sides, then
+  // the walk that clears the sorters. Every fifth event fills both links and sends every import at
+  // once, so the queue fills while no port is free.
   task automatic run_event(int unsigned number);
     int unsigned target[2];
     int unsigned sent[2];
@@ -407,9 +449,7 @@ module tb_zsel_env
       while (!import_idle) @(posedge clk);
       repeat (2) @(posedge clk);
     end
-    clear <= 1'b1;
-    @(posedge clk);
-    clear <= 1'b0;
+    run_walk(number % 7 == 3);
     repeat (rnd(3)) @(posedge clk);
   endtask
 
@@ -428,6 +468,7 @@ module tb_zsel_env
     mixed_cycles = 0;
     full_queues = 0;
     queued_clears = 0;
+    split_walks = 0;
     idle_checks = 0;
     fe_qidx = '0;
     closed = '{0, 0};
@@ -442,7 +483,9 @@ module tb_zsel_env
     proj = '0;
     imp_valid = '0;
     imp = '0;
-    clear = 1'b0;
+    walk_pending = '0;
+    fe_start = 1'b0;
+    walk_done = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -460,8 +503,9 @@ module tb_zsel_env
     $display(
         "zsel %0d layers: %0d equal yproj beside an import, %0d queues filled to %0d, %0d clears with imports queued",
         BUILD.layers, source_ties, full_queues, IMPORTS, queued_clears);
+    $display("zsel %0d layers: %0d walks ended over several cycles", BUILD.layers, split_walks);
     if (errors == 0 && ties > 0 && source_ties > 0 && double_takes > 0 && mixed_cycles > 0 &&
-        full_queues > 0 && queued_clears > 0) begin
+        full_queues > 0 && queued_clears > 0 && split_walks > 0) begin
       $display("TEST PASSED");
     end else begin
       $fatal(1, "TEST FAILED");
