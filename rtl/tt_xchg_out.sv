@@ -15,9 +15,11 @@ module tt_xchg_out
     input  logic                             ev_open_i,
     input  logic [EVNUM_W-1:0]               ev_evnum_i,
     input  logic                             ev_processed_i,
-    input  logic                             ev_enable_i,        // this side's output enabled
-    input  logic [CFGID_W-1:0]               ev_cfg_id_i,
-    input  logic [  LINKS-1:0]               ev_link_enable_i,
+    input  logic                             ev_cfg_bank_i,
+    // Settings of both configuration banks, of which the open takes those of the event's bank
+    input  logic [        1:0]               ev_enable_i,        // this side's output enabled
+    input  logic [        1:0][ CFGID_W-1:0] ev_cfg_id_i,
+    input  logic [        1:0][   LINKS-1:0] ev_link_enable_i,
     // Edge words from the link inputs, three cycles after the port
     input  logic [  LINKS-1:0]               edge_valid_i,
     input  logic [  LINKS-1:0][        31:0] edge_word_i,
@@ -104,6 +106,15 @@ module tt_xchg_out
     return marker;
   endfunction
 
+  // SETTINGS OF THE OPENED EVENT
+  logic               ev_enable;
+  logic [CFGID_W-1:0] ev_cfg_id;
+  logic [  LINKS-1:0] ev_link_enable;
+
+  assign ev_enable      = ev_enable_i[ev_cfg_bank_i];
+  assign ev_cfg_id      = ev_cfg_id_i[ev_cfg_bank_i];
+  assign ev_link_enable = ev_link_enable_i[ev_cfg_bank_i];
+
   // EVENT LIST
   ptr_t               tail_q;
   ptr_t               head_q;
@@ -127,10 +138,10 @@ module tt_xchg_out
   always_ff @(posedge clk_i) begin
     if (ev_open_i) begin
       evnum_q[tail_index]         <= ev_evnum_i;
-      cfg_id_q[tail_index]        <= ev_cfg_id_i;
+      cfg_id_q[tail_index]        <= ev_cfg_id;
       header_parity_q[tail_index] <= ~^header_word(ev_evnum_i);
       processed_q[tail_index]     <= ev_processed_i;
-      enable_q[tail_index]        <= ev_enable_i;
+      enable_q[tail_index]        <= ev_enable;
     end
   end
 
@@ -165,7 +176,7 @@ module tt_xchg_out
       if (!rst_ni) begin
         closed_q[entry] <= '0;
       end else if (ev_open_i && tail_index == PTR_W'(entry)) begin
-        closed_q[entry] <= ~ev_link_enable_i;
+        closed_q[entry] <= ~ev_link_enable;
       end else begin
         for (int unsigned link = 0; link < LINKS; link++) begin
           if (close_valid_i[link] && close_ptr_q[link] == PTR_W'(entry)) begin
@@ -199,7 +210,7 @@ module tt_xchg_out
   logic                             closed_at_deadline;
   logic                             cur_done;
 
-  assign cur_open = ev_open_i && ev_processed_i && ev_enable_i;
+  assign cur_open = ev_open_i && ev_processed_i && ev_enable;
 
   // The pointer compare is done a cycle early, to keep it off the path from the close inputs.
   logic [LINKS-1:0] close_match_q;
@@ -303,10 +314,10 @@ module tt_xchg_out
       cur_valid_q              <= 1'b1;
       cur_index_q              <= cur_index_next;
       cur_deadline_q           <= 1'b0;
-      cur_cfg_id_q             <= ev_cfg_id_i;
+      cur_cfg_id_q             <= ev_cfg_id;
       cur_closed_at_deadline_q <= 1'b0;
-      cur_enable_q             <= ev_link_enable_i;
-      cur_closed_q             <= ~ev_link_enable_i;
+      cur_enable_q             <= ev_link_enable;
+      cur_closed_q             <= ~ev_link_enable;
       cur_late_close_q         <= 1'b0;
       cur_marker_q             <= 1'b0;
       cur_count_q              <= '0;

@@ -37,6 +37,7 @@ module tb_xchg_out_env
     longint pretrigger;
     bit processed;
     bit [1:0] enable;  // output of each side
+    bit bank;  // configuration bank
     int deadline;
     logic [Links-1:0] link_enable;
     longint marker_at[Links];  // close cycle of each link at its port
@@ -82,6 +83,10 @@ module tb_xchg_out_env
   logic [1:0] ev_enable;
   logic [CFGID_W-1:0] ev_cfg_id;
   logic [Links-1:0] ev_link_enable;
+  logic ev_bank;
+  logic [1:0][1:0] bank_enable;  // side and bank
+  logic [1:0][CFGID_W-1:0] bank_cfg_id;
+  logic [1:0][Links-1:0] bank_link_enable;
   logic [Links-1:0] edge_valid;
   logic [Links-1:0][31:0] edge_word;
   logic [1:0][Links-1:0] edge_band;
@@ -103,6 +108,14 @@ module tb_xchg_out_env
   logic [1:0][$clog2(Links+1)-1:0] count_truncated;
   logic [1:0][$clog2(Links+1)-1:0] count_late;
 
+  // The other bank holds the complement of the event's settings
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    assign bank_enable[0][b]   = 1'(b) == ev_bank ? ev_enable[0] : !ev_enable[0];
+    assign bank_enable[1][b]   = 1'(b) == ev_bank ? ev_enable[1] : !ev_enable[1];
+    assign bank_cfg_id[b]      = 1'(b) == ev_bank ? ev_cfg_id : ~ev_cfg_id;
+    assign bank_link_enable[b] = 1'(b) == ev_bank ? ev_link_enable : ~ev_link_enable;
+  end
+
   for (genvar s = 0; s < 2; s++) begin : g_side
     tt_xchg_out #(
         .BUILD(Build),
@@ -113,9 +126,10 @@ module tb_xchg_out_env
         .ev_open_i        (ev_open),
         .ev_evnum_i       (ev_evnum),
         .ev_processed_i   (ev_processed),
-        .ev_enable_i      (ev_enable[s]),
-        .ev_cfg_id_i      (ev_cfg_id),
-        .ev_link_enable_i (ev_link_enable),
+        .ev_cfg_bank_i    (ev_bank),
+        .ev_enable_i      (bank_enable[s]),
+        .ev_cfg_id_i      (bank_cfg_id),
+        .ev_link_enable_i (bank_link_enable),
         .edge_valid_i     (edge_valid),
         .edge_word_i      (edge_word),
         .edge_band_i      (edge_band[s]),
@@ -199,6 +213,7 @@ module tb_xchg_out_env
     item.enable = enable;
     item.deadline = deadline;
     item.link_enable = '1;
+    item.bank = ^item.evnum[2:0];
     // Links close an event without words early, so closes stay in event order
     foreach (item.marker_at[n]) item.marker_at[n] = pretrigger + 2;
     foreach (item.timer[n]) item.timer[n] = 0;
@@ -468,6 +483,7 @@ module tb_xchg_out_env
     ev_enable = '0;
     ev_cfg_id = '0;
     ev_link_enable = '0;
+    ev_bank = 0;
     edge_valid = '0;
     edge_word = '0;
     edge_band = '0;
@@ -485,6 +501,7 @@ module tb_xchg_out_env
         ev_enable = plan[n].enable;
         ev_cfg_id = CFGID_W'(cfg_id);
         ev_link_enable = plan[n].link_enable;
+        ev_bank = plan[n].bank;
       end
       // Every link closes every event, a disabled one in the cycle after the pretrigger
       foreach (plan[n].marker_at[link]) begin

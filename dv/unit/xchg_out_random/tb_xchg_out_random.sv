@@ -23,6 +23,10 @@ module tb_xchg_out_random;
   logic                             ev_enable;
   logic [CFGID_W-1:0]               ev_cfg_id;
   logic [  LINKS-1:0]               ev_link_enable;
+  logic                             ev_bank;
+  logic [        1:0]               bank_enable;
+  logic [        1:0][ CFGID_W-1:0] bank_cfg_id;
+  logic [        1:0][   LINKS-1:0] bank_link_enable;
   logic [  LINKS-1:0]               edge_valid;
   logic [  LINKS-1:0][        31:0] edge_word;
   logic [  LINKS-1:0]               edge_band;
@@ -43,6 +47,13 @@ module tb_xchg_out_random;
   logic [ INCR_W-1:0]               count_truncated;
   logic [ INCR_W-1:0]               count_late;
 
+  // The other bank holds the complement of the event's settings
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    assign bank_enable[bank]      = 1'(bank) == ev_bank ? ev_enable : !ev_enable;
+    assign bank_cfg_id[bank]      = 1'(bank) == ev_bank ? ev_cfg_id : ~ev_cfg_id;
+    assign bank_link_enable[bank] = 1'(bank) == ev_bank ? ev_link_enable : ~ev_link_enable;
+  end
+
   tt_xchg_out #(
       .BUILD(BUILD),
       .SIDE (1'b1)
@@ -52,9 +63,10 @@ module tb_xchg_out_random;
       .ev_open_i        (ev_open),
       .ev_evnum_i       (ev_evnum),
       .ev_processed_i   (ev_processed),
-      .ev_enable_i      (ev_enable),
-      .ev_cfg_id_i      (ev_cfg_id),
-      .ev_link_enable_i (ev_link_enable),
+      .ev_cfg_bank_i    (ev_bank),
+      .ev_enable_i      (bank_enable),
+      .ev_cfg_id_i      (bank_cfg_id),
+      .ev_link_enable_i (bank_link_enable),
       .edge_valid_i     (edge_valid),
       .edge_word_i      (edge_word),
       .edge_band_i      (edge_band),
@@ -238,6 +250,7 @@ module tb_xchg_out_random;
     ev_enable           = active[index] || !processed[index] && $urandom_range(5) != 0;
     ev_cfg_id           = cfg_id[index];
     ev_link_enable      = links[index];
+    ev_bank             = ^3'(index);
     status[index]       = 2'b00;
     marker_known[index] = 1'b0;
     if (!active[index]) begin

@@ -19,6 +19,10 @@ module tb_xchg_out_smoke;
   logic                             ev_enable;
   logic [CFGID_W-1:0]               ev_cfg_id;
   logic [  LINKS-1:0]               ev_link_enable;
+  logic                             ev_bank;
+  logic [        1:0]               bank_enable;
+  logic [        1:0][ CFGID_W-1:0] bank_cfg_id;
+  logic [        1:0][   LINKS-1:0] bank_link_enable;
   logic [  LINKS-1:0]               edge_valid;
   logic [  LINKS-1:0][        31:0] edge_word;
   logic [  LINKS-1:0]               edge_band;
@@ -39,6 +43,13 @@ module tb_xchg_out_smoke;
   logic [ INCR_W-1:0]               count_truncated;
   logic [ INCR_W-1:0]               count_late;
 
+  // The other bank holds the complement of the event's settings
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    assign bank_enable[bank]      = 1'(bank) == ev_bank ? ev_enable : !ev_enable;
+    assign bank_cfg_id[bank]      = 1'(bank) == ev_bank ? ev_cfg_id : ~ev_cfg_id;
+    assign bank_link_enable[bank] = 1'(bank) == ev_bank ? ev_link_enable : ~ev_link_enable;
+  end
+
   tt_xchg_out #(
       .BUILD(BUILD),
       .SIDE (1'b0)
@@ -48,9 +59,10 @@ module tb_xchg_out_smoke;
       .ev_open_i        (ev_open),
       .ev_evnum_i       (ev_evnum),
       .ev_processed_i   (ev_processed),
-      .ev_enable_i      (ev_enable),
-      .ev_cfg_id_i      (ev_cfg_id),
-      .ev_link_enable_i (ev_link_enable),
+      .ev_cfg_bank_i    (ev_bank),
+      .ev_enable_i      (bank_enable),
+      .ev_cfg_id_i      (bank_cfg_id),
+      .ev_link_enable_i (bank_link_enable),
       .edge_valid_i     (edge_valid),
       .edge_word_i      (edge_word),
       .edge_band_i      (edge_band),
@@ -209,6 +221,7 @@ module tb_xchg_out_smoke;
     // the pretrigger.
     if (processed) deadline_cycle = cycle + deadline + 2;
     ev_link_enable = links;
+    ev_bank        = ^evnum[2:0];
   endtask
 
   task automatic give(int link, int number, logic band, logic late);
@@ -258,6 +271,7 @@ module tb_xchg_out_smoke;
     ev_cfg_id = '0;
     deadline_cycle = -1;
     ev_link_enable = '0;
+    ev_bank = 1'b0;
     idle();
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
