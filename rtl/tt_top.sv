@@ -394,9 +394,10 @@ module tt_top
         .ev_open_i        (ev_open),
         .ev_evnum_i       (alloc.evnum),
         .ev_processed_i   (ev_tag.processed),
-        .ev_enable_i      (xcfg[ev_tag.cfg_bank].enable[2+side]),
-        .ev_cfg_id_i      (evcfg[ev_tag.cfg_bank].cfg_id),
-        .ev_link_enable_i (evcfg[ev_tag.cfg_bank].link_enable[LINKS-1:0]),
+        .ev_cfg_bank_i    (ev_tag.cfg_bank),
+        .ev_enable_i      ({xcfg[1].enable[2+side], xcfg[0].enable[2+side]}),
+        .ev_cfg_id_i      ({evcfg[1].cfg_id, evcfg[0].cfg_id}),
+        .ev_link_enable_i ({evcfg[1].link_enable[LINKS-1:0], evcfg[0].link_enable[LINKS-1:0]}),
         .edge_valid_i     (edge_valid),
         .edge_word_i      (edge_word),
         .edge_band_i      (side_band[side]),
@@ -480,7 +481,8 @@ module tt_top
         .imp_i        (imp[layer]),
         .evcfg_i      (evcfg),
         .fe_cfg_bank_i(fe_cfg_bank),
-        .clear_i      (fe_done),
+        .fe_start_i   (fe_start),
+        .walk_done_i  (walk_done),
         .stream_o     (layer_stream[layer]),
         .count_o      (layer_count[layer]),
         .import_idle_o(import_idle[layer])
@@ -770,6 +772,13 @@ module tt_top
     assert property (@(posedge clk_i) disable iff (!rst_sync_n)
         bank_open[bank] |-> !bank_cand[bank] [* FIRST_CAND_GAP])
     else $error("candidate of bank %0d within %0d cycles of its ev_open", bank, FIRST_CAND_GAP);
+  end
+
+  // Walk mask copies of the selectors
+  for (genvar layer = 1; layer < LAYERS; layer++) begin : g_walk_copy
+    assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+        g_layer[layer].u_zsel.walk_pending_q == g_layer[0].u_zsel.walk_pending_q)
+    else $error("walk mask of selector %0d differs from that of selector 0", layer);
   end
 `endif
 
