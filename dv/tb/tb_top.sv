@@ -1890,6 +1890,48 @@ module tb_top #(
     $finish;
   endtask
 
+  // PORT TRACE
+  // +port_trace=PATH writes the output ports in hex, one line for each cycle in which one of them
+  // changed. Cycle 0 is the first rising edge with rst_ni high, and the count runs on through later
+  // resets. The trace has its own counter, because the monitor advances cycle at the same edge.
+  int trace_fd = 0;
+
+  task automatic trace_ports(string path);
+    string header = {
+      "cycle busy_o contrib_valid_o contrib_data_o merger_tvalid_o merger_tdata_o merger_tlast_o",
+      " daq_tvalid_o daq_tdata_o daq_tlast_o prdata_o pready_o pslverr_o",
+      " xout_lo_valid_o xout_lo_data_o xout_lo_half_o xout_lo_parity_o",
+      " xout_hi_valid_o xout_hi_data_o xout_hi_half_o xout_hi_parity_o"
+    };
+    longint trace_cycle;
+    string values;
+    string written;
+    trace_fd = $fopen(path, "w");
+    if (trace_fd == 0) $fatal(1, "cannot open the port trace %s", path);
+    $fwrite(trace_fd, "%s\n", header);
+    do @(posedge clk_i); while (!rst_ni);
+    trace_cycle = 0;
+    forever begin
+      values = $sformatf("%h %h %h %h %h %h %h %h %h %h %h %h", busy, contrib_valid, contrib_data,
+                         merger_tvalid, merger_tdata, merger_tlast, daq_tvalid, daq_tdata, daq_tlast,
+                         prdata, pready, pslverr);
+      for (int s = 0; s < 2; s++)
+        values = {values, $sformatf(" %h %h %h %h", xout_valid[s], xout_data[s], xout_half[s],
+                                    xout_parity[s])};
+      if (trace_cycle == 0 || values != written) $fwrite(trace_fd, "%0d %s\n", trace_cycle, values);
+      written = values;
+      trace_cycle++;
+      @(posedge clk_i);
+    end
+  endtask
+
+  initial begin
+    string path;
+    if ($value$plusargs("port_trace=%s", path)) trace_ports(path);
+  end
+
+  final if (trace_fd != 0) $fclose(trace_fd);
+
   // TESTS
   `include "tb_tests.svh"
 
