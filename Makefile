@@ -120,6 +120,14 @@ mutants-draw:
 	@test -n "$(MUTANT_SEED)" || { echo "mutants-draw: set MUTANT_SEED to a name for the draw" >&2; exit 1; }
 	$(PYTHON) dv/mutants/draw.py --add --seed $(MUTANT_SEED)
 
+# PORT TRACE
+# Runs top-level tests with the port trace on the RTL of a reference commit and on the work tree's
+# RTL, and compares the traces (doc/verification.rst, "Port trace"). PORT_TRACE_ARGS passes options
+# and test names, for example PORT_TRACE_ARGS='--ref main top_smoke'.
+.PHONY: port-trace
+port-trace:
+	$(PYTHON) dv/port_trace.py $(PORT_TRACE_ARGS)
+
 clean:
 	rm -rf build
 
