@@ -209,7 +209,10 @@ def main():
     parser.add_argument("--strict", action="store_true",
                         help="compare the data ports also before their first valid")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="parallel builds and tests (default 2)")
-    parser.add_argument("--timeout", type=float, default=900, help="seconds before a test is stopped")
+    # A changed output often leaves the testbench waiting for words that never come, and the tests
+    # of the default list take half a minute at most, so the runner's 900 s would only add wait.
+    parser.add_argument("--timeout", type=float, default=300,
+                        help="seconds before a test is stopped (default 300)")
     args = parser.parse_args()
 
     started = time.monotonic()
