@@ -1477,6 +1477,76 @@ file lists, and the runner then defines ``TB_TEST_<name>`` for the ``+test=`` va
 lines (every tier), so a sweep build compiles only the four or five tests that it runs. The default
 build ``dv/tb`` compiles every test.
 
+Port trace
+~~~~~~~~~~
+
+A register that moves across a unit boundary must leave the ports of ``tt_top`` exactly as they were
+in every cycle (``doc/architecture.rst``, "Unit boundaries"). We check this by comparing port traces
+of the same tests on two versions of the RTL.
+
+With ``+port_trace=PATH`` the top-level testbench writes every output port of the block to a text
+file. The first line names the fields in a fixed order, ``cycle`` and then ``busy_o`` to
+``xout_hi_parity_o`` as in the port list. Every further line holds the cycle number in decimal and
+each output in hex, for each cycle in which any output changed. The ports are sampled at the rising
+edge, as the monitor samples them. Cycle 0 is the first rising edge with ``rst_ni`` high, and the
+count runs on through later resets. Without the plusarg the testbench does not sample the ports for
+the trace. Every build shares ``tb_top.sv``, so every top-level test can write a trace.
+
+``dv/port_trace.py`` takes the RTL of a reference commit with ``git archive``, and runs the chosen
+tests once on it and once on the work tree's RTL through ``dv/run_tests.py``. Each version is a tree
+of its own under ``build/port_trace`` with a copy of the work tree's ``dv/``, so both versions build
+the same testbench and run the same seeds, and the stimulus stays the same as long as the outputs
+do. The script prints one line per test, either equal or the first cycle in which the traces differ
+with the port and both values, and the runs of both versions with their times. It fails when any
+trace differs, or when a test fails, crashes, times out or writes no trace in either version.
+
+::
+
+    make port-trace
+    python3 dv/port_trace.py --ref REF [--rtl DIR] [TEST ...]
+
+The reference is the merge base with ``main`` unless ``--ref`` names another commit, and ``--rtl``
+compares another RTL folder, such as a scratch copy, with it. Note that the data ports of the
+contribution, the two streams and the exchange outputs are compared only from the first cycle in
+which their valid is high. Before that cycle they hold the initial value of a register without
+reset. The simulator draws that value from the register's name, so a register that moved into
+another unit starts with another value. ``--strict`` compares them from cycle 0 as well.
+
+Without test names the script runs the list below. At two jobs it takes about 15 minutes from an
+empty build folder, most of it in the builds of ``dv/tb`` and ``dv/tb/l8s128e32``, and about 4
+minutes when neither version's sources have changed since the last run.
+
+================================  ==================================================================
+test                              exercises
+================================  ==================================================================
+``top_reconfig_pinned``           30 rewrites under traffic, with pretriggers in and after the
+                                  access cycle of a commit
+``top_commit_at_marker``          ``COMMIT`` in the cycle of every end-of-event marker of an event
+``top_commit_at_pretrigger``      a pretrigger in the access cycle of a commit and in the cycle
+                                  after it
+``top_commit_at_locked``          a scheduled commit whose pretrigger finds the shadow locked
+``top_dr7_unprocessed_commit``    a not-processed event that keeps its bank while one of its links
+                                  stays open across a commit
+``top_busy_thresholds``           the slot and queue thresholds, and pretriggers whenever busy is
+                                  low
+``top_dr2_buffer_full``           every slot held at L2, then events without a slot
+``top_busy_ignored``              pretriggers that ignore busy, so that some events are not
+                                  processed
+``top_reset_mid_traffic``         three resets in the middle of traffic
+``top_reset_first_cycle``         a pretrigger, a link word and an APB access in the first cycle
+                                  after reset, and a read started in reset
+``top_xreset_traffic``            resets in exchange traffic
+``top_xboth_traffic``             both exchange sides under traffic
+``top_xsend_deadline``            edge words around the exchange deadline
+``top_random_bp``                 random traffic with backpressure on the merger and DAQ streams
+``top_free_behind_readouts``      a stalled DAQ sink with every slot taken, and a reject behind it
+``top_dr10_merger_stall``         a merger stall across many events
+``top_late_budget``               budgets that set and clear the late flag
+``top_case_occupancy_128``        events with 128 segments on every link (``l8s128e32``)
+``top_l4_random_bp``              random traffic with four buffer slots (``l4s16e4``)
+``top_l4_free_behind_readouts``   the DAQ stall with four buffer slots (``l4s16e4``)
+================================  ==================================================================
+
 Mutants
 -------
 
