@@ -93,6 +93,8 @@ module tt_dedup_formal
   logic        [PORTS-1:0]                       cand_ready;
   logic        [PORTS-1:0]                       fit_valid;
   tt_fit_req_t [PORTS-1:0]                       fit_req;
+  logic        [PORTS-1:0]                       fit_valid_s2;
+  tt_fit_req_t [PORTS-1:0]                       fit_req_s2;
   logic        [      1:0][SLOTS-1:0]            live;
   logic        [      1:0][SLOTS-1:0][GEN_W-1:0] gen;
   logic        [      1:0]                       final_flag;
@@ -110,12 +112,26 @@ module tt_dedup_formal
       .cand_ready_o     (cand_ready),
       .event_done_i     (event_done_i),
       .event_done_bank_i(event_done_bank_i),
-      .fit_valid_o      (fit_valid),
-      .fit_req_o        (fit_req),
+      .fit_valid_o      (fit_valid_s2),
+      .fit_req_o        (fit_req_s2),
       .live_o           (live),
       .gen_o            (gen),
       .final_o          (final_flag)
   );
+
+  // The remover sends the fit request from S2 without a register. The properties below take it
+  // one cycle later, where the fit pipeline registers it, with the live set it made.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fit_valid <= '0;
+    end else begin
+      fit_valid <= fit_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fit_req <= fit_req_s2;
+  end
 
   // EVENT GHOST STATE
   // Per bank: an event is open, the channels that have ended it, the arrivals of every port, the

@@ -553,19 +553,14 @@ module tt_dedup
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fit_valid_o <= '0;
-    end else begin
-      fit_valid_o <= live_arrival;
-    end
-  end
+  // The fit request leaves from S2 without a register, and each fit pipeline registers it.
+  assign fit_valid_o = live_arrival;
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      fit_req_o[port].cslot <= CSLOT_W'(s2_q[port].slot);
-      fit_req_o[port].gen   <= s2_gen_q[port][GEN_W-1:0];
-      fit_req_o[port].cand  <= s2_q[port].cand;
+      fit_req_o[port].cslot = CSLOT_W'(s2_q[port].slot);
+      fit_req_o[port].gen   = s2_gen_q[port][GEN_W-1:0];
+      fit_req_o[port].cand  = s2_q[port].cand;
     end
   end
 
@@ -648,8 +643,9 @@ module tt_dedup
     else $error("candidate of port %0d after its bank was final", port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fit_valid_o[port] |->
-        live_q[fit_req_o[port].cand.be_bank][fit_req_o[port].cslot[SLOT_IDX_W-1:0]])
+        fit_valid_o[port] |=> live_q[$past(fit_req_o[port].cand.be_bank)][$past(
+        fit_req_o[port].cslot[SLOT_IDX_W-1:0]
+    )])
     else $error("fit issued for a slot that is not live");
 
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank

@@ -48,6 +48,24 @@ module tt_fit
     return value[15:0];
   endfunction
 
+  // REQUEST REGISTER
+  // The remover sends its request from S2 without a register. It is registered here and the reads
+  // leave from the register, so no path runs from the request to an output of the unit.
+  logic        req_valid_q;
+  tt_fit_req_t req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= fit_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    req_q <= fit_req_i;
+  end
+
   // STAGE VALIDS
   logic [STAGES:1] valid_q;
 
@@ -55,7 +73,7 @@ module tt_fit
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[STAGES-1:1], fit_valid_i};
+      valid_q <= {valid_q[STAGES-1:1], req_valid_q};
     end
   end
 
@@ -73,8 +91,8 @@ module tt_fit
   always_comb begin
     ref_segid = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (fit_req_i.cand.lane == LANE_W'(lane)) begin
-        ref_segid = fit_req_i.cand.segid[tt_ref_layer(BUILD, lane)];
+      if (req_q.cand.lane == LANE_W'(lane)) begin
+        ref_segid = req_q.cand.segid[tt_ref_layer(BUILD, lane)];
       end
     end
     hits          = '0;
@@ -82,11 +100,11 @@ module tt_fit
     imported_hits = '0;
     lower_import  = 1'b0;
     for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-      if (fit_req_i.cand.mask[layer]) begin
+      if (req_q.cand.mask[layer]) begin
         hits += 4'd1;
-        if (fit_req_i.cand.segid[layer].source[1]) imported_hits += 4'd1;
+        if (req_q.cand.segid[layer].source[1]) imported_hits += 4'd1;
         else local_hits += 4'd1;
-        if (fit_req_i.cand.segid[layer].source == SOURCE_LOWER) lower_import = 1'b1;
+        if (req_q.cand.segid[layer].source == SOURCE_LOWER) lower_import = 1'b1;
       end
     end
   end
@@ -96,18 +114,18 @@ module tt_fit
 
   always_comb begin
     info_in                  = '0;
-    info_in.cslot            = fit_req_i.cslot;
-    info_in.gen              = fit_req_i.gen;
-    info_in.be_bank          = fit_req_i.cand.be_bank;
+    info_in.cslot            = req_q.cslot;
+    info_in.gen              = req_q.gen;
+    info_in.be_bank          = req_q.cand.be_bank;
     info_in.hits             = hits;
     info_in.ceded            = !kept;
     info_in.record.kind      = ref_segid.source[1] ? KIND_IMPORT_TRACK : KIND_TRACK;
-    info_in.record.mask      = fit_req_i.cand.mask;
-    info_in.record.channel   = fit_req_i.cand.channel;
-    info_in.record.lane      = fit_req_i.cand.lane;
+    info_in.record.mask      = req_q.cand.mask;
+    info_in.record.channel   = req_q.cand.channel;
+    info_in.record.lane      = req_q.cand.lane;
     info_in.record.ref_half  = ref_segid.source[0];
     info_in.record.ref_index = ref_segid.index;
-    info_in.record.ref_yproj = fit_req_i.cand.ref_yproj;
+    info_in.record.ref_yproj = req_q.cand.ref_yproj;
   end
 
   // STAGE 0: SEGMENT READ
@@ -122,8 +140,8 @@ module tt_fit
       coef_bank_q <= 1'b0;
       tilt_bank_q <= 1'b0;
     end else begin
-      coef_bank_q <= fit_valid_i && be_cfg_bank_i[fit_req_i.cand.be_bank];
-      tilt_bank_q <= fit_valid_i && be_cfg_bank_i[fit_req_i.cand.be_bank];
+      coef_bank_q <= req_valid_q && be_cfg_bank_i[req_q.cand.be_bank];
+      tilt_bank_q <= req_valid_q && be_cfg_bank_i[req_q.cand.be_bank];
     end
   end
 
@@ -132,21 +150,21 @@ module tt_fit
   logic [LAYERS-1:0][3:0] pick_q;
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_seg_rd
-    assign seg_rd_o[layer].be_bank = fit_req_i.cand.be_bank;
-    assign seg_rd_o[layer].index   = fit_req_i.cand.segid[layer].index;
+    assign seg_rd_o[layer].be_bank = req_q.cand.be_bank;
+    assign seg_rd_o[layer].index   = req_q.cand.segid[layer].index;
 
     for (genvar side = 0; side < 2; side++) begin : g_side
-      assign imp_rd_o[side][layer].valid = fit_valid_i && fit_req_i.cand.mask[layer]
-          && fit_req_i.cand.segid[layer].source == (side == 0 ? SOURCE_LOWER : SOURCE_UPPER);
-      assign imp_rd_o[side][layer].be_bank = fit_req_i.cand.be_bank;
-      assign imp_rd_o[side][layer].index = fit_req_i.cand.segid[layer].index[XIDX_W-1:0];
+      assign imp_rd_o[side][layer].valid = req_valid_q && req_q.cand.mask[layer]
+          && req_q.cand.segid[layer].source == (side == 0 ? SOURCE_LOWER : SOURCE_UPPER);
+      assign imp_rd_o[side][layer].be_bank = req_q.cand.be_bank;
+      assign imp_rd_o[side][layer].index = req_q.cand.segid[layer].index[XIDX_W-1:0];
     end
   end
 
   always_ff @(posedge clk_i) begin
     info_q[1] <= info_in;
     for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-      pick_q[layer] <= 4'b0001 << fit_req_i.cand.segid[layer].source;
+      pick_q[layer] <= 4'b0001 << req_q.cand.segid[layer].source;
     end
   end
 
@@ -482,11 +500,11 @@ module tt_fit
   else $error("fit request with unknown fields");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fit_valid_i |-> (fit_req_i.cand.mask & ~LAYER_MASK) == '0 && hits >= 4'(BUILD.min_layers))
+      req_valid_q |-> (req_q.cand.mask & ~LAYER_MASK) == '0 && hits >= 4'(BUILD.min_layers))
   else $error("fit request with an impossible layer mask");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fit_valid_i |-> int'(fit_req_i.cand.lane) < LANES)
+      req_valid_q |-> int'(req_q.cand.lane) < LANES)
   else $error("fit request with an unknown lane");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o |-> !$isunknown(res_o))

@@ -9,7 +9,7 @@ module tb_fit;
   localparam int unsigned EDGE_SEGS = tt_edge_segs(BUILD);
   localparam int unsigned PIPES = MAX_CHANNELS;
   localparam int unsigned MASKS = 2 ** LAYERS;
-  localparam int unsigned LATENCY = 18;
+  localparam int unsigned LATENCY = 19;  // the request register and 18 stages
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned SeedTables = 32'h7ab1_e5e5;
   localparam int unsigned SeedRandom = 32'h0f17_0001;
@@ -102,6 +102,20 @@ module tb_fit;
     );
   end
 
+  // The reads of a request leave the fit in the cycle after the request.
+  logic [PIPES-1:0] fit_valid_q;
+  tt_fit_req_t [PIPES-1:0] fit_req_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_valid_q <= '0;
+    end else begin
+      fit_valid_q <= fit_valid;
+    end
+  end
+
+  always @(posedge clk) fit_req_q <= fit_req;
+
   // SEGMENT STORE MODEL
   tt_stored_seg_t store[2][LINKS][SEGS];
 
@@ -138,15 +152,15 @@ module tb_fit;
             imp_rd_data[pipe][side][layer] <= int'(address.index) < EDGE_SEGS ?
                 imports[address.be_bank][side][layer][address.index[$clog2(EDGE_SEGS)-1:0]] :
                 tt_stored_import_t'(cycle * 64'h9e37_79b9 + 64'(16 * pipe + 8 * side + layer));
-            expected = rst_n && fit_valid[pipe] && fit_req[pipe].cand.mask[layer]
-                && int'(fit_req[pipe].cand.segid[layer].source) == 2 + side;
+            expected = rst_n && fit_valid_q[pipe] && fit_req_q[pipe].cand.mask[layer]
+                && int'(fit_req_q[pipe].cand.segid[layer].source) == 2 + side;
             if (rst_n && address.valid !== expected) begin
               $error("pipe %0d side %0d layer %0d: import read valid %0b, expected %0b", pipe, side,
                      layer, address.valid, expected);
               errors++;
             end
-            if (expected && (address.be_bank !== fit_req[pipe].cand.be_bank
-                || 32'(address.index) != 32'(fit_req[pipe].cand.segid[layer].index))) begin
+            if (expected && (address.be_bank !== fit_req_q[pipe].cand.be_bank
+                || 32'(address.index) != 32'(fit_req_q[pipe].cand.segid[layer].index))) begin
               $error("pipe %0d side %0d layer %0d: import read of bank %0d index %0d", pipe, side,
                      layer, address.be_bank, address.index);
               errors++;
