@@ -22,7 +22,7 @@ module tt_fit
     output logic           [MAX_LAYERS-1:0]               coef_rd_mask_o,
     input  tt_coef_t                                      coef_i,
     output logic                                          tilt_rd_bank_o,
-    output logic           [    LAYERS-1:0][PADROW_W-1:0] tilt_rd_padrow_o,
+    output logic           [    LAYERS-1:0][ SOURCES-1:0] tilt_rd_source_o,
     input  logic           [    LAYERS-1:0][  COEF_W-1:0] tilt_i,
     // Result
     output logic                                          res_valid_o,
@@ -146,8 +146,8 @@ module tt_fit
   end
 
   // The source of each layer is registered as a one-hot pick of the four words, so the hit
-  // select of stage 1 is an AND-OR from flops.
-  logic [LAYERS-1:0][3:0] pick_q;
+  // select of stage 1 is an AND-OR from flops. The tables select the pad row with the same pick.
+  logic [LAYERS-1:0][SOURCES-1:0] pick_q;
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_seg_rd
     assign seg_rd_o[layer].be_bank = req_q.cand.be_bank;
@@ -164,13 +164,13 @@ module tt_fit
   always_ff @(posedge clk_i) begin
     info_q[1] <= info_in;
     for (int unsigned layer = 0; layer < LAYERS; layer++) begin
-      pick_q[layer] <= 4'b0001 << req_q.cand.segid[layer].source;
+      pick_q[layer] <= SOURCES'(1) << req_q.cand.segid[layer].source;
     end
   end
 
   // STAGE 1: HIT SELECT, TILT READ AND COEFFICIENT READ
   // A local y is sign-extended to the 14 bits of an imported y'.
-  tt_stored_import_t [LAYERS-1:0][3:0] word;
+  tt_stored_import_t [LAYERS-1:0][SOURCES-1:0] word;
   tt_stored_import_t [LAYERS-1:0] hit;
   logic signed [PROJ_Y_W-1:0] y_q[LAYERS];
   logic [PID_W-1:0] pid_q[LAYERS];
@@ -188,17 +188,16 @@ module tt_fit
 
     always_comb begin
       hit[layer] = '0;
-      for (int unsigned source = 0; source < 4; source++) begin
+      for (int unsigned source = 0; source < SOURCES; source++) begin
         hit[layer] |= word[layer][source] & {$bits(tt_stored_import_t){pick_q[layer][source]}};
       end
     end
-
-    assign tilt_rd_padrow_o[layer] = hit[layer].padrow;
   end
 
-  assign tilt_rd_bank_o = tilt_bank_q;
-  assign coef_rd_bank_o = coef_bank_q;
-  assign coef_rd_mask_o = info_q[1].record.mask;
+  assign tilt_rd_bank_o   = tilt_bank_q;
+  assign tilt_rd_source_o = pick_q;
+  assign coef_rd_bank_o   = coef_bank_q;
+  assign coef_rd_mask_o   = info_q[1].record.mask;
 
   always_ff @(posedge clk_i) begin
     info_q[2] <= info_q[1];

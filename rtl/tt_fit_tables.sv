@@ -8,18 +8,20 @@ module tt_fit_tables
     parameter int unsigned PIPES = MAX_CHANNELS,
     localparam int unsigned LAYERS = BUILD.layers
 ) (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
-    input  tbl_req_t                                           tbl_req_i,
-    output tbl_rsp_t                                           tbl_rsp_o,
-    input  logic                                               active_bank_i,
-    input  logic                                               bank_copy_i,
-    input  logic     [PIPES-1:0]                               coef_rd_bank_i,
-    input  logic     [PIPES-1:0][MAX_LAYERS-1:0]               coef_rd_mask_i,
-    output tt_coef_t [PIPES-1:0]                               coef_o,
-    input  logic     [PIPES-1:0]                               tilt_rd_bank_i,
-    input  logic     [PIPES-1:0][    LAYERS-1:0][PADROW_W-1:0] tilt_rd_padrow_i,
-    output logic     [PIPES-1:0][    LAYERS-1:0][  COEF_W-1:0] tilt_o
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
+    input  tbl_req_t                                                        tbl_req_i,
+    output tbl_rsp_t                                                        tbl_rsp_o,
+    input  logic                                                            active_bank_i,
+    input  logic                                                            bank_copy_i,
+    input  logic     [PIPES-1:0]                                            coef_rd_bank_i,
+    input  logic     [PIPES-1:0][MAX_LAYERS-1:0]                            coef_rd_mask_i,
+    output tt_coef_t [PIPES-1:0]                                            coef_o,
+    input  logic     [PIPES-1:0]                                            tilt_rd_bank_i,
+    // One-hot source of the hit of each layer, and the pad rows of the read words by source
+    input  logic     [PIPES-1:0][    LAYERS-1:0][SOURCES-1:0]               tilt_rd_source_i,
+    input  logic     [PIPES-1:0][    LAYERS-1:0][SOURCES-1:0][PADROW_W-1:0] word_padrow_i,
+    output logic     [PIPES-1:0][    LAYERS-1:0][ COEF_W-1:0]               tilt_o
 );
 
   localparam int unsigned MASKS = 2 ** LAYERS;
@@ -157,6 +159,22 @@ module tt_fit_tables
   end
 
   // PIPELINE READ PORTS
+  // The pad row of each hit is selected here from the store read data, because a select in the
+  // pipeline would put logic between an input and an output of that unit.
+  logic [PIPES-1:0][LAYERS-1:0][PADROW_W-1:0] hit_padrow;
+
+  always_comb begin
+    hit_padrow = '0;
+    for (int unsigned pipe = 0; pipe < PIPES; pipe++) begin
+      for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+        for (int unsigned source = 0; source < SOURCES; source++) begin
+          hit_padrow[pipe][layer] |= word_padrow_i[pipe][layer][source]
+              & {PADROW_W{tilt_rd_source_i[pipe][layer][source]}};
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coef_o <= '0;
@@ -169,7 +187,7 @@ module tt_fit_tables
               fit_q[coef_rd_bank_i[pipe]][coef_rd_mask_i[pipe][LAYERS-1:0]][layer];
           coef_o[pipe].b[layer] <=
               fit_q[coef_rd_bank_i[pipe]][coef_rd_mask_i[pipe][LAYERS-1:0]][LAYERS+layer];
-          tilt_o[pipe][layer] <= tilt_q[tilt_rd_bank_i[pipe]][layer][tilt_rd_padrow_i[pipe][layer]];
+          tilt_o[pipe][layer] <= tilt_q[tilt_rd_bank_i[pipe]][layer][hit_padrow[pipe][layer]];
         end
         coef_o[pipe].k  <= fit_q[coef_rd_bank_i[pipe]][coef_rd_mask_i[pipe][LAYERS-1:0]][K_INDEX];
         coef_o[pipe].c2 <= fit_q[coef_rd_bank_i[pipe]][coef_rd_mask_i[pipe][LAYERS-1:0]][C2_INDEX];

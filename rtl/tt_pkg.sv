@@ -202,6 +202,8 @@ package tt_pkg;
     SOURCE_UPPER = 2'd3   // import from the upper neighbour
   } tt_source_e;
 
+  localparam int unsigned SOURCES = 4;  // read words of a layer in a fit, one per source
+
   localparam int unsigned XIDX_W = 4;  // import index and forwarding number, below the largest EDGE_SEGS (12)
 
   typedef enum logic [1:0] {

@@ -567,10 +567,21 @@ module tt_top
   logic [PORTS-1:0][MAX_LAYERS-1:0] coef_rd_mask;
   tt_coef_t [PORTS-1:0] coef;
   logic [PORTS-1:0] tilt_rd_bank;
-  logic [PORTS-1:0][LAYERS-1:0][PADROW_W-1:0] tilt_rd_padrow;
+  logic [PORTS-1:0][LAYERS-1:0][SOURCES-1:0] tilt_rd_source;
+  logic [PORTS-1:0][LAYERS-1:0][SOURCES-1:0][PADROW_W-1:0] word_padrow;
   logic [PORTS-1:0][LAYERS-1:0][COEF_W-1:0] tilt;
   logic [PORTS-1:0] res_valid;
   tt_fit_res_t [PORTS-1:0] res;
+
+  // Pad rows of the read words of each fit pipeline, by segment source
+  for (genvar pipe = 0; pipe < PORTS; pipe++) begin : g_word_padrow
+    for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer
+      assign word_padrow[pipe][layer][SOURCE_HALF0] = fit_seg_rd_data[pipe][2*layer].padrow;
+      assign word_padrow[pipe][layer][SOURCE_HALF1] = fit_seg_rd_data[pipe][2*layer+1].padrow;
+      assign word_padrow[pipe][layer][SOURCE_LOWER] = fit_imp_rd_data[pipe][0][layer].padrow;
+      assign word_padrow[pipe][layer][SOURCE_UPPER] = fit_imp_rd_data[pipe][1][layer].padrow;
+    end
+  end
 
   tt_fit_tables #(
       .BUILD    (BUILD),
@@ -588,7 +599,8 @@ module tt_top
       .coef_rd_mask_i  (coef_rd_mask),
       .coef_o          (coef),
       .tilt_rd_bank_i  (tilt_rd_bank),
-      .tilt_rd_padrow_i(tilt_rd_padrow),
+      .tilt_rd_source_i(tilt_rd_source),
+      .word_padrow_i   (word_padrow),
       .tilt_o          (tilt)
   );
 
@@ -609,7 +621,7 @@ module tt_top
         .coef_rd_mask_o  (coef_rd_mask[pipe]),
         .coef_i          (coef[pipe]),
         .tilt_rd_bank_o  (tilt_rd_bank[pipe]),
-        .tilt_rd_padrow_o(tilt_rd_padrow[pipe]),
+        .tilt_rd_source_o(tilt_rd_source[pipe]),
         .tilt_i          (tilt[pipe]),
         .res_valid_o     (res_valid[pipe]),
         .res_o           (res[pipe])

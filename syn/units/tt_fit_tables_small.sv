@@ -12,18 +12,19 @@ module tt_fit_tables_small
     localparam int unsigned LAYERS = BUILD.layers,
     localparam int unsigned PORTS = tt_ports(BUILD)
 ) (
-    input  logic                                                  clk_i,
-    input  logic                                                  rst_ni,
-    input  tt_tbl_req_t                                           tbl_req_i,
-    output tt_tbl_rsp_t                                           tbl_rsp_o,
-    input  logic                                                  active_bank_i,
-    input  logic                                                  bank_copy_i,
-    input  logic        [PORTS-1:0]                               coef_rd_bank_i,
-    input  logic        [PORTS-1:0][MAX_LAYERS-1:0]               coef_rd_mask_i,
-    output tt_coef_t    [PORTS-1:0]                               coef_o,
-    input  logic        [PORTS-1:0]                               tilt_rd_bank_i,
-    input  logic        [PORTS-1:0][    LAYERS-1:0][PADROW_W-1:0] tilt_rd_padrow_i,
-    output logic        [PORTS-1:0][    LAYERS-1:0][  COEF_W-1:0] tilt_o
+    input  logic                                                               clk_i,
+    input  logic                                                               rst_ni,
+    input  tt_tbl_req_t                                                        tbl_req_i,
+    output tt_tbl_rsp_t                                                        tbl_rsp_o,
+    input  logic                                                               active_bank_i,
+    input  logic                                                               bank_copy_i,
+    input  logic        [PORTS-1:0]                                            coef_rd_bank_i,
+    input  logic        [PORTS-1:0][MAX_LAYERS-1:0]                            coef_rd_mask_i,
+    output tt_coef_t    [PORTS-1:0]                                            coef_o,
+    input  logic        [PORTS-1:0]                                            tilt_rd_bank_i,
+    input  logic        [PORTS-1:0][    LAYERS-1:0][SOURCES-1:0]               tilt_rd_source_i,
+    input  logic        [PORTS-1:0][    LAYERS-1:0][SOURCES-1:0][PADROW_W-1:0] word_padrow_i,
+    output logic        [PORTS-1:0][    LAYERS-1:0][ COEF_W-1:0]               tilt_o
 );
 
   tt_fit_tables #(
@@ -42,7 +43,8 @@ module tt_fit_tables_small
       .coef_rd_mask_i  (coef_rd_mask_i),
       .coef_o          (coef_o),
       .tilt_rd_bank_i  (tilt_rd_bank_i),
-      .tilt_rd_padrow_i(tilt_rd_padrow_i),
+      .tilt_rd_source_i(tilt_rd_source_i),
+      .word_padrow_i   (word_padrow_i),
       .tilt_o          (tilt_o)
   );
 

@@ -47,7 +47,8 @@ module tb_fit;
   logic [PIPES-1:0][MAX_LAYERS-1:0] coef_rd_mask;
   tt_coef_t [PIPES-1:0] coef;
   logic [PIPES-1:0] tilt_rd_bank;
-  logic [PIPES-1:0][LAYERS-1:0][PADROW_W-1:0] tilt_rd_padrow;
+  logic [PIPES-1:0][LAYERS-1:0][SOURCES-1:0] tilt_rd_source;
+  logic [PIPES-1:0][LAYERS-1:0][SOURCES-1:0][PADROW_W-1:0] word_padrow;
   logic [PIPES-1:0][LAYERS-1:0][COEF_W-1:0] tilt;
   logic [PIPES-1:0] fit_valid;
   tt_fit_req_t [PIPES-1:0] fit_req;
@@ -74,7 +75,8 @@ module tb_fit;
       .coef_rd_mask_i  (coef_rd_mask),
       .coef_o          (coef),
       .tilt_rd_bank_i  (tilt_rd_bank),
-      .tilt_rd_padrow_i(tilt_rd_padrow),
+      .tilt_rd_source_i(tilt_rd_source),
+      .word_padrow_i   (word_padrow),
       .tilt_o          (tilt)
   );
 
@@ -95,11 +97,18 @@ module tb_fit;
         .coef_rd_mask_o  (coef_rd_mask[pipe]),
         .coef_i          (coef[pipe]),
         .tilt_rd_bank_o  (tilt_rd_bank[pipe]),
-        .tilt_rd_padrow_o(tilt_rd_padrow[pipe]),
+        .tilt_rd_source_o(tilt_rd_source[pipe]),
         .tilt_i          (tilt[pipe]),
         .res_valid_o     (res_valid[pipe]),
         .res_o           (res[pipe])
     );
+
+    for (genvar layer = 0; layer < LAYERS; layer++) begin : g_word_padrow
+      assign word_padrow[pipe][layer][SOURCE_HALF0] = seg_rd_data[pipe][2*layer].padrow;
+      assign word_padrow[pipe][layer][SOURCE_HALF1] = seg_rd_data[pipe][2*layer+1].padrow;
+      assign word_padrow[pipe][layer][SOURCE_LOWER] = imp_rd_data[pipe][0][layer].padrow;
+      assign word_padrow[pipe][layer][SOURCE_UPPER] = imp_rd_data[pipe][1][layer].padrow;
+    end
   end
 
   // The reads of a request leave the fit in the cycle after the request.
