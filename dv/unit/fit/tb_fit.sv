@@ -9,7 +9,7 @@ module tb_fit;
   localparam int unsigned EDGE_SEGS = tt_edge_segs(BUILD);
   localparam int unsigned PIPES = MAX_CHANNELS;
   localparam int unsigned MASKS = 2 ** LAYERS;
-  localparam int unsigned LATENCY = 18;
+  localparam int unsigned LATENCY = 19;  // the request register and 18 stages
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned SeedTables = 32'h7ab1_e5e5;
   localparam int unsigned SeedRandom = 32'h0f17_0001;
@@ -47,7 +47,8 @@ module tb_fit;
   logic [PIPES-1:0][MAX_LAYERS-1:0] coef_rd_mask;
   tt_coef_t [PIPES-1:0] coef;
   logic [PIPES-1:0] tilt_rd_bank;
-  logic [PIPES-1:0][LAYERS-1:0][PADROW_W-1:0] tilt_rd_padrow;
+  logic [PIPES-1:0][LAYERS-1:0][SOURCES-1:0] tilt_rd_source;
+  logic [PIPES-1:0][LAYERS-1:0][SOURCES-1:0][PADROW_W-1:0] word_padrow;
   logic [PIPES-1:0][LAYERS-1:0][COEF_W-1:0] tilt;
   logic [PIPES-1:0] fit_valid;
   tt_fit_req_t [PIPES-1:0] fit_req;
@@ -74,7 +75,8 @@ module tb_fit;
       .coef_rd_mask_i  (coef_rd_mask),
       .coef_o          (coef),
       .tilt_rd_bank_i  (tilt_rd_bank),
-      .tilt_rd_padrow_i(tilt_rd_padrow),
+      .tilt_rd_source_i(tilt_rd_source),
+      .word_padrow_i   (word_padrow),
       .tilt_o          (tilt)
   );
 
@@ -95,12 +97,33 @@ module tb_fit;
         .coef_rd_mask_o  (coef_rd_mask[pipe]),
         .coef_i          (coef[pipe]),
         .tilt_rd_bank_o  (tilt_rd_bank[pipe]),
-        .tilt_rd_padrow_o(tilt_rd_padrow[pipe]),
+        .tilt_rd_source_o(tilt_rd_source[pipe]),
         .tilt_i          (tilt[pipe]),
         .res_valid_o     (res_valid[pipe]),
         .res_o           (res[pipe])
     );
+
+    for (genvar layer = 0; layer < LAYERS; layer++) begin : g_word_padrow
+      assign word_padrow[pipe][layer][SOURCE_HALF0] = seg_rd_data[pipe][2*layer].padrow;
+      assign word_padrow[pipe][layer][SOURCE_HALF1] = seg_rd_data[pipe][2*layer+1].padrow;
+      assign word_padrow[pipe][layer][SOURCE_LOWER] = imp_rd_data[pipe][0][layer].padrow;
+      assign word_padrow[pipe][layer][SOURCE_UPPER] = imp_rd_data[pipe][1][layer].padrow;
+    end
   end
+
+  // The reads of a request leave the fit in the cycle after the request.
+  logic [PIPES-1:0] fit_valid_q;
+  tt_fit_req_t [PIPES-1:0] fit_req_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_valid_q <= '0;
+    end else begin
+      fit_valid_q <= fit_valid;
+    end
+  end
+
+  always @(posedge clk) fit_req_q <= fit_req;
 
   // SEGMENT STORE MODEL
   tt_stored_seg_t store[2][LINKS][SEGS];
@@ -138,15 +161,15 @@ module tb_fit;
             imp_rd_data[pipe][side][layer] <= int'(address.index) < EDGE_SEGS ?
                 imports[address.be_bank][side][layer][address.index[$clog2(EDGE_SEGS)-1:0]] :
                 tt_stored_import_t'(cycle * 64'h9e37_79b9 + 64'(16 * pipe + 8 * side + layer));
-            expected = rst_n && fit_valid[pipe] && fit_req[pipe].cand.mask[layer]
-                && int'(fit_req[pipe].cand.segid[layer].source) == 2 + side;
+            expected = rst_n && fit_valid_q[pipe] && fit_req_q[pipe].cand.mask[layer]
+                && int'(fit_req_q[pipe].cand.segid[layer].source) == 2 + side;
             if (rst_n && address.valid !== expected) begin
               $error("pipe %0d side %0d layer %0d: import read valid %0b, expected %0b", pipe, side,
                      layer, address.valid, expected);
               errors++;
             end
-            if (expected && (address.be_bank !== fit_req[pipe].cand.be_bank
-                || 32'(address.index) != 32'(fit_req[pipe].cand.segid[layer].index))) begin
+            if (expected && (address.be_bank !== fit_req_q[pipe].cand.be_bank
+                || 32'(address.index) != 32'(fit_req_q[pipe].cand.segid[layer].index))) begin
               $error("pipe %0d side %0d layer %0d: import read of bank %0d index %0d", pipe, side,
                      layer, address.be_bank, address.index);
               errors++;
