@@ -121,18 +121,18 @@ module tt_finder
         .CHANNEL(CHANNEL),
         .LANE   (lane)
     ) u_lane (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .launch_i    (launch),
-        .be_bank_i   (be_bank_q),
-        .dy_i        (dy),
-        .da_i        (da),
-        .stream_i    (entries),
-        .count_i     (count_i),
-        .cand_valid_o(push_valid[lane]),
-        .cand_o      (push_data[lane]),
-        .cand_ready_i(push_ready[lane]),
-        .busy_o      (lane_busy[lane])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .launch_i     (launch),
+        .launch_bank_i(launch_bank),
+        .dy_i         (dy),
+        .da_i         (da),
+        .stream_i     (entries),
+        .count_i      (count_i),
+        .cand_valid_o (push_valid[lane]),
+        .cand_o       (push_data[lane]),
+        .cand_ready_i (push_ready[lane]),
+        .busy_o       (lane_busy[lane])
     );
 
     tt_fifo #(

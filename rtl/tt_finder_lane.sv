@@ -11,10 +11,10 @@ module tt_finder_lane
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 launch_i,
-    input  logic                                 be_bank_i,
+    input  logic                                 launch_bank_i,
     input  logic      [LAYERS-1:0][WINDOW_W-1:0] dy_i,
     input  logic      [LAYERS-1:0][WINDOW_W-1:0] da_i,
-    input  tt_entry_t                            stream_i    [LAYERS][DEPTH],
+    input  tt_entry_t                            stream_i     [LAYERS][DEPTH],
     input  logic      [LAYERS-1:0][   COUNT_W:0] count_i,
     output logic                                 cand_valid_o,
     output tt_cand_t                             cand_o,
@@ -70,6 +70,7 @@ module tt_finder_lane
   endfunction
 
   // REFERENCE
+  logic                   be_bank_q;
   tt_entry_t              ref_q;
   tt_entry_t              next_q;
   logic                   ref_valid_q;
@@ -90,10 +91,12 @@ module tt_finder_lane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      be_bank_q    <= 1'b0;
       ref_valid_q  <= 1'b0;
       next_valid_q <= 1'b0;
       fetch_q      <= '0;
     end else if (launch_i) begin
+      be_bank_q    <= launch_bank_i;
       ref_valid_q  <= count_i[REF] != '0;
       next_valid_q <= count_i[REF] > PTR_W'(1);
       fetch_q      <= PTR_W'(2);
@@ -375,15 +378,16 @@ module tt_finder_lane
     end
   end
 
+  // The candidate is offered from registers alone and moves into the queue with the step.
   assign run   = ref_valid_q && cand_ready_i;
   assign hold  = !(&aligned) && reach >= 4'(BUILD.min_layers);
   assign step  = run && !hold;
-  assign found = step && hits >= 4'(BUILD.min_layers);
+  assign found = ref_valid_q && !hold && hits >= 4'(BUILD.min_layers);
 
   // CANDIDATE
   always_comb begin
     cand_o           = '0;
-    cand_o.be_bank   = be_bank_i;
+    cand_o.be_bank   = be_bank_q;
     cand_o.channel   = CHANNEL_W'(CHANNEL);
     cand_o.lane      = LANE_W'(LANE);
     cand_o.ref_sub   = ref_q.sub;
@@ -416,5 +420,8 @@ module tt_finder_lane
 
   assert property (launch_i |-> !busy_o)
   else $error("lane %0d launched while walking", LANE);
+
+  assert property (cand_valid_o && !cand_ready_i |=> cand_valid_o && $stable(cand_o))
+  else $error("lane %0d changed its candidate while waiting", LANE);
 
 endmodule
