@@ -90,7 +90,7 @@ module tt_dedup_formal
   // REMOVER
   logic        [PORTS-1:0]                       cand_valid;
   tt_cand_t    [PORTS-1:0]                       cand;
-  logic        [PORTS-1:0]                       cand_ready;
+  logic        [PORTS-1:0][      1:0]            cand_ready;
   logic        [PORTS-1:0]                       fit_valid;
   tt_fit_req_t [PORTS-1:0]                       fit_req;
   logic        [      1:0][SLOTS-1:0]            live;
@@ -138,7 +138,7 @@ module tt_dedup_formal
       all_ended[bank] = ended_q[bank] == '1;
     end
     for (int unsigned port = 0; port < PORTS; port++) begin
-      accept[port] = cand_valid[port] && cand_ready[port];
+      accept[port] = cand_valid[port] && cand_ready[port][cand_bank_i[port]];
     end
   end
 
@@ -387,7 +387,7 @@ module tt_dedup_formal
   always_ff @(posedge clk_i) begin
     past_valid_q <= 1'b1;
     for (int unsigned port = 0; port < PORTS; port++) begin
-      waiting_q[port] <= rst_ni && cand_valid[port] && !cand_ready[port];
+      waiting_q[port] <= rst_ni && cand_valid[port] && !cand_ready[port][cand_bank_i[port]];
       waiting_bank_q[port] <= cand_bank_i[port];
       waiting_segs_q[port] <= segs_in[port];
     end

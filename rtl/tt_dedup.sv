@@ -15,7 +15,7 @@ module tt_dedup
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [       PORTS-1:0]                       cand_valid_i,
     input  tt_cand_t    [       PORTS-1:0]                       cand_i,
-    output logic        [       PORTS-1:0]                       cand_ready_o,
+    output logic        [       PORTS-1:0][      1:0]            cand_ready_o,
     input  logic        [MAX_CHANNELS-1:0]                       event_done_i,
     input  logic        [MAX_CHANNELS-1:0]                       event_done_bank_i,
     output logic        [       PORTS-1:0]                       fit_valid_o,
@@ -150,9 +150,13 @@ module tt_dedup
   logic [1:0][PORTS-1:0] short;
   logic [PORTS-1:0] accept;
 
+  // A port is ready for a bank while it holds a reservation of that bank. The finder applies the
+  // ready of its own candidate's bank, so no path runs from cand_i to the ready.
   for (genvar port = 0; port < PORTS; port++) begin : g_ready
-    assign cand_ready_o[port] = rsv_valid[cand_i[port].be_bank][port];
-    assign accept[port] = cand_valid_i[port] && cand_ready_o[port];
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      assign cand_ready_o[port][bank] = rsv_valid[bank][port];
+    end
+    assign accept[port] = cand_valid_i[port] && rsv_valid[cand_i[port].be_bank][port];
     assign consume[0][port] = accept[port] && !cand_i[port].be_bank;
     assign consume[1][port] = accept[port] && cand_i[port].be_bank;
   end
@@ -618,10 +622,16 @@ module tt_dedup
   // ASSERTIONS
   for (genvar port = 0; port < PORTS; port++) begin : g_port_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        cand_valid_i[port] && !cand_ready_o[port] |=> cand_valid_i[port] && $stable(
+        cand_valid_i[port] && !accept[port] |=> cand_valid_i[port] && $stable(
         cand_i[port]
     ))
     else $error("candidate of port %0d changed while waiting", port);
+
+    for (genvar bank = 0; bank < 2; bank++) begin : g_ready_check
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          cand_ready_o[port][bank] && !consume[bank][port] |=> cand_ready_o[port][bank])
+      else $error("ready of port %0d for bank %0d fell without a take", port, bank);
+    end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         cand_valid_i[port] |-> cand_i[port].channel == port_channel(

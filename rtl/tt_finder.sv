@@ -19,7 +19,7 @@ module tt_finder
     output logic                              walk_done_o,
     output logic      [ LANES-1:0]            cand_valid_o,
     output tt_cand_t  [ LANES-1:0]            cand_o,
-    input  logic      [ LANES-1:0]            cand_ready_i,
+    input  logic      [ LANES-1:0][      1:0] cand_ready_i,
     output logic                              event_done_o,
     output logic                              event_done_bank_o
 );
@@ -154,10 +154,14 @@ module tt_finder
   assign queues_empty = pop_valid == '0;
 
   // CANDIDATE PORTS
-  // Every lane queue is a remover port of its own.
+  // Every lane queue is a remover port of its own. The remover sends a ready for each bank, and the
+  // bank of the queue head selects the one that applies.
   assign cand_valid_o = pop_valid;
   assign cand_o       = pop_data;
-  assign pop_ready    = cand_ready_i;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_ready
+    assign pop_ready[lane] = cand_ready_i[lane][pop_data[lane].be_bank];
+  end
 
   // ASSERTIONS
   default clocking @(posedge clk_i);
@@ -178,7 +182,7 @@ module tt_finder
   else $error("event of channel %0d done with queued candidates", CHANNEL);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_port_check
-    assert property (cand_valid_o[lane] && !cand_ready_i[lane] |=> cand_valid_o[lane] && $stable(
+    assert property (cand_valid_o[lane] && !pop_ready[lane] |=> cand_valid_o[lane] && $stable(
         cand_o[lane]
     ))
     else $error("candidate of channel %0d lane %0d changed while waiting", CHANNEL, lane);
@@ -216,7 +220,7 @@ module tt_finder
         last_valid <= 1'b0;
       end else if (event_done_o) begin
         last_valid <= 1'b0;
-      end else if (cand_valid_o[lane] && cand_ready_i[lane]) begin
+      end else if (cand_valid_o[lane] && pop_ready[lane]) begin
         assert (!last_valid || key > last_key)
         else $error("channel %0d lane %0d out of reference key order", CHANNEL, lane);
         last_key   <= key;

@@ -496,7 +496,7 @@ module tt_top
   // Lane l of channel c is remover port c * LANES + l.
   logic [PORTS-1:0] cand_valid;
   tt_cand_t [PORTS-1:0] cand;
-  logic [PORTS-1:0] cand_ready;
+  logic [PORTS-1:0][1:0] cand_ready;  // per port and bank
   logic [CHANNELS-1:0] cand_done;
   logic [CHANNELS-1:0] cand_done_bank;
 

@@ -20,7 +20,7 @@ module tt_dedup_opened
     input  tt_tag_t                                              ev_tag_i,
     input  logic        [       PORTS-1:0]                       cand_valid_i,
     input  tt_cand_t    [       PORTS-1:0]                       cand_i,
-    output logic        [       PORTS-1:0]                       cand_ready_o,
+    output logic        [       PORTS-1:0][      1:0]            cand_ready_o,
     input  logic        [MAX_CHANNELS-1:0]                       event_done_i,
     input  logic        [MAX_CHANNELS-1:0]                       event_done_bank_i,
     output logic        [       PORTS-1:0]                       fit_valid_o,

@@ -25,7 +25,7 @@ module tt_finder_small
     output logic                                             walk_done_o,
     output logic      [ LANES-1:0]                           cand_valid_o,
     output tt_cand_t  [ LANES-1:0]                           cand_o,
-    input  logic      [ LANES-1:0]                           cand_ready_i,
+    input  logic      [ LANES-1:0][       1:0]               cand_ready_i,
     output logic                                             event_done_o,
     output logic                                             event_done_bank_o
 );

@@ -44,7 +44,8 @@ module tb_dedup_env
   tt_tag_t ev_tag;
   logic [PORTS-1:0] cand_valid;
   tt_cand_t [PORTS-1:0] cand;
-  logic [PORTS-1:0] cand_ready;
+  logic [PORTS-1:0][1:0] bank_ready;
+  logic [PORTS-1:0] cand_ready;  // ready of the bank of the offered candidate
   logic [CHANNELS-1:0] event_done;
   logic [CHANNELS-1:0] event_done_bank;
   logic [PORTS-1:0] fit_valid;
@@ -62,7 +63,7 @@ module tb_dedup_env
       .ev_tag_i         (ev_tag),
       .cand_valid_i     (cand_valid),
       .cand_i           (cand),
-      .cand_ready_o     (cand_ready),
+      .cand_ready_o     (bank_ready),
       .event_done_i     (event_done),
       .event_done_bank_i(event_done_bank),
       .fit_valid_o      (fit_valid),
@@ -71,6 +72,10 @@ module tb_dedup_env
       .gen_o            (gen),
       .final_o          (survivors_final)
   );
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_ready
+    assign cand_ready[port] = bank_ready[port][cand[port].be_bank];
+  end
 
   // RANDOM NUMBERS
   longint unsigned rng_state;

@@ -37,7 +37,7 @@ module tb_finder_env
   logic                              walk_done;
   logic      [ LANES-1:0]            cand_valid;
   tt_cand_t  [ LANES-1:0]            cand;
-  logic      [ LANES-1:0]            cand_ready;
+  logic      [ LANES-1:0][      1:0] cand_ready;
   logic                              event_done;
   logic                              event_done_bank;
 
@@ -431,7 +431,7 @@ module tb_finder_env
         if (launches > walks && (u_dut.lane_busy & ~u_dut.push_ready) != '0) stalls++;
 
         for (int lane = 0; lane < LANES; lane++) begin
-          if (cand_valid[lane] && cand_ready[lane]) begin
+          if (cand_valid[lane] && cand_ready[lane][cand[lane].be_bank]) begin
             check_port_order(lane, cand[lane]);
             received[dones%2].push_back(cand[lane]);
           end
@@ -501,11 +501,15 @@ module tb_finder_env
     end
 
   // READY
+  // The ready of each bank is drawn on its own, so a port that took the ready of the wrong bank
+  // would lose or repeat candidates.
   int unsigned ready_percent;
 
   always @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      cand_ready[lane] <= rnd(100) < ready_percent;
+      for (int bank = 0; bank < 2; bank++) begin
+        cand_ready[lane][bank] <= rnd(100) < ready_percent;
+      end
     end
   end
 
