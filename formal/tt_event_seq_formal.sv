@@ -63,7 +63,6 @@ module tt_event_seq_formal
   logic                        busy;
   tt_time_t                    now;
   logic                        bank_acquire;
-  logic                        bank_acquire_bank;
   logic                        bank_release;
   logic                        bank_release_bank;
   logic                        alloc_valid;
@@ -85,8 +84,6 @@ module tt_event_seq_formal
   logic                        meb_readout_valid;
   tt_meb_cmd_t                 meb_readout;
   tt_event_count_t             event_count;
-  logic                        commit_due;
-  tt_evnum_valid_t             last_evnum;
   logic            [DEPTH-1:0] late_entries;
   logic                        unused_outputs;
   tt_xchg_cfg_t    [      1:0] xcfg;
@@ -117,12 +114,9 @@ module tt_event_seq_formal
       .active_bank_i      (active_bank_i),
       .evcfg_i            (evcfg_i),
       .bank_acquire_o     (bank_acquire),
-      .bank_acquire_bank_o(bank_acquire_bank),
       .bank_release_o     (bank_release),
       .bank_release_bank_o(bank_release_bank),
       .commit_at_i        ('0),
-      .commit_due_o       (commit_due),
-      .last_evnum_o       (last_evnum),
       .commit_late_i      ('0),
       .slot_avail_i       (slot_avail_i),
       .slot_next_i        (slot_next_i),
@@ -295,7 +289,7 @@ module tt_event_seq_formal
     end
   end
 
-  assign unused_outputs = ^{commit_due, last_evnum, late_entries, busy, now, bank_acquire, bank_acquire_bank, bank_release,
+  assign unused_outputs = ^{late_entries, busy, now, bank_acquire, bank_release,
       bank_release_bank, alloc_valid, alloc, queue_free, ev_tag, xin_tag, fe_start, fe_be_bank, fe_cfg_bank,
       be_cfg_bank, dec_req, meb_free_slot, meb_readout_valid, meb_readout, event_count, cmd};
 

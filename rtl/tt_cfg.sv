@@ -25,15 +25,14 @@ module tt_cfg
     output logic                                            active_bank_o,
     output logic                                            bank_copy_o,
     input  logic                                            bank_acquire_i,
-    input  logic                                            bank_acquire_bank_i,
     input  logic                                            bank_release_i,
     input  logic                                            bank_release_bank_i,
     output tt_ctrl_t                                        ctrl_o,
-    // Exchange settings and scheduled commit
+    // Exchange settings and scheduled commit, compared with the pretrigger port of the block
     output tt_xchg_cfg_t    [          1:0]                 xcfg_o,
     output tt_commit_at_t                                   commit_at_o,
-    input  logic                                            commit_due_i,
-    input  tt_evnum_valid_t                                 last_evnum_i,
+    input  logic                                            pretrigger_i,
+    input  logic            [  EVNUM_W-1:0]                 pretrigger_evnum_i,
     output tt_evnum_valid_t                                 commit_late_o,
     // Table bus
     output tbl_req_t                                        tbl_req_o,
@@ -315,7 +314,6 @@ module tt_cfg
   tt_evcfg_t [1:0] evcfg_q;
   tt_xchg_cfg_t [1:0] xcfg_q;
   logic shadow;
-  logic shadow_acquired;
   logic shadow_unlocked;
   logic swap;
   logic copy;
@@ -327,12 +325,19 @@ module tt_cfg
   logic scheduled_any_q;
   logic overdue_q;
   logic late_commit_q;  // STATUS[5]
+  logic at_or_after;
+  logic commit_due;
   logic scheduled_ready;
 
+  // The compare runs on the port, so that the swap lands in the cycle of the pretrigger and its
+  // event already takes the new bank. Dropped pretriggers count as well.
+  assign at_or_after = tt_evnum_at_or_after(pretrigger_evnum_i, commit_at_q);
+  assign commit_due = pretrigger_i && scheduled_q && (scheduled_any_q || at_or_after);
+
+  // Events acquire the active bank only, so the shadow is free once its last user has left
   assign shadow = !active_q;
-  assign shadow_acquired = bank_acquire_i && bank_acquire_bank_i == shadow;
-  assign shadow_unlocked = users_q[shadow] == '0 && !shadow_acquired;
-  assign scheduled_ready = commit_due_i || overdue_q;
+  assign shadow_unlocked = users_q[shadow] == '0;
+  assign scheduled_ready = commit_due || overdue_q;
   assign swap = (commit_pending_q || scheduled_ready) && !copy_pending_q && shadow_unlocked;
   assign copy = copy_pending_q && shadow_unlocked;
   assign write_blocked = commit_pending_q || copy_pending_q || users_q[shadow] != '0;
@@ -340,6 +345,7 @@ module tt_cfg
   // DIRECT REGISTERS AND COUNTERS
   tt_ctrl_t ctrl_q;
   tt_evnum_valid_t last_evnum_q;
+  tt_evnum_valid_t last_evnum;  // with the pretrigger of this cycle
   logic [EVENT_COUNTERS-1:0][31:0] event_counter_q;
   logic [LINKS-1:0][LINK_COUNTERS-1:0][31:0] link_counter_q;
   logic [1:0][XCHG_COUNTERS-1:0][31:0] xchg_counter_q;
@@ -645,14 +651,14 @@ module tt_cfg
   assign commit_write = direct_write && {word_addr, 2'b00} == ADDR_COMMIT && wdata_q[0];
   assign commit_at_write = direct_write && {word_addr, 2'b00} == ADDR_COMMIT_AT;
 
-  // A pretrigger at the port in the access cycle already counts in last_evnum_i
-  assign late_write = commit_at_write && last_evnum_i.valid && tt_evnum_at_or_after(
-      last_evnum_i.evnum, wdata_q[EVNUM_W-1:0]
+  // A pretrigger at the port in the access cycle already counts in last_evnum
+  assign late_write = commit_at_write && last_evnum.valid && tt_evnum_at_or_after(
+      last_evnum.evnum, wdata_q[EVNUM_W-1:0]
   );
 
   // A write of COMMIT or COMMIT_AT in the cycle of a due pretrigger replaces the scheduled commit
   // before it is found late, but an unlocked swap in that cycle still goes ahead.
-  assign late_locked = commit_due_i && !swap && !overdue_q && !scheduled_any_q && !commit_write
+  assign late_locked = commit_due && !swap && !overdue_q && !scheduled_any_q && !commit_write
       && !commit_at_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -677,7 +683,7 @@ module tt_cfg
       end else if (copy) begin
         copy_pending_q <= 1'b0;
       end
-      if (commit_due_i && !swap) begin
+      if (commit_due && !swap) begin
         overdue_q <= 1'b1;
       end
       if (late_locked) begin
@@ -722,11 +728,17 @@ module tt_cfg
     commit_at_o.evnum   = commit_at_q;
   end
 
+  // LAST PRETRIGGER
+  always_comb begin
+    last_evnum.valid = pretrigger_i || last_evnum_q.valid;
+    last_evnum.evnum = pretrigger_i ? pretrigger_evnum_i : last_evnum_q.evnum;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_evnum_q <= '0;
     end else begin
-      last_evnum_q <= last_evnum_i;
+      last_evnum_q <= last_evnum;
     end
   end
 
@@ -734,7 +746,7 @@ module tt_cfg
     logic acquire;
     logic release_bank;
 
-    assign acquire = bank_acquire_i && bank_acquire_bank_i == 1'(bank);
+    assign acquire = bank_acquire_i && active_q == 1'(bank);
     assign release_bank = bank_release_i && bank_release_bank_i == 1'(bank);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -920,7 +932,7 @@ module tt_cfg
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bank_release_i |-> users_q[bank_release_bank_i] != '0 ||
-      bank_acquire_i && bank_acquire_bank_i == bank_release_bank_i)
+      bank_acquire_i && active_q == bank_release_bank_i)
   else $error("bank released with no user");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) banked_write |-> !write_blocked)
@@ -928,13 +940,6 @@ module tt_cfg
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(swap && copy))
   else $error("swap and copy in one cycle");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bank_acquire_i && !copy_pending_q |-> bank_acquire_bank_i == active_q)
-  else $error("event opened on the shadow bank");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_due_i |-> scheduled_q)
-  else $error("pretrigger due without a scheduled commit");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_pending_q && scheduled_q))
   else $error("immediate and scheduled commit pending together");

@@ -25,13 +25,12 @@ module tt_event_seq
     input  logic                              active_bank_i,
     input  tt_evcfg_t       [            1:0] evcfg_i,
     output logic                              bank_acquire_o,
-    output logic                              bank_acquire_bank_o,
     output logic                              bank_release_o,
     output logic                              bank_release_bank_o,
     // Scheduled commit
+    /* verilator lint_off UNUSEDSIGNAL */  // only the overdue flag is read here
     input  tt_commit_at_t                     commit_at_i,
-    output logic                              commit_due_o,
-    output tt_evnum_valid_t                   last_evnum_o,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  tt_evnum_valid_t                   commit_late_i,
     // Buffer slots
     input  logic                              slot_avail_i,
@@ -175,32 +174,6 @@ module tt_event_seq
     l2_evnum_q  <= l2_evnum_i;
   end
 
-  // SCHEDULED COMMIT
-  // The compare runs on the port, so that the swap lands in the cycle of the pretrigger and its
-  // event already takes the new bank. Dropped pretriggers count as well.
-  logic               last_valid_q;
-  logic [EVNUM_W-1:0] last_evnum_q;
-
-  logic               at_or_after;
-
-  assign at_or_after  = tt_evnum_at_or_after(pretrigger_evnum_i, commit_at_i.evnum);
-  assign commit_due_o = pretrigger_i && commit_at_i.pending && (commit_at_i.any || at_or_after);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_valid_q <= 1'b0;
-      last_evnum_q <= '0;
-    end else if (pretrigger_i) begin
-      last_valid_q <= 1'b1;
-      last_evnum_q <= pretrigger_evnum_i;
-    end
-  end
-
-  always_comb begin
-    last_evnum_o.valid = pretrigger_i || last_valid_q;
-    last_evnum_o.evnum = pretrigger_i ? pretrigger_evnum_i : last_evnum_q;
-  end
-
   // QUEUE STATE
   logic           [    PTR_W-1:0] head_q;
   tt_entry_mask_t                 from_head_q;
@@ -288,8 +261,7 @@ module tt_event_seq
     alloc_o.processed = processed;
   end
 
-  assign bank_acquire_o      = open_event;
-  assign bank_acquire_bank_o = pre_bank;
+  assign bank_acquire_o = open_event;
 
   // LATE COMMIT
   // A processed event takes the late bit when it opens while the swap waits for the unlock. An

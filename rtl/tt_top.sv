@@ -95,7 +95,6 @@ module tt_top
   logic active_bank;
   logic bank_copy;
   logic bank_acquire;
-  logic bank_acquire_bank;
   logic bank_release;
   logic bank_release_bank;
   tt_ctrl_t ctrl;
@@ -107,8 +106,6 @@ module tt_top
   logic [SLOT_W:0] slots_free;
   logic [QIDX_W:0] queue_free;
   tt_commit_at_t commit_at;
-  logic commit_due;
-  tt_evnum_valid_t last_evnum;
   tt_evnum_valid_t commit_late;
   tt_xchg_cfg_t [1:0] xcfg;
   tt_xin_count_t [1:0] xin_count;
@@ -137,14 +134,13 @@ module tt_top
       .active_bank_o      (active_bank),
       .bank_copy_o        (bank_copy),
       .bank_acquire_i     (bank_acquire),
-      .bank_acquire_bank_i(bank_acquire_bank),
       .bank_release_i     (bank_release),
       .bank_release_bank_i(bank_release_bank),
       .ctrl_o             (ctrl),
       .xcfg_o             (xcfg),
       .commit_at_o        (commit_at),
-      .commit_due_i       (commit_due),
-      .last_evnum_i       (last_evnum),
+      .pretrigger_i       (pretrigger_i),
+      .pretrigger_evnum_i (pretrigger_evnum_i),
       .commit_late_o      (commit_late),
       .tbl_req_o          (tbl_req),
       .tbl_rsp_i          (tbl_rsp),
@@ -217,12 +213,9 @@ module tt_top
       .active_bank_i      (active_bank),
       .evcfg_i            (evcfg),
       .bank_acquire_o     (bank_acquire),
-      .bank_acquire_bank_o(bank_acquire_bank),
       .bank_release_o     (bank_release),
       .bank_release_bank_o(bank_release_bank),
       .commit_at_i        (commit_at),
-      .commit_due_o       (commit_due),
-      .last_evnum_o       (last_evnum),
       .commit_late_i      (commit_late),
       .slot_avail_i       (slot_avail),
       .slot_next_i        (slot_next),

@@ -36,7 +36,6 @@ module tb_cfg;
   logic active_bank;
   logic bank_copy;
   logic bank_acquire;
-  logic bank_acquire_bank;
   logic bank_release;
   logic bank_release_bank;
   tt_ctrl_t ctrl;
@@ -49,8 +48,6 @@ module tb_cfg;
   tt_link_count_t [MAX_LINKS-1:0] link_count;
   tt_xchg_cfg_t [1:0] xcfg;
   tt_commit_at_t commit_at;
-  logic commit_due;
-  tt_evnum_valid_t last_evnum;
   tt_evnum_valid_t commit_late;
   tt_xin_count_t [1:0] xin_count;
   logic [1:0][XOUT_INC_W-1:0] xout_sent;
@@ -78,14 +75,13 @@ module tb_cfg;
       .active_bank_o      (active_bank),
       .bank_copy_o        (bank_copy),
       .bank_acquire_i     (bank_acquire),
-      .bank_acquire_bank_i(bank_acquire_bank),
       .bank_release_i     (bank_release),
       .bank_release_bank_i(bank_release_bank),
       .ctrl_o             (ctrl),
       .xcfg_o             (xcfg),
       .commit_at_o        (commit_at),
-      .commit_due_i       (commit_due),
-      .last_evnum_i       (last_evnum),
+      .pretrigger_i       (port_pretrigger),
+      .pretrigger_evnum_i (port_evnum),
       .commit_late_o      (commit_late),
       .tbl_req_o          (tbl_req),
       .tbl_rsp_i          (tbl_rsp),
@@ -322,7 +318,7 @@ module tb_cfg;
   // APB WAIT STATES
   // The owner above answers one cycle after a request when it adds no delay, as the table owner of
   // the block does, so every cycle it adds is one more wait state. The lock follows the sequencer
-  // side below: an event takes the bank sampled in the cycle before its acquire and holds it up to
+  // side below: an event is pretriggered in the cycle before its acquire and holds its bank up to
   // the cycle of its release.
   tt_model_pkg::tt_shadow_lock lock_early;
   tt_model_pkg::tt_shadow_lock lock_late;
@@ -460,7 +456,8 @@ module tb_cfg;
   end
 
   // BANK USERS
-  // The sequencer's side: a pretrigger samples the active bank and acquires it in the next cycle
+  // The sequencer's side: a pretrigger opens its event in the next cycle, which acquires the bank
+  // active in that cycle
   int unsigned users[2];
   int unsigned copies;
   int unsigned swaps;
@@ -469,13 +466,11 @@ module tb_cfg;
   logic pretrigger;
   logic active_previous;
   logic acquire_model;
-  logic acquire_bank_model;
 
   initial begin
     forever begin
       @(posedge clk);
       acquire_model <= pretrigger;
-      acquire_bank_model <= active_bank;
       if (!rst_n) begin
         users = '{0, 0};
         copies = 0;
@@ -510,13 +505,17 @@ module tb_cfg;
     shadow_locked_model = users[!active_bank] != 0 || copy_pending_model || commit_pending_model;
   end
 
-  // SEQUENCER PORT
-  // A pretrigger at the port is compared with the scheduled number in its own cycle, as the
-  // sequencer does, and opens its event in the next cycle on the bank active there.
+  // PRETRIGGER PORT
+  // A pretrigger at the port is compared with the scheduled number in its own cycle, and opens its
+  // event in the next cycle on the bank active there. The compare and the last number with the
+  // pretrigger of the cycle are internal, so they are checked against this model in every cycle.
   logic port_pretrigger;
   logic [EVNUM_W-1:0] port_evnum;
   logic port_dropped;
   logic port_open;
+  logic port_due;
+  tt_evnum_valid_t last_model;
+  logic bank_acquire_bank;  // the register file counts an acquire on its active bank
   bit last_valid_port;
   logic [EVNUM_W-1:0] last_evnum_port;
 
@@ -525,12 +524,22 @@ module tb_cfg;
   endfunction
 
   always_comb begin
-    commit_due = port_pretrigger && commit_at.pending
+    port_due = port_pretrigger && commit_at.pending
         && (commit_at.any || at_or_after(port_evnum, commit_at.evnum));
-    last_evnum.valid = port_pretrigger || last_valid_port;
-    last_evnum.evnum = port_pretrigger ? port_evnum : last_evnum_port;
+    last_model.valid = port_pretrigger || last_valid_port;
+    last_model.evnum = port_pretrigger ? port_evnum : last_evnum_port;
     bank_acquire = acquire_model || port_open;
-    bank_acquire_bank = port_open ? active_bank : acquire_bank_model;
+    bank_acquire_bank = active_bank;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check(u_dut.commit_due === port_due, $sformatf(
+            "commit due %b for pretrigger %b number %h against %p", u_dut.commit_due,
+            port_pretrigger, port_evnum, commit_at));
+      check(u_dut.last_evnum === last_model, $sformatf(
+            "last number %p, expected %p", u_dut.last_evnum, last_model));
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -554,20 +563,22 @@ module tb_cfg;
     port_evnum <= evnum;
     port_dropped <= dropped;
     @(posedge clk);
-    due = commit_due;
+    due = port_due;
     port_pretrigger <= 1'b0;
     port_dropped <= 1'b0;
     @(posedge clk);
     bank = active_bank;
-    if (!dropped) check(port_open && bank_acquire_bank == bank, "port pretrigger opened no event");
+    if (!dropped) check(port_open, "port pretrigger opened no event");
   endtask
 
+  // A pretrigger that the register file does not see, returning the bank of its acquire
   task automatic open_event(output logic bank);
     @(posedge clk);
     pretrigger <= 1'b1;
     @(posedge clk);
-    bank = active_bank;
     pretrigger <= 1'b0;
+    @(posedge clk);
+    bank = active_bank;
   endtask
 
   task automatic close_event(logic bank);
@@ -766,11 +777,10 @@ module tb_cfg;
       wait_cycles(3);
       check(active_bank == !old_active, "no swap");
 
-      // Counted from the setup phase in cycle 0. The model's pretrigger stands for the sequencer's
-      // registered one, so the port saw it a cycle earlier, and only a port pretrigger after the
-      // access cycle takes the new bank.
+      // Counted from the setup phase in cycle 0. Only a pretrigger after the access cycle takes the
+      // new bank.
       access = last_wait + 1;
-      check(bank == (delay <= access + 1 ? old_active : !old_active), $sformatf(
+      check(bank == (delay <= access ? old_active : !old_active), $sformatf(
             "pretrigger in cycle %0d, access in %0d: event took bank %0d", delay, access, bank));
       if (bank == old_active) begin
         check(copies == copies_before, $sformatf("cycle %0d: copy over a bank in use", delay));
@@ -1071,7 +1081,7 @@ module tb_cfg;
         port_evnum <= 24'h000400;
         @(posedge clk);
         port_pretrigger <= 1'b0;
-        check(!commit_due, "pretrigger of the access cycle compared");
+        check(!port_due, "pretrigger of the access cycle compared");
         @(posedge clk);
         bank = bank_acquire_bank;
       end
@@ -1209,7 +1219,7 @@ module tb_cfg;
         port_evnum <= 24'h010150;
         @(posedge clk);
         port_pretrigger <= 1'b0;
-        check(commit_due, "pretrigger at the old number not due");
+        check(port_due, "pretrigger at the old number not due");
         @(posedge clk);
         bank = bank_acquire_bank;
       end
@@ -1226,6 +1236,29 @@ module tb_cfg;
     close_event(bank);
     close_event(bank_next);
     settle();
+
+    // The compare with N = 0xFFFFF0, modulo 2^24. A pretrigger ahead of N before each write keeps
+    // the write from being late.
+    begin
+      logic [EVNUM_W-1:0] numbers[6];
+      bit expected[6];
+      numbers = '{24'hFFFFEF, 24'hFFFFF0, 24'h000005, 24'h7FFFEF, 24'h7FFFF0, 24'h800000};
+      expected = '{1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0};
+      foreach (numbers[n]) begin
+        port_event(24'hFFFFE0, bank, due);
+        close_event(bank);
+        apb_write(16'h0020, 32'h00FF_FFF0);
+        old_active = active_bank;
+        port_event(numbers[n], bank, due);
+        check(due == expected[n] && active_bank == (expected[n] ? !old_active : old_active),
+              $sformatf("pretrigger %h against N: due %b, bank %0d", numbers[n], due, active_bank));
+        close_event(bank);
+        settle();
+      end
+      apb_write(16'h000C, 32'h1);
+      wait_cycles(3);
+      settle();
+    end
   endtask
 
   // Reset during a waiting write, and an access in the first cycle after reset

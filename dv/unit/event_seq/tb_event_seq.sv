@@ -35,7 +35,6 @@ module tb_event_seq;
   logic                          active_bank;
   tt_evcfg_t       [        1:0] evcfg;
   logic                          bank_acquire;
-  logic                          bank_acquire_bank;
   logic                          bank_release;
   logic                          bank_release_bank;
   logic                          slot_avail;
@@ -70,8 +69,6 @@ module tb_event_seq;
   logic                          meb_readout_ready;
   tt_event_count_t               event_count;
   tt_commit_at_t                 commit_at;
-  logic                          commit_due;
-  tt_evnum_valid_t               last_evnum;
   tt_evnum_valid_t               commit_late;
   logic            [  DEPTH-1:0] late_entries;
   tt_xchg_cfg_t    [        1:0] xcfg;
@@ -100,12 +97,9 @@ module tb_event_seq;
       .active_bank_i      (active_bank),
       .evcfg_i            (evcfg),
       .bank_acquire_o     (bank_acquire),
-      .bank_acquire_bank_o(bank_acquire_bank),
       .bank_release_o     (bank_release),
       .bank_release_bank_o(bank_release_bank),
       .commit_at_i        (commit_at),
-      .commit_due_o       (commit_due),
-      .last_evnum_o       (last_evnum),
       .commit_late_i      (commit_late),
       .slot_avail_i       (slot_avail),
       .slot_next_i        (slot_next),
@@ -284,10 +278,7 @@ module tb_event_seq;
   logic         [EVNUM_W-1:0] pretrigger_evnum_last;
   bit                         expect_drop;
 
-  // Scheduled commit
-  bit                         last_valid_model;
-  logic         [EVNUM_W-1:0] last_evnum_model;
-  int unsigned                due_seen;
+  // Late commit
   int unsigned                late_seen;
 
   // At or after N when (number - N) mod 2^24 < 2^23
@@ -411,23 +402,6 @@ module tb_event_seq;
   endtask
 
   task automatic monitor_cycle();
-    bit due;
-
-    // Scheduled commit compare on the port, dropped pretriggers included
-    due = pretrigger && commit_at.pending
-        && (commit_at.any || at_or_after(pretrigger_evnum, commit_at.evnum));
-    check(commit_due === due, $sformatf("commit_due %b for pretrigger %b number %h against %p",
-                                        commit_due, pretrigger, pretrigger_evnum, commit_at));
-    due_seen += due;
-    if (pretrigger) begin
-      check(last_evnum.valid === 1'b1 && last_evnum.evnum === pretrigger_evnum,
-            "last_evnum without the pretrigger of the cycle");
-    end else begin
-      check(last_evnum.valid === last_valid_model
-              && (!last_valid_model || last_evnum.evnum === last_evnum_model),
-            $sformatf("last_evnum %p", last_evnum));
-    end
-
     // Late bits of the entries that still wait for their decision
     foreach (events[serial]) begin
       if (!events[serial].dec_done) begin
@@ -483,7 +457,7 @@ module tb_event_seq;
                             && alloc.cfg_id === evcfg[active_bank].cfg_id
                             && alloc.processed === processed),
           "allocation fields");
-      check(bank_acquire === 1'b1 && bank_acquire_bank === active_bank, "bank acquire");
+      check(bank_acquire === 1'b1, "bank acquire");
       event_state.evnum = pretrigger_evnum_last;
       event_state.tag = tag;
       event_state.cfg_id = evcfg[active_bank].cfg_id;
@@ -774,10 +748,6 @@ module tb_event_seq;
     slots_left = alloc_valid && slots_free != '0 ? slots_free - 1'b1 : slots_free;
     expect_busy = fe_busy || bank_busy == 2'b11 || slots_left < (SLOT_W + 1)'(ctrl.slot_thresh);
 
-    if (pretrigger) begin
-      last_valid_model = 1'b1;
-      last_evnum_model = pretrigger_evnum;
-    end
     pretrigger_last = pretrigger;
     expect_drop_last = expect_drop;
     pretrigger_evnum_last = pretrigger_evnum;
@@ -1036,9 +1006,6 @@ module tb_event_seq;
     dec_done_qidx = '0;
     commit_at = '0;
     commit_late = '0;
-    last_valid_model = 1'b0;
-    last_evnum_model = '0;
-    due_seen = 0;
     late_seen = 0;
 
     rst_n = 1'b0;
@@ -1193,53 +1160,6 @@ module tb_event_seq;
       ctrl.queue_thresh = 7'd1;
       ctrl.slot_thresh = 6'd1;
       slots_free = 6'd16;
-
-      // Scheduled commit compare, modulo 2^24, with the number N = 0xFFFFF0
-      begin
-        logic [EVNUM_W-1:0] numbers[6];
-        numbers = '{24'hFFFFEF, 24'hFFFFF0, 24'h000005, 24'h7FFFEF, 24'h7FFFF0, 24'h800000};
-        commit_at.pending = 1'b1;
-        commit_at.evnum = 24'hFFFFF0;
-        foreach (numbers[n]) begin
-          send_pretrigger(numbers[n]);
-          step();
-          idle(2);
-        end
-        drain();
-
-        // The compare is off while no scheduled commit is pending, and on for every number after a
-        // late write
-        commit_at.pending = 1'b0;
-        send_pretrigger(24'hFFFFF8);
-        step();
-        idle(2);
-        commit_at.pending = 1'b1;
-        commit_at.any = 1'b1;
-        send_pretrigger(24'h123456);
-        step();
-        idle(2);
-        commit_at.any = 1'b0;
-        drain();
-      end
-
-      // Dropped pretriggers are compared as well
-      auto_close = 1'b0;
-      commit_at.pending = 1'b0;
-      for (int event_number = 0; event_number < int'(DEPTH); event_number++) begin
-        send_pretrigger(EVNUM_W'(900 + event_number));
-        step();
-      end
-      idle(2);
-      commit_at.pending = 1'b1;
-      commit_at.evnum = 24'd950;
-      send_pretrigger(24'd949, 1'b1);
-      step();
-      send_pretrigger(24'd950, 1'b1);
-      step();
-      commit_at.pending = 1'b0;
-      idle(2);
-      auto_close = 1'b1;
-      drain();
 
       // Events opened while the swap waits for the unlock take the late bit when processed
       commit_at.pending = 1'b1;
@@ -1526,8 +1446,7 @@ module tb_event_seq;
     check(next_request == events.size(), "decision requests missing");
     $display("event sequencer: %0d events, %0d lost L1, %0d lost L2, %0d stray L1, %0d stray L2",
              events.size(), model_count[3], model_count[4], model_count[5], model_count[6]);
-    $display("scheduled commit: %0d due pretriggers, %0d events flagged by a late write", due_seen,
-             late_seen);
+    $display("late commit: %0d events flagged by a late write", late_seen);
     $display("exchange: %0d requests with a status, %0d with a receiver close as the last input",
              xstatus_seen, xin_latest_seen);
     if (errors == 0) begin

@@ -106,6 +106,7 @@ module tb_formal;
   logic        [15:0] apb_addr = '0;
   logic        [31:0] apb_wdata = '0;
   logic               cfg_acquire = 1'b0;
+  logic [EVNUM_W-1:0] cfg_evnum = '0;
   logic               cfg_release = 1'b0;
   logic               cfg_release_bank = 1'b0;
   tt_tbl_rsp_t        cfg_table_rsp = '0;
@@ -120,6 +121,7 @@ module tb_formal;
       .paddr_i            (apb_addr),
       .pwdata_i           (apb_wdata),
       .pretrigger_i       (cfg_acquire),
+      .pretrigger_evnum_i (cfg_evnum),
       .bank_acquire_i     (cfg_acquire),
       .bank_release_i     (cfg_release),
       .bank_release_bank_i(cfg_release_bank),
@@ -652,6 +654,7 @@ module tb_formal;
 
     // Events take the active bank and give back a bank they hold
     cfg_acquire = chance(10) && int'(u_cfg.users_q[0]) + int'(u_cfg.users_q[1]) < 2 * EVENTS;
+    cfg_evnum = EVNUM_W'($urandom);
     pick = $urandom_range(1);
     cfg_release = u_cfg.users_q[pick] != '0 && chance(10);
     cfg_release_bank = 1'(pick);
