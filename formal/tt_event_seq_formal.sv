@@ -65,7 +65,6 @@ module tt_event_seq_formal
   logic                        bank_acquire;
   logic                        bank_release;
   logic                        bank_release_bank;
-  logic                        alloc_valid;
   tt_meb_alloc_t               alloc;
   logic            [ QIDX_W:0] queue_free;
   logic                        ev_open;
@@ -121,7 +120,6 @@ module tt_event_seq_formal
       .slot_avail_i       (slot_avail_i),
       .slot_next_i        (slot_next_i),
       .slots_free_i       (slots_free_i),
-      .alloc_valid_o      (alloc_valid),
       .alloc_o            (alloc),
       .queue_free_o       (queue_free),
       .ev_open_o          (ev_open),
@@ -290,7 +288,7 @@ module tt_event_seq_formal
   end
 
   assign unused_outputs = ^{late_entries, busy, now, bank_acquire, bank_release,
-      bank_release_bank, alloc_valid, alloc, queue_free, ev_tag, xin_tag, fe_start, fe_be_bank, fe_cfg_bank,
+      bank_release_bank, alloc, queue_free, ev_tag, xin_tag, fe_start, fe_be_bank, fe_cfg_bank,
       be_cfg_bank, dec_req, meb_free_slot, meb_readout_valid, meb_readout, event_count, cmd};
 
   function automatic logic [LINKS-1:0] enabled_links(logic bank);

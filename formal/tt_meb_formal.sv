@@ -130,7 +130,7 @@ module tt_meb_formal
         was_free_q[slot]    <= 1'b1;
       end else begin
         was_free_q[slot] <= is_free[slot];
-        if (alloc_valid_i && alloc_i.slot == SLOT_W'(slot)) begin
+        if (alloc_valid_i && slot_avail && slot_next == SLOT_W'(slot)) begin
           owned_q[slot]     <= 1'b1;
           closed_q[slot]    <= '0;
           done_q[slot]      <= 1'b0;
@@ -163,9 +163,9 @@ module tt_meb_formal
   end
 
   // ENVIRONMENT
-  // The sequencer allocates the offered slot, and the links, the formatter and the sequencer send
-  // one close per link, one track done and one free or readout per allocated slot. A readout
-  // waits for ready, a free does not.
+  // Events open in any cycle and take the offered slot, and the links, the formatter and the
+  // sequencer send one close per link, one track done and one free or readout per allocated slot.
+  // A readout waits for ready, a free does not.
   /* verilator lint_off PROCASSINIT */  // the initial value marks the first cycle of the proof
   logic past_valid_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
@@ -182,9 +182,6 @@ module tt_meb_formal
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (alloc_valid_i) begin
-        assume (slot_avail && alloc_i.slot == slot_next);
-      end
       for (int link = 0; link < LINKS; link++) begin
         if (close_valid_i[link] && close_i[link].slot_valid) begin
           assume (int'(close_i[link].slot) < EVENTS);

@@ -36,7 +36,6 @@ module tt_event_seq
     input  logic                              slot_avail_i,
     input  logic            [     SLOT_W-1:0] slot_next_i,
     input  logic            [       SLOT_W:0] slots_free_i,
-    output logic                              alloc_valid_o,
     output tt_meb_alloc_t                     alloc_o,
     output logic            [       QIDX_W:0] queue_free_o,
     // Event open broadcast
@@ -253,11 +252,7 @@ module tt_event_seq
   end
 
   always_comb begin
-    alloc_valid_o     = open_event && slot_avail_i;
-    alloc_o           = '0;
-    alloc_o.slot      = slot_next_i;
     alloc_o.evnum     = pre_evnum_q;
-    alloc_o.cfg_id    = pre_cfg_id;
     alloc_o.processed = processed;
   end
 
@@ -760,7 +755,7 @@ module tt_event_seq
       bank_busy_next[be_bank] = 1'b1;
     end
     slots_free_next = slots_free_i;
-    if (alloc_valid_o && slots_free_i != '0) begin
+    if (open_event && slot_avail_i && slots_free_i != '0) begin
       slots_free_next = slots_free_i - 1'b1;
     end
   end
@@ -882,9 +877,6 @@ module tt_event_seq
 
   assert property ($countones(valid_q) == int'(count_q))
   else $error("event queue count disagrees with the valid entries");
-
-  assert property (alloc_valid_o |-> ev_open_o)
-  else $error("slot allocated without an event");
 
   assert property (ev_open_o |-> busy_o)
   else $error("event opened while busy was low");

@@ -73,12 +73,11 @@ module tt_meb
 
   typedef struct packed {
     logic [EVNUM_W-1:0]     evnum;
-    logic [CFGID_W-1:0]     cfg_id;
     logic                   processed;
     logic [LINKS-1:0]       closed;
     logic                   trk_done;
     logic [TRACKS_W-1:0]    tracks;
-    tt_xside_status_t [1:0] xstatus;  // [side], trailer bits [61:48]
+    tt_xside_status_t [1:0] xstatus;    // [side], trailer bits [61:48]
   } descriptor_t;
 
   // SLOT ALLOCATION
@@ -87,6 +86,7 @@ module tt_meb
   logic [EVENTS-1:0][LINKS-1:0][COUNT_W-1:0] link_count_q;
   tt_link_err_t [EVENTS-1:0][LINKS-1:0] link_err_q;
   logic [SLOT_W-1:0] last_alloc_q;
+  logic allocation;
   logic [EVENTS-1:0] free_mask;
   logic [EVENTS-1:0] complete;
   logic [SLOT_W:0] free_total;
@@ -96,8 +96,9 @@ module tt_meb
     assign complete[slot]  = &desc_q[slot].closed && desc_q[slot].trk_done;
   end
 
-  // The offer comes from flops only, because the sequencer allocates it in the same cycle.
-  // An allocation is out of the offer from the next cycle on.
+  // Every event open takes the offered slot, if there is one. The offer comes from flops only,
+  // because the top puts it into the tag of the event that opens in the same cycle. An allocation
+  // is out of the offer from the next cycle on.
   always_comb begin
     logic found_above;
     logic found_any;
@@ -129,12 +130,13 @@ module tt_meb
   end
 
   assign slots_free_o = free_total;
+  assign allocation   = alloc_valid_i && slot_avail_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_alloc_q <= SLOT_W'(EVENTS - 1);
-    end else if (alloc_valid_i) begin
-      last_alloc_q <= alloc_i.slot;
+    end else if (allocation) begin
+      last_alloc_q <= slot_next_o;
     end
   end
 
@@ -179,7 +181,7 @@ module tt_meb
     logic readout_command;
     logic release_slot;
 
-    assign allocate = alloc_valid_i && alloc_i.slot == SLOT_W'(slot);
+    assign allocate = allocation && slot_next_o == SLOT_W'(slot);
     assign free_command = cmd_free && free_slot_i == SLOT_W'(slot);
     assign readout_command = cmd_readout && readout_cmd_i.slot == SLOT_W'(slot);
 
@@ -241,7 +243,6 @@ module tt_meb
         link_err_q[slot]   <= '0;
       end else if (allocate) begin
         desc_q[slot].evnum     <= alloc_i.evnum;
-        desc_q[slot].cfg_id    <= alloc_i.cfg_id;
         desc_q[slot].processed <= alloc_i.processed;
         desc_q[slot].closed    <= '0;
         desc_q[slot].trk_done  <= 1'b0;
@@ -300,8 +301,10 @@ module tt_meb
 
   // READOUT DESCRIPTOR
   // The head slot's descriptor is copied at the start so the output and fetch logic read flops.
+  // The configuration number of the header comes with the readout command.
   out_state_e out_state_q;
   descriptor_t read_desc_q;
+  logic [CFGID_W-1:0] read_cfg_id_q;
   logic [LINKS-1:0][COUNT_W-1:0] read_count_q;
   tt_link_err_t [LINKS-1:0] read_err_q;
   logic [BLOCKS-1:0][BEAT_W-1:0] block_words_q;  // 64-bit words per block
@@ -335,9 +338,10 @@ module tt_meb
 
   always_ff @(posedge clk_i) begin
     if (read_start) begin
-      read_desc_q  <= head_desc;
-      read_count_q <= head_count;
-      read_err_q   <= head_err;
+      read_desc_q   <= head_desc;
+      read_cfg_id_q <= readout_head.cfg_id;
+      read_count_q  <= head_count;
+      read_err_q    <= head_err;
       for (int link = 0; link < LINKS; link++) begin
         block_words_q[link] <= (BEAT_W'(head_count[link]) + 1'b1) >> 1;
       end
@@ -584,7 +588,7 @@ module tt_meb
         beat_data[63:62] = KIND_HEADER;
         beat_data[60]    = !read_desc_q.processed;
         beat_data[59:50] = read_desc_q.tracks;
-        beat_data[31:24] = read_desc_q.cfg_id;
+        beat_data[31:24] = read_cfg_id_q;
         beat_data[23:0]  = read_desc_q.evnum;
       end
       OUT_LINK_HEADER: begin
@@ -735,10 +739,10 @@ module tt_meb
 
   default disable iff (!rst_ni);
 
-  assert property (alloc_valid_i |-> state_q[alloc_i.slot] == SLOT_FREE)
+  assert property (allocation |-> state_q[slot_next_o] == SLOT_FREE)
   else $error("slot allocated twice");
 
-  assert property (alloc_valid_i |-> int'(alloc_i.slot) < EVENTS)
+  assert property (allocation |-> int'(slot_next_o) < EVENTS)
   else $error("slot out of range");
 
   for (genvar link = 0; link < LINKS; link++) begin : g_link_assert

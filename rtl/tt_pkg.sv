@@ -470,11 +470,9 @@ package tt_pkg;
 
   // Multievent buffer interfaces
   typedef struct packed {
-    logic [SLOT_W-1:0]  slot;
     logic [EVNUM_W-1:0] evnum;
-    logic [CFGID_W-1:0] cfg_id;
     logic               processed;
-  } tt_meb_alloc_t;
+  } tt_meb_alloc_t;  // of an opened event, which takes the slot the buffer offers
 
   typedef enum logic [0:0] {
     MEB_FREE    = 1'b0,  // event rejected: free the slot once its writes are done

@@ -159,7 +159,6 @@ module tt_top
   tt_time_t now;
   logic slot_avail;
   logic [SLOT_W-1:0] slot_next;
-  logic alloc_valid;
   tt_meb_alloc_t alloc;
   logic ev_open;
   tt_tag_t ev_tag;
@@ -220,7 +219,6 @@ module tt_top
       .slot_avail_i       (slot_avail),
       .slot_next_i        (slot_next),
       .slots_free_i       (slots_free),
-      .alloc_valid_o      (alloc_valid),
       .alloc_o            (alloc),
       .queue_free_o       (queue_free),
       .ev_open_o          (ev_open),
@@ -706,7 +704,7 @@ module tt_top
       .slot_avail_o       (slot_avail),
       .slot_next_o        (slot_next),
       .slots_free_o       (slots_free),
-      .alloc_valid_i      (alloc_valid),
+      .alloc_valid_i      (ev_open),
       .alloc_i            (alloc),
       .raw_valid_i        (raw_valid),
       .raw_i              (raw),

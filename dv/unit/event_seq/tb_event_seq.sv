@@ -40,7 +40,6 @@ module tb_event_seq;
   logic                          slot_avail;
   logic            [ SLOT_W-1:0] slot_next;
   logic            [   SLOT_W:0] slots_free;
-  logic                          alloc_valid;
   tt_meb_alloc_t                 alloc;
   logic            [   QIDX_W:0] queue_free;
   logic                          ev_open;
@@ -104,7 +103,6 @@ module tb_event_seq;
       .slot_avail_i       (slot_avail),
       .slot_next_i        (slot_next),
       .slots_free_i       (slots_free),
-      .alloc_valid_o      (alloc_valid),
       .alloc_o            (alloc),
       .queue_free_o       (queue_free),
       .ev_open_o          (ev_open),
@@ -451,12 +449,8 @@ module tb_event_seq;
               $sformatf("receiver %0d open, tag %p, expected %p", side, xin_tag[side],
                         xin_expected));
       end
-      check(alloc_valid === slot_avail, "allocation does not follow the free slot");
-      check(
-          !slot_avail || (alloc.slot === slot_next && alloc.evnum === pretrigger_evnum_last
-                            && alloc.cfg_id === evcfg[active_bank].cfg_id
-                            && alloc.processed === processed),
-          "allocation fields");
+      check(alloc.evnum === pretrigger_evnum_last && alloc.processed === processed,
+            "allocation fields");
       check(bank_acquire === 1'b1, "bank acquire");
       event_state.evnum = pretrigger_evnum_last;
       event_state.tag = tag;
@@ -493,7 +487,6 @@ module tb_event_seq;
     end else begin
       check(ev_open === 1'b0, "event open without a pretrigger");
       check(xin_open === 2'b00, "receiver open without a pretrigger");
-      check(alloc_valid === 1'b0, "allocation without an event");
       check(bank_acquire === 1'b0, "bank acquire without an event");
     end
     apply_strobes();
@@ -745,7 +738,7 @@ module tb_event_seq;
     end
     if (fe_done) fe_busy = 1'b0;
     if (be_release) bank_busy[be_release_bank] = 1'b0;
-    slots_left = alloc_valid && slots_free != '0 ? slots_free - 1'b1 : slots_free;
+    slots_left = ev_open && slot_avail && slots_free != '0 ? slots_free - 1'b1 : slots_free;
     expect_busy = fe_busy || bank_busy == 2'b11 || slots_left < (SLOT_W + 1)'(ctrl.slot_thresh);
 
     pretrigger_last = pretrigger;

@@ -588,9 +588,8 @@ module tb_formal;
   task automatic drive_meb();
     int unsigned slot;
 
-    meb_alloc_valid = u_meb.slot_avail && chance(20);
+    meb_alloc_valid = chance(20);
     meb_alloc       = '0;
-    meb_alloc.slot  = u_meb.slot_next;
     meb_alloc.evnum = 24'($urandom);
 
     for (int link = 0; link < LINKS; link++) begin

@@ -281,20 +281,16 @@ module tb_meb;
     return ev;
   endfunction
 
-  // Allocation as the sequencer does it: sample the offer at one edge, allocate in the next cycle
+  // An event opens for one cycle and takes the slot offered in that cycle, if there is one
   task automatic allocate(event_c ev);
+    @(posedge clk);
+    alloc_valid <= 1'b1;
+    alloc.evnum <= ev.evnum;
+    alloc.processed <= ev.processed;
     @(posedge clk);
     ev.slotted = slot_avail;
     ev.slot = slot_next;
-    if (ev.slotted) begin
-      alloc_valid <= 1'b1;
-      alloc.slot <= slot_next;
-      alloc.evnum <= ev.evnum;
-      alloc.cfg_id <= ev.cfg_id;
-      alloc.processed <= ev.processed;
-      @(posedge clk);
-      alloc_valid <= 1'b0;
-    end
+    alloc_valid <= 1'b0;
     ev.allocated = 1'b1;
   endtask
 
