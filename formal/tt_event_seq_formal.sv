@@ -13,6 +13,7 @@ module tt_event_seq_formal
         min_layers: 1
     },
     localparam int unsigned LINKS = tt_links(BUILD),
+    localparam int unsigned CHANNELS = BUILD.channels,
     localparam int unsigned DEPTH = tt_queue_depth(BUILD)
 ) (
     input logic                    clk_i,
@@ -39,7 +40,7 @@ module tt_event_seq_formal
     input logic      [        1:0] xout_done_i,
     input tt_xout_status_t [  1:0] xout_status_i,
     input logic      [ LAYERS-1:0] import_idle_i,
-    input logic                    fe_done_i,
+    input logic      [CHANNELS-1:0] walk_done_i,
     input logic                    be_release_i,
     input logic                    be_release_bank_i,
     input logic                    dec_req_ready_i,
@@ -68,9 +69,9 @@ module tt_event_seq_formal
   tt_meb_alloc_t               alloc;
   logic            [ QIDX_W:0] queue_free;
   logic                        ev_open;
-  tt_tag_t                     ev_tag;
+  tt_seq_tag_t                 ev_tag;
   logic            [      1:0] xin_open;
-  tt_tag_t         [      1:0] xin_tag;
+  tt_seq_tag_t     [      1:0] xin_tag;
   logic            [      1:0][EVNUM_W-1:0] xin_evnum;
   logic                        fe_start;
   logic                        fe_be_bank;
@@ -123,9 +124,9 @@ module tt_event_seq_formal
       .alloc_o            (alloc),
       .queue_free_o       (queue_free),
       .ev_open_o          (ev_open),
-      .ev_tag_o           (ev_tag),
+      .ev_seq_tag_o       (ev_tag),
       .xin_open_o         (xin_open),
-      .xin_tag_o          (xin_tag),
+      .xin_seq_tag_o      (xin_tag),
       .xin_evnum_o        (xin_evnum),
       .close_valid_i      (close_valid_i),
       .close_i            (close_i),
@@ -138,7 +139,7 @@ module tt_event_seq_formal
       .fe_start_o         (fe_start),
       .fe_be_bank_o       (fe_be_bank),
       .fe_cfg_bank_o      (fe_cfg_bank),
-      .fe_done_i          (fe_done_i),
+      .walk_done_i        (walk_done_i),
       .be_cfg_bank_o      (be_cfg_bank),
       .be_release_i       (be_release_i),
       .be_release_bank_i  (be_release_bank_i),
@@ -287,9 +288,9 @@ module tt_event_seq_formal
     end
   end
 
-  assign unused_outputs = ^{late_entries, busy, now, bank_acquire, bank_release,
-      bank_release_bank, alloc, queue_free, ev_tag, xin_tag, fe_start, fe_be_bank, fe_cfg_bank,
-      be_cfg_bank, dec_req, meb_free_slot, meb_readout_valid, meb_readout, event_count, cmd};
+  assign unused_outputs = ^{late_entries, busy, now, bank_acquire, bank_release, bank_release_bank,
+      alloc, queue_free, ev_tag, xin_tag, fe_start, fe_be_bank, fe_cfg_bank, be_cfg_bank, dec_req,
+      meb_free_slot, meb_readout_valid, meb_readout, event_count, cmd};
 
   function automatic logic [LINKS-1:0] enabled_links(logic bank);
     return evcfg_i[bank].link_enable[LINKS-1:0];
@@ -505,14 +506,16 @@ module tt_event_seq_formal
         end
       end
 
-      // The decision unit answers each request once, and the front end and back end keep their
-      // handshakes
+      // The decision unit answers each request once, a finder ends only a pending walk and the back
+      // end releases only a busy bank
       if (dec_done_i) begin
         assume (int'(dec_done_qidx_i) < DEPTH);
         assume (requested_q[dec_done_qidx_i[PTR_W-1:0]] && !decided_q[dec_done_qidx_i[PTR_W-1:0]]);
       end
-      if (fe_done_i) begin
-        assume (u_seq.fe_active_q && u_seq.fe_started_q);
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        if (walk_done_i[channel]) begin
+          assume (u_seq.walk_pending_q[channel]);
+        end
       end
       if (be_release_i) begin
         assume (u_seq.bank_busy_q[be_release_bank_i]);
@@ -584,7 +587,6 @@ module tt_event_seq_formal
           assert (xin_tag[side].qidx == QIDX_W'(tail));
           assert (xin_tag[side].processed == ev_tag.processed);
           assert (xin_tag[side].be_bank == ev_tag.be_bank);
-          assert (xin_tag[side].cfg_bank == active_bank_i);
           assert (xin_evnum[side] == EVNUM_W'(pre_evnum_q));
         end
       end
@@ -596,6 +598,7 @@ module tt_event_seq_formal
           assert (u_seq.evnum_q[entry] == EVNUM_W'(evnum_q[entry]));
           assert (u_seq.slot_valid_q[entry] == slot_valid_q[entry]);
           assert (u_seq.cfg_bank_q[entry] == bank_q[entry]);
+          assert (u_seq.enabled_q[entry] == enabled_links(bank_q[entry]));
         end
       end
 
@@ -708,7 +711,7 @@ module tt_event_seq_formal
 
     assert property (open |-> xin_tag[side].qidx == QIDX_W'(tail)
         && xin_tag[side].processed == ev_tag.processed && xin_tag[side].be_bank == ev_tag.be_bank
-        && xin_tag[side].cfg_bank == active_bank_i && xin_evnum[side] == EVNUM_W'(pre_evnum_q))
+        && xin_evnum[side] == EVNUM_W'(pre_evnum_q))
     else $error("tag or event number of receiver %0d differs from the event open", side);
   end
 
@@ -728,8 +731,10 @@ module tt_event_seq_formal
 
     assert property (valid_q[entry] |-> u_seq.evnum_q[entry] == EVNUM_W'(evnum_q[entry])
         && u_seq.slot_valid_q[entry] == slot_valid_q[entry]
-        && u_seq.cfg_bank_q[entry] == bank_q[entry])
-    else $error("entry %0d: event number, slot or bank differs from the event model", entry);
+        && u_seq.cfg_bank_q[entry] == bank_q[entry]
+        && u_seq.enabled_q[entry] == enabled_links(bank_q[entry]))
+    else $error("entry %0d: event number, slot, bank or link enables differ from the event model",
+                entry);
   end
 
   assert property (dec_take |-> dec_req.evnum == EVNUM_W'(evnum_q[dec_index]))

@@ -5,6 +5,7 @@ module tt_event_seq
     parameter  tt_build_t   BUILD       = TT_BUILD_DEFAULT,
     localparam int unsigned LINKS       = tt_links(BUILD),
     localparam int unsigned LAYERS      = BUILD.layers,
+    localparam int unsigned CHANNELS    = BUILD.channels,
     localparam int unsigned QUEUE_DEPTH = tt_queue_depth(BUILD)
 ) (
     input  logic                              clk_i,
@@ -38,12 +39,12 @@ module tt_event_seq
     input  logic            [       SLOT_W:0] slots_free_i,
     output tt_meb_alloc_t                     alloc_o,
     output logic            [       QIDX_W:0] queue_free_o,
-    // Event open broadcast
+    // Event open broadcast, whose tag the top completes with the bank and the slot
     output logic                              ev_open_o,
-    output tt_tag_t                           ev_tag_o,
+    output tt_seq_tag_t                       ev_seq_tag_o,
     // The same open for each exchange receiver, from registers of its own
     output logic            [            1:0] xin_open_o,
-    output tt_tag_t         [            1:0] xin_tag_o,
+    output tt_seq_tag_t     [            1:0] xin_seq_tag_o,
     output logic            [            1:0][EVNUM_W-1:0] xin_evnum_o,
     // Link closes
     input  logic            [      LINKS-1:0] close_valid_i,
@@ -61,7 +62,7 @@ module tt_event_seq
     output logic                              fe_start_o,
     output logic                              fe_be_bank_o,
     output logic                              fe_cfg_bank_o,
-    input  logic                              fe_done_i,
+    input  logic            [   CHANNELS-1:0] walk_done_i,
     // Back end
     output logic            [            1:0] be_cfg_bank_o,
     input  logic                              be_release_i,
@@ -181,6 +182,7 @@ module tt_event_seq
   tt_entry_mask_t                 valid_q;
   tt_trig_state_e                 trig_q        [DEPTH];
   logic           [    LINKS-1:0] closed_q      [DEPTH];
+  logic           [    LINKS-1:0] enabled_q     [DEPTH];  // link enables of the event's bank
   tt_entry_mask_t                 requested_q;
   tt_entry_mask_t                 dec_done_q;
   tt_entry_mask_t                 released_q;
@@ -208,14 +210,12 @@ module tt_event_seq
   tt_xside_status_t [        1:0] xstatus_q     [DEPTH];
   logic             [  PTR_W-1:0] xout_ptr_q    [2];     // oldest entry without xout_done
 
-  logic           [    LINKS-1:0] enabled       [DEPTH];
   tt_entry_mask_t                 input_closed;
   tt_entry_mask_t                 all_closed;
   tt_entry_mask_t                 outputs_done;
 
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
-    assign enabled[entry] = evcfg_i[cfg_bank_q[entry]].link_enable[LINKS-1:0];
-    assign input_closed[entry] = valid_q[entry] && (closed_q[entry] | ~enabled[entry]) == '1
+    assign input_closed[entry] = valid_q[entry] && (closed_q[entry] | ~enabled_q[entry]) == '1
         && (xin_closed_q[entry] | ~xin_wait_q[entry]) == 2'b11;
     assign all_closed[entry] = valid_q[entry] && closed_q[entry] == '1;
     assign outputs_done[entry] = xout_done_q[entry] == 2'b11;
@@ -240,15 +240,13 @@ module tt_event_seq
   assign processed  = !fe_active_q && bank_busy_q != 2'b11;
   assign be_bank    = bank_busy_q[0];
 
+  // The bank and the slot of the tag come from their owners through the top, so no input of the
+  // sequencer reaches the tag, the allocation or the acquire.
   always_comb begin
-    ev_open_o           = open_event;
-    ev_tag_o            = '0;
-    ev_tag_o.qidx       = QIDX_W'(tail_q);
-    ev_tag_o.processed  = processed;
-    ev_tag_o.be_bank    = processed && be_bank;
-    ev_tag_o.cfg_bank   = pre_bank;
-    ev_tag_o.slot_valid = slot_avail_i;
-    ev_tag_o.slot       = slot_next_i;
+    ev_open_o              = open_event;
+    ev_seq_tag_o.qidx      = QIDX_W'(tail_q);
+    ev_seq_tag_o.processed = processed;
+    ev_seq_tag_o.be_bank   = processed && be_bank;
   end
 
   always_comb begin
@@ -423,6 +421,8 @@ module tt_event_seq
   );
 
   // DECISION REQUESTS
+  // A take hands the request to the decision, which may hold it before its accept. The take only
+  // moves the request pointer, and the entry and its bank wait for dec_done.
   logic [PTR_W-1:0] dec_ptr_q;
   logic             dec_take;
 
@@ -566,7 +566,7 @@ module tt_event_seq
       time_value  = last_time_q[entry];
       for (int unsigned link = 0; link < LINKS; link++) begin
         closing[link] = close_valid_i[link] && close_i[link].qidx == QIDX;
-        if (closing[link] && enabled[entry][link]) begin
+        if (closing[link] && enabled_q[entry][link]) begin
           summary_set[3*link+2] = close_i[link].err.timeout;
           summary_set[3*link+1] = close_i[link].err.framing || close_i[link].err.capacity;
           summary_set[3*link] = close_i[link].err.parity;
@@ -647,6 +647,7 @@ module tt_event_seq
         processed_q[entry]  <= processed;
         be_bank_q[entry]    <= processed && be_bank;
         cfg_bank_q[entry]   <= pre_bank;
+        enabled_q[entry]    <= evcfg_i[pre_bank].link_enable[LINKS-1:0];
         slot_valid_q[entry] <= slot_avail_i;
         slot_q[entry]       <= slot_next_i;
         link_error_q[entry] <= 1'b0;
@@ -677,6 +678,24 @@ module tt_event_seq
       end
     end
   end
+
+  // WALK ENDS
+  // Every finder ends its walk once per start, and the front end is free in the cycle of the last
+  // walk end.
+  logic [CHANNELS-1:0] walk_pending_q;
+  logic                fe_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_pending_q <= '0;
+    end else if (fe_start_o) begin
+      walk_pending_q <= '1;
+    end else begin
+      walk_pending_q <= walk_pending_q & ~walk_done_i;
+    end
+  end
+
+  assign fe_done = walk_pending_q != '0 && (walk_pending_q & ~walk_done_i) == '0;
 
   // FRONT END AND BACK-END BANKS
   // The front end starts once the input has closed and the import queues have drained into the
@@ -711,7 +730,7 @@ module tt_event_seq
         fe_be_bank_o           <= be_bank;
         fe_cfg_bank_o          <= pre_bank;
         be_cfg_bank_o[be_bank] <= pre_bank;
-      end else if (fe_done_i) begin
+      end else if (fe_done) begin
         fe_active_q <= 1'b0;
       end else if (fe_ready) begin
         fe_started_q <= 1'b1;
@@ -746,7 +765,7 @@ module tt_event_seq
     end else if (retire && !open_event) begin
       count_next = count_q - 1'b1;
     end
-    fe_active_next = (open_event && processed) || (fe_active_q && !fe_done_i);
+    fe_active_next = (open_event && processed) || (fe_active_q && !fe_done);
     bank_busy_next = bank_busy_q;
     if (be_release_i) begin
       bank_busy_next[be_release_bank_i] = 1'b0;
@@ -821,13 +840,10 @@ module tt_event_seq
       xin_evnum_q[side] <= pretrigger_evnum_i;
     end
 
-    // The receivers read no slot field
     always_comb begin
-      xin_tag_o[side]           = '0;
-      xin_tag_o[side].qidx      = QIDX_W'(xin_qidx_q[side]);
-      xin_tag_o[side].processed = xin_processed_q[side];
-      xin_tag_o[side].be_bank   = xin_be_bank_q[side];
-      xin_tag_o[side].cfg_bank  = pre_bank;
+      xin_seq_tag_o[side].qidx      = QIDX_W'(xin_qidx_q[side]);
+      xin_seq_tag_o[side].processed = xin_processed_q[side];
+      xin_seq_tag_o[side].be_bank   = xin_be_bank_q[side];
     end
 
     assign xin_open_o[side]  = xin_open_q[side];
@@ -888,8 +904,11 @@ module tt_event_seq
       && requested_q[PTR_W'(dec_done_qidx_i)] && !dec_done_q[PTR_W'(dec_done_qidx_i)])
   else $error("decision done for an entry without an open request");
 
-  assert property (fe_done_i |-> fe_active_q && fe_started_q)
+  assert property (fe_done |-> fe_active_q && fe_started_q)
   else $error("front end done without a started event");
+
+  assert property ((walk_done_i & ~walk_pending_q) == '0)
+  else $error("walk end of a finder without a pending walk");
 
   assert property (fe_start_o |-> fe_active_q)
   else $error("front-end start without an active event");
@@ -943,6 +962,13 @@ module tt_event_seq
     assert property (xout_done_i[side] |-> valid_q[xout_ptr_q[side]]
         && !xout_done_q[xout_ptr_q[side]][side])
     else $error("exchange output %0d reported with no opened event outstanding", side);
+  end
+
+  // The bank of an event is acquired at its open and never written while the event holds it
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_enable_check
+    assert property (valid_q[entry] && !released_q[entry]
+        |-> enabled_q[entry] == evcfg_i[cfg_bank_q[entry]].link_enable[LINKS-1:0])
+    else $error("link enables of entry %0d differ from its bank", entry);
   end
 
   for (genvar link = 0; link < LINKS; link++) begin : g_close_check

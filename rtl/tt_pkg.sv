@@ -168,6 +168,14 @@ package tt_pkg;
     logic [SLOT_W-1:0] slot;
   } tt_tag_t;
 
+  // The sequencer's fields of the tag, which the top completes with the active bank and the slot
+  // offer of the buffer
+  typedef struct packed {
+    logic [QIDX_W-1:0] qidx;
+    logic              processed;
+    logic              be_bank;
+  } tt_seq_tag_t;
+
   typedef logic [TIME_W-1:0] tt_time_t;
 
   // Link close report, sent once per event and link

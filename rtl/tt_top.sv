@@ -161,8 +161,10 @@ module tt_top
   logic [SLOT_W-1:0] slot_next;
   tt_meb_alloc_t alloc;
   logic ev_open;
+  tt_seq_tag_t ev_seq_tag;
   tt_tag_t ev_tag;
   logic [1:0] xin_open;
+  tt_seq_tag_t [1:0] xin_seq_tag;
   tt_tag_t [1:0] xin_tag;
   logic [1:0][EVNUM_W-1:0] xin_evnum;
   logic [LINKS-1:0] close_valid;
@@ -177,6 +179,7 @@ module tt_top
   logic fe_start;
   logic fe_be_bank;
   logic fe_cfg_bank;
+  logic [CHANNELS-1:0] walk_done;
   logic fe_done;
   logic [1:0] be_cfg_bank;
   logic be_release;
@@ -222,9 +225,9 @@ module tt_top
       .alloc_o            (alloc),
       .queue_free_o       (queue_free),
       .ev_open_o          (ev_open),
-      .ev_tag_o           (ev_tag),
+      .ev_seq_tag_o       (ev_seq_tag),
       .xin_open_o         (xin_open),
-      .xin_tag_o          (xin_tag),
+      .xin_seq_tag_o      (xin_seq_tag),
       .xin_evnum_o        (xin_evnum),
       .close_valid_i      (close_valid),
       .close_i            (close),
@@ -237,7 +240,7 @@ module tt_top
       .fe_start_o         (fe_start),
       .fe_be_bank_o       (fe_be_bank),
       .fe_cfg_bank_o      (fe_cfg_bank),
-      .fe_done_i          (fe_done),
+      .walk_done_i        (walk_done),
       .be_cfg_bank_o      (be_cfg_bank),
       .be_release_i       (be_release),
       .be_release_bank_i  (be_release_bank),
@@ -254,6 +257,29 @@ module tt_top
       .meb_readout_ready_i(meb_readout_ready),
       .event_count_o      (seq_count)
   );
+
+  // EVENT TAG
+  // The tag joins the sequencer's entry with the active bank and the slot offer of the buffer. The
+  // receivers read no slot field.
+  assign ev_tag = '{
+          qidx: ev_seq_tag.qidx,
+          processed: ev_seq_tag.processed,
+          be_bank: ev_seq_tag.be_bank,
+          cfg_bank: active_bank,
+          slot_valid: slot_avail,
+          slot: slot_next
+      };
+
+  for (genvar side = 0; side < 2; side++) begin : g_xin_tag
+    assign xin_tag[side] = '{
+            qidx: xin_seq_tag[side].qidx,
+            processed: xin_seq_tag[side].processed,
+            be_bank: xin_seq_tag[side].be_bank,
+            cfg_bank: active_bank,
+            slot_valid: 1'b0,
+            slot: '0
+        };
+  end
 
   // LINK INPUTS
   logic [LINKS-1:0] raw_valid;
@@ -441,7 +467,6 @@ module tt_top
   logic [LAYERS-1:0][CHANNELS-1:0][COUNT_W:0] layer_count;
   tt_entry_t [CHANNELS-1:0][LAYERS-1:0][DEPTH-1:0] channel_stream;
   logic [CHANNELS-1:0][LAYERS-1:0][COUNT_W:0] channel_count;
-  logic [CHANNELS-1:0] walk_done;
   logic [CHANNELS-1:0] walk_pending;
   // Imports of each layer, lower side first, regrouped from the receivers
   logic [LAYERS-1:0][1:0] imp_valid;

@@ -10,6 +10,7 @@ module tb_event_seq;
       min_layers: 4
   };
   localparam int unsigned LINKS = tt_links(BUILD);
+  localparam int unsigned CHANNELS = BUILD.channels;
   localparam int unsigned DEPTH = tt_queue_depth(BUILD);
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned RANDOM_CYCLES = 40_000;
@@ -43,16 +44,16 @@ module tb_event_seq;
   tt_meb_alloc_t                 alloc;
   logic            [   QIDX_W:0] queue_free;
   logic                          ev_open;
-  tt_tag_t                       ev_tag;
+  tt_seq_tag_t                   ev_tag;
   logic            [        1:0] xin_open;
-  tt_tag_t         [        1:0] xin_tag;
+  tt_seq_tag_t     [        1:0] xin_tag;
   logic            [        1:0][EVNUM_W-1:0] xin_evnum;
   logic            [  LINKS-1:0] close_valid;
   tt_close_t       [  LINKS-1:0] close;
   logic                          fe_start;
   logic                          fe_be_bank;
   logic                          fe_cfg_bank;
-  logic                          fe_done;
+  logic           [CHANNELS-1:0] walk_done;
   logic            [        1:0] be_cfg_bank;
   logic                          be_release;
   logic                          be_release_bank;
@@ -106,9 +107,9 @@ module tb_event_seq;
       .alloc_o            (alloc),
       .queue_free_o       (queue_free),
       .ev_open_o          (ev_open),
-      .ev_tag_o           (ev_tag),
+      .ev_seq_tag_o       (ev_tag),
       .xin_open_o         (xin_open),
-      .xin_tag_o          (xin_tag),
+      .xin_seq_tag_o      (xin_tag),
       .xin_evnum_o        (xin_evnum),
       .close_valid_i      (close_valid),
       .close_i            (close),
@@ -121,7 +122,7 @@ module tb_event_seq;
       .fe_start_o         (fe_start),
       .fe_be_bank_o       (fe_be_bank),
       .fe_cfg_bank_o      (fe_cfg_bank),
-      .fe_done_i          (fe_done),
+      .walk_done_i        (walk_done),
       .be_cfg_bank_o      (be_cfg_bank),
       .be_release_i       (be_release),
       .be_release_bank_i  (be_release_bank),
@@ -227,7 +228,7 @@ module tb_event_seq;
   int                         decision_due          [    $];
   bit                         release_queue         [    $];
   int                         release_due           [    $];
-  int                         fe_done_due;
+  int                         walk_due              [CHANNELS];
   bit                         auto_close;
   bit                         hold_disabled;
   int                         close_chance;
@@ -255,6 +256,7 @@ module tb_event_seq;
   int                         fe_serial;
   bit                         fe_busy;
   bit                         fe_started;
+  logic        [CHANNELS-1:0] walk_left;
   bit           [        1:0] bank_busy;
   int                         entered;
   bit                         expect_busy;
@@ -400,6 +402,8 @@ module tb_event_seq;
   endtask
 
   task automatic monitor_cycle();
+    bit fe_done;
+
     // Late bits of the entries that still wait for their decision
     foreach (events[serial]) begin
       if (!events[serial].dec_done) begin
@@ -437,17 +441,13 @@ module tb_event_seq;
       tag.slot_valid = slot_avail;
       tag.slot = slot_next;
       check(ev_open === 1'b1, "no event open after a pretrigger");
-      check(ev_tag === tag, $sformatf("tag %p, expected %p", ev_tag, tag));
-      // Each receiver gets the same open, without the slot fields
+      check(ev_tag.qidx === tag.qidx && ev_tag.processed === tag.processed
+              && ev_tag.be_bank === tag.be_bank, $sformatf("tag %p, expected %p", ev_tag, tag));
+      // Each receiver gets the same open from its own copy
       for (int side = 0; side < 2; side++) begin
-        tt_tag_t xin_expected;
-        xin_expected = tag;
-        xin_expected.slot_valid = 1'b0;
-        xin_expected.slot = '0;
-        check(xin_open[side] === 1'b1 && xin_tag[side] === xin_expected
+        check(xin_open[side] === 1'b1 && xin_tag[side] === ev_tag
               && xin_evnum[side] === pretrigger_evnum_last,
-              $sformatf("receiver %0d open, tag %p, expected %p", side, xin_tag[side],
-                        xin_expected));
+              $sformatf("receiver %0d open, tag %p, expected %p", side, xin_tag[side], ev_tag));
       end
       check(alloc.evnum === pretrigger_evnum_last && alloc.processed === processed,
             "allocation fields");
@@ -731,12 +731,15 @@ module tb_event_seq;
       end
     end
 
-    // State at the end of the cycle
+    // State at the end of the cycle. The front end is free in the cycle in which the last pending
+    // walk ends.
     if (ev_open && ev_tag.processed) begin
       fe_busy = 1'b1;
       bank_busy[ev_tag.be_bank] = 1'b1;
     end
+    fe_done = walk_left != '0 && (walk_left & ~walk_done) == '0;
     if (fe_done) fe_busy = 1'b0;
+    walk_left = fe_start ? '1 : walk_left & ~walk_done;
     if (be_release) bank_busy[be_release_bank] = 1'b0;
     slots_left = ev_open && slot_avail && slots_free != '0 ? slots_free - 1'b1 : slots_free;
     expect_busy = fe_busy || bank_busy == 2'b11 || slots_left < (SLOT_W + 1)'(ctrl.slot_thresh);
@@ -777,7 +780,7 @@ module tb_event_seq;
       @(negedge clk);
       close_valid = '0;
       close = '0;
-      fe_done = 1'b0;
+      walk_done = '0;
       dec_done = 1'b0;
       be_release = 1'b0;
       xin_close_valid = '0;
@@ -834,10 +837,13 @@ module tb_event_seq;
             xout_next[side]++;
           end
         end
-        if (fe_start) fe_done_due = cycle + $urandom_range(1, 10);
-        if (fe_done_due >= 0 && cycle >= fe_done_due) begin
-          fe_done = 1'b1;
-          fe_done_due = -1;
+        // Each finder ends its walk once, in its own cycle after the start
+        for (int channel = 0; channel < int'(CHANNELS); channel++) begin
+          if (fe_start) walk_due[channel] = cycle + $urandom_range(1, 10);
+          if (walk_due[channel] >= 0 && cycle >= walk_due[channel]) begin
+            walk_done[channel] = 1'b1;
+            walk_due[channel]  = -1;
+          end
         end
         if (decision_queue.size() != 0 && cycle >= decision_due[0]) begin
           dec_done = 1'b1;
@@ -949,6 +955,7 @@ module tb_event_seq;
     fe_serial = -1;
     fe_busy = 1'b0;
     fe_started = 1'b0;
+    walk_left = '0;
     bank_busy = '0;
     entered = 0;
     expect_busy = 1'b1;
@@ -958,7 +965,7 @@ module tb_event_seq;
     expect_drop_last = 1'b0;
     strobe_l1_valid = 1'b0;
     strobe_l2_valid = 1'b0;
-    fe_done_due = -1;
+    walk_due = '{default: -1};
     auto_close = 1'b1;
     hold_disabled = 1'b0;
     close_chance = 30;

@@ -143,6 +143,7 @@ module tb_formal;
   // lower input and the upper output.
   localparam int unsigned SEQ_EVENTS = 4;
   localparam int unsigned SEQ_LINKS = 2;
+  localparam int unsigned SEQ_CHANNELS = 3;
   localparam int unsigned SEQ_DEPTH = 2 * SEQ_EVENTS;
 
   logic                                                  seq_pretrigger = 1'b0;
@@ -159,7 +160,7 @@ module tb_formal;
   logic      [ SLOT_W-1:0]                               seq_slot_next = '0;
   logic      [        1:0][SEQ_LINKS-1:0]                seq_close_valid = '0;
   tt_close_t [        1:0][SEQ_LINKS-1:0]                seq_close = '0;
-  logic      [        1:0]                               seq_fe_done = '0;
+  logic      [        1:0][SEQ_CHANNELS-1:0]             seq_walk_done = '0;
   logic      [        1:0]                               seq_be_release = '0;
   logic      [        1:0]                               seq_be_release_bank = '0;
   logic                                                  seq_dec_ready = 1'b0;
@@ -175,7 +176,7 @@ module tb_formal;
   logic      [        1:0][SEQ_DEPTH-1:0][SEQ_LINKS-1:0] seq_closed;
   logic      [        1:0][SEQ_DEPTH-1:0]                seq_requested;
   logic      [        1:0][SEQ_DEPTH-1:0]                seq_decided;
-  logic      [        1:0]                               seq_fe_waiting;
+  logic      [        1:0][SEQ_CHANNELS-1:0]             seq_walk_pending;
   logic      [        1:0][          1:0]                seq_bank_busy;
   logic      [        1:0][SEQ_DEPTH-1:0][          1:0] seq_xin_awaits;
   logic      [        1:0][          1:0]                seq_xout_due;
@@ -220,7 +221,7 @@ module tb_formal;
         .xout_done_i       (seq_xout_done[mode]),
         .xout_status_i     (seq_xout_status[mode]),
         .import_idle_i     (seq_import_idle),
-        .fe_done_i         (seq_fe_done[mode]),
+        .walk_done_i       (seq_walk_done[mode]),
         .be_release_i      (seq_be_release[mode]),
         .be_release_bank_i (seq_be_release_bank[mode]),
         .dec_req_ready_i   (mode == 1 || seq_dec_ready),
@@ -240,7 +241,7 @@ module tb_formal;
       assign seq_xin_awaits[mode][entry] = {2{u_seq.valid_q[entry]}} & u_seq.xin_wait_q[entry]
           & ~u_seq.xin_closed_q[entry];
     end
-    assign seq_fe_waiting[mode] = u_seq.u_seq.fe_active_q && u_seq.u_seq.fe_started_q;
+    assign seq_walk_pending[mode] = u_seq.u_seq.walk_pending_q;
     assign seq_bank_busy[mode]  = u_seq.u_seq.bank_busy_q;
 
     // Readout commands and retired events, so a run that reaches neither fails
@@ -693,7 +694,9 @@ module tb_formal;
         seq_xout_done[mode][side] = seq_xout_due[mode][side] && chance(25);
         seq_xout_status[mode][side] = tt_xout_status_t'($urandom);
       end
-      seq_fe_done[mode] = seq_fe_waiting[mode] && chance(30);
+      for (int channel = 0; channel < SEQ_CHANNELS; channel++) begin
+        seq_walk_done[mode][channel] = seq_walk_pending[mode][channel] && chance(30);
+      end
       entry = $urandom_range(1);
       seq_be_release[mode] = seq_bank_busy[mode][entry] && chance(20);
       seq_be_release_bank[mode] = 1'(entry);
