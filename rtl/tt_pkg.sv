@@ -168,6 +168,14 @@ package tt_pkg;
     logic [SLOT_W-1:0] slot;
   } tt_tag_t;
 
+  // The sequencer's fields of the tag, which the top completes with the active bank and the slot
+  // offer of the buffer
+  typedef struct packed {
+    logic [QIDX_W-1:0] qidx;
+    logic              processed;
+    logic              be_bank;
+  } tt_seq_tag_t;
+
   typedef logic [TIME_W-1:0] tt_time_t;
 
   // Link close report, sent once per event and link
@@ -472,11 +480,9 @@ package tt_pkg;
 
   // Multievent buffer interfaces
   typedef struct packed {
-    logic [SLOT_W-1:0]  slot;
     logic [EVNUM_W-1:0] evnum;
-    logic [CFGID_W-1:0] cfg_id;
     logic               processed;
-  } tt_meb_alloc_t;
+  } tt_meb_alloc_t;  // of an opened event, which takes the slot the buffer offers
 
   typedef enum logic [0:0] {
     MEB_FREE    = 1'b0,  // event rejected: free the slot once its writes are done

@@ -95,7 +95,6 @@ module tt_top
   logic active_bank;
   logic bank_copy;
   logic bank_acquire;
-  logic bank_acquire_bank;
   logic bank_release;
   logic bank_release_bank;
   tt_ctrl_t ctrl;
@@ -107,8 +106,6 @@ module tt_top
   logic [SLOT_W:0] slots_free;
   logic [QIDX_W:0] queue_free;
   tt_commit_at_t commit_at;
-  logic commit_due;
-  tt_evnum_valid_t last_evnum;
   tt_evnum_valid_t commit_late;
   tt_xchg_cfg_t [1:0] xcfg;
   tt_xin_count_t [1:0] xin_count;
@@ -137,14 +134,13 @@ module tt_top
       .active_bank_o      (active_bank),
       .bank_copy_o        (bank_copy),
       .bank_acquire_i     (bank_acquire),
-      .bank_acquire_bank_i(bank_acquire_bank),
       .bank_release_i     (bank_release),
       .bank_release_bank_i(bank_release_bank),
       .ctrl_o             (ctrl),
       .xcfg_o             (xcfg),
       .commit_at_o        (commit_at),
-      .commit_due_i       (commit_due),
-      .last_evnum_i       (last_evnum),
+      .pretrigger_i       (pretrigger_i),
+      .pretrigger_evnum_i (pretrigger_evnum_i),
       .commit_late_o      (commit_late),
       .tbl_req_o          (tbl_req),
       .tbl_rsp_i          (tbl_rsp),
@@ -163,11 +159,12 @@ module tt_top
   tt_time_t now;
   logic slot_avail;
   logic [SLOT_W-1:0] slot_next;
-  logic alloc_valid;
   tt_meb_alloc_t alloc;
   logic ev_open;
+  tt_seq_tag_t ev_seq_tag;
   tt_tag_t ev_tag;
   logic [1:0] xin_open;
+  tt_seq_tag_t [1:0] xin_seq_tag;
   tt_tag_t [1:0] xin_tag;
   logic [1:0][EVNUM_W-1:0] xin_evnum;
   logic [LINKS-1:0] close_valid;
@@ -182,6 +179,7 @@ module tt_top
   logic fe_start;
   logic fe_be_bank;
   logic fe_cfg_bank;
+  logic [CHANNELS-1:0] walk_done;
   logic fe_done;
   logic [1:0] be_cfg_bank;
   logic be_release;
@@ -217,23 +215,19 @@ module tt_top
       .active_bank_i      (active_bank),
       .evcfg_i            (evcfg),
       .bank_acquire_o     (bank_acquire),
-      .bank_acquire_bank_o(bank_acquire_bank),
       .bank_release_o     (bank_release),
       .bank_release_bank_o(bank_release_bank),
       .commit_at_i        (commit_at),
-      .commit_due_o       (commit_due),
-      .last_evnum_o       (last_evnum),
       .commit_late_i      (commit_late),
       .slot_avail_i       (slot_avail),
       .slot_next_i        (slot_next),
       .slots_free_i       (slots_free),
-      .alloc_valid_o      (alloc_valid),
       .alloc_o            (alloc),
       .queue_free_o       (queue_free),
       .ev_open_o          (ev_open),
-      .ev_tag_o           (ev_tag),
+      .ev_seq_tag_o       (ev_seq_tag),
       .xin_open_o         (xin_open),
-      .xin_tag_o          (xin_tag),
+      .xin_seq_tag_o      (xin_seq_tag),
       .xin_evnum_o        (xin_evnum),
       .close_valid_i      (close_valid),
       .close_i            (close),
@@ -246,7 +240,7 @@ module tt_top
       .fe_start_o         (fe_start),
       .fe_be_bank_o       (fe_be_bank),
       .fe_cfg_bank_o      (fe_cfg_bank),
-      .fe_done_i          (fe_done),
+      .walk_done_i        (walk_done),
       .be_cfg_bank_o      (be_cfg_bank),
       .be_release_i       (be_release),
       .be_release_bank_i  (be_release_bank),
@@ -263,6 +257,29 @@ module tt_top
       .meb_readout_ready_i(meb_readout_ready),
       .event_count_o      (seq_count)
   );
+
+  // EVENT TAG
+  // The tag joins the sequencer's entry with the active bank and the slot offer of the buffer. The
+  // receivers read no slot field.
+  assign ev_tag = '{
+          qidx: ev_seq_tag.qidx,
+          processed: ev_seq_tag.processed,
+          be_bank: ev_seq_tag.be_bank,
+          cfg_bank: active_bank,
+          slot_valid: slot_avail,
+          slot: slot_next
+      };
+
+  for (genvar side = 0; side < 2; side++) begin : g_xin_tag
+    assign xin_tag[side] = '{
+            qidx: xin_seq_tag[side].qidx,
+            processed: xin_seq_tag[side].processed,
+            be_bank: xin_seq_tag[side].be_bank,
+            cfg_bank: active_bank,
+            slot_valid: 1'b0,
+            slot: '0
+        };
+  end
 
   // LINK INPUTS
   logic [LINKS-1:0] raw_valid;
@@ -451,7 +468,6 @@ module tt_top
   logic [LAYERS-1:0][CHANNELS-1:0][COUNT_W:0] layer_count;
   tt_entry_t [CHANNELS-1:0][LAYERS-1:0][DEPTH-1:0] channel_stream;
   logic [CHANNELS-1:0][LAYERS-1:0][COUNT_W:0] channel_count;
-  logic [CHANNELS-1:0] walk_done;
   logic [CHANNELS-1:0] walk_pending;
   // Imports of each layer, lower side first, regrouped from the receivers
   logic [LAYERS-1:0][1:0] imp_valid;
@@ -727,7 +743,7 @@ module tt_top
       .slot_avail_o       (slot_avail),
       .slot_next_o        (slot_next),
       .slots_free_o       (slots_free),
-      .alloc_valid_i      (alloc_valid),
+      .alloc_valid_i      (ev_open),
       .alloc_i            (alloc),
       .raw_valid_i        (raw_valid),
       .raw_i              (raw),

@@ -10,6 +10,7 @@ module tb_event_seq;
       min_layers: 4
   };
   localparam int unsigned LINKS = tt_links(BUILD);
+  localparam int unsigned CHANNELS = BUILD.channels;
   localparam int unsigned DEPTH = tt_queue_depth(BUILD);
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned RANDOM_CYCLES = 40_000;
@@ -35,26 +36,24 @@ module tb_event_seq;
   logic                          active_bank;
   tt_evcfg_t       [        1:0] evcfg;
   logic                          bank_acquire;
-  logic                          bank_acquire_bank;
   logic                          bank_release;
   logic                          bank_release_bank;
   logic                          slot_avail;
   logic            [ SLOT_W-1:0] slot_next;
   logic            [   SLOT_W:0] slots_free;
-  logic                          alloc_valid;
   tt_meb_alloc_t                 alloc;
   logic            [   QIDX_W:0] queue_free;
   logic                          ev_open;
-  tt_tag_t                       ev_tag;
+  tt_seq_tag_t                   ev_tag;
   logic            [        1:0] xin_open;
-  tt_tag_t         [        1:0] xin_tag;
+  tt_seq_tag_t     [        1:0] xin_tag;
   logic            [        1:0][EVNUM_W-1:0] xin_evnum;
   logic            [  LINKS-1:0] close_valid;
   tt_close_t       [  LINKS-1:0] close;
   logic                          fe_start;
   logic                          fe_be_bank;
   logic                          fe_cfg_bank;
-  logic                          fe_done;
+  logic           [CHANNELS-1:0] walk_done;
   logic            [        1:0] be_cfg_bank;
   logic                          be_release;
   logic                          be_release_bank;
@@ -70,8 +69,6 @@ module tb_event_seq;
   logic                          meb_readout_ready;
   tt_event_count_t               event_count;
   tt_commit_at_t                 commit_at;
-  logic                          commit_due;
-  tt_evnum_valid_t               last_evnum;
   tt_evnum_valid_t               commit_late;
   logic            [  DEPTH-1:0] late_entries;
   tt_xchg_cfg_t    [        1:0] xcfg;
@@ -100,23 +97,19 @@ module tb_event_seq;
       .active_bank_i      (active_bank),
       .evcfg_i            (evcfg),
       .bank_acquire_o     (bank_acquire),
-      .bank_acquire_bank_o(bank_acquire_bank),
       .bank_release_o     (bank_release),
       .bank_release_bank_o(bank_release_bank),
       .commit_at_i        (commit_at),
-      .commit_due_o       (commit_due),
-      .last_evnum_o       (last_evnum),
       .commit_late_i      (commit_late),
       .slot_avail_i       (slot_avail),
       .slot_next_i        (slot_next),
       .slots_free_i       (slots_free),
-      .alloc_valid_o      (alloc_valid),
       .alloc_o            (alloc),
       .queue_free_o       (queue_free),
       .ev_open_o          (ev_open),
-      .ev_tag_o           (ev_tag),
+      .ev_seq_tag_o       (ev_tag),
       .xin_open_o         (xin_open),
-      .xin_tag_o          (xin_tag),
+      .xin_seq_tag_o      (xin_tag),
       .xin_evnum_o        (xin_evnum),
       .close_valid_i      (close_valid),
       .close_i            (close),
@@ -129,7 +122,7 @@ module tb_event_seq;
       .fe_start_o         (fe_start),
       .fe_be_bank_o       (fe_be_bank),
       .fe_cfg_bank_o      (fe_cfg_bank),
-      .fe_done_i          (fe_done),
+      .walk_done_i        (walk_done),
       .be_cfg_bank_o      (be_cfg_bank),
       .be_release_i       (be_release),
       .be_release_bank_i  (be_release_bank),
@@ -235,7 +228,7 @@ module tb_event_seq;
   int                         decision_due          [    $];
   bit                         release_queue         [    $];
   int                         release_due           [    $];
-  int                         fe_done_due;
+  int                         walk_due              [CHANNELS];
   bit                         auto_close;
   bit                         hold_disabled;
   int                         close_chance;
@@ -263,6 +256,7 @@ module tb_event_seq;
   int                         fe_serial;
   bit                         fe_busy;
   bit                         fe_started;
+  logic        [CHANNELS-1:0] walk_left;
   bit           [        1:0] bank_busy;
   int                         entered;
   bit                         expect_busy;
@@ -284,10 +278,7 @@ module tb_event_seq;
   logic         [EVNUM_W-1:0] pretrigger_evnum_last;
   bit                         expect_drop;
 
-  // Scheduled commit
-  bit                         last_valid_model;
-  logic         [EVNUM_W-1:0] last_evnum_model;
-  int unsigned                due_seen;
+  // Late commit
   int unsigned                late_seen;
 
   // At or after N when (number - N) mod 2^24 < 2^23
@@ -411,22 +402,7 @@ module tb_event_seq;
   endtask
 
   task automatic monitor_cycle();
-    bit due;
-
-    // Scheduled commit compare on the port, dropped pretriggers included
-    due = pretrigger && commit_at.pending
-        && (commit_at.any || at_or_after(pretrigger_evnum, commit_at.evnum));
-    check(commit_due === due, $sformatf("commit_due %b for pretrigger %b number %h against %p",
-                                        commit_due, pretrigger, pretrigger_evnum, commit_at));
-    due_seen += due;
-    if (pretrigger) begin
-      check(last_evnum.valid === 1'b1 && last_evnum.evnum === pretrigger_evnum,
-            "last_evnum without the pretrigger of the cycle");
-    end else begin
-      check(last_evnum.valid === last_valid_model
-              && (!last_valid_model || last_evnum.evnum === last_evnum_model),
-            $sformatf("last_evnum %p", last_evnum));
-    end
+    bit fe_done;
 
     // Late bits of the entries that still wait for their decision
     foreach (events[serial]) begin
@@ -465,25 +441,17 @@ module tb_event_seq;
       tag.slot_valid = slot_avail;
       tag.slot = slot_next;
       check(ev_open === 1'b1, "no event open after a pretrigger");
-      check(ev_tag === tag, $sformatf("tag %p, expected %p", ev_tag, tag));
-      // Each receiver gets the same open, without the slot fields
+      check(ev_tag.qidx === tag.qidx && ev_tag.processed === tag.processed
+              && ev_tag.be_bank === tag.be_bank, $sformatf("tag %p, expected %p", ev_tag, tag));
+      // Each receiver gets the same open from its own copy
       for (int side = 0; side < 2; side++) begin
-        tt_tag_t xin_expected;
-        xin_expected = tag;
-        xin_expected.slot_valid = 1'b0;
-        xin_expected.slot = '0;
-        check(xin_open[side] === 1'b1 && xin_tag[side] === xin_expected
+        check(xin_open[side] === 1'b1 && xin_tag[side] === ev_tag
               && xin_evnum[side] === pretrigger_evnum_last,
-              $sformatf("receiver %0d open, tag %p, expected %p", side, xin_tag[side],
-                        xin_expected));
+              $sformatf("receiver %0d open, tag %p, expected %p", side, xin_tag[side], ev_tag));
       end
-      check(alloc_valid === slot_avail, "allocation does not follow the free slot");
-      check(
-          !slot_avail || (alloc.slot === slot_next && alloc.evnum === pretrigger_evnum_last
-                            && alloc.cfg_id === evcfg[active_bank].cfg_id
-                            && alloc.processed === processed),
-          "allocation fields");
-      check(bank_acquire === 1'b1 && bank_acquire_bank === active_bank, "bank acquire");
+      check(alloc.evnum === pretrigger_evnum_last && alloc.processed === processed,
+            "allocation fields");
+      check(bank_acquire === 1'b1, "bank acquire");
       event_state.evnum = pretrigger_evnum_last;
       event_state.tag = tag;
       event_state.cfg_id = evcfg[active_bank].cfg_id;
@@ -519,7 +487,6 @@ module tb_event_seq;
     end else begin
       check(ev_open === 1'b0, "event open without a pretrigger");
       check(xin_open === 2'b00, "receiver open without a pretrigger");
-      check(alloc_valid === 1'b0, "allocation without an event");
       check(bank_acquire === 1'b0, "bank acquire without an event");
     end
     apply_strobes();
@@ -764,20 +731,19 @@ module tb_event_seq;
       end
     end
 
-    // State at the end of the cycle
+    // State at the end of the cycle. The front end is free in the cycle in which the last pending
+    // walk ends.
     if (ev_open && ev_tag.processed) begin
       fe_busy = 1'b1;
       bank_busy[ev_tag.be_bank] = 1'b1;
     end
+    fe_done = walk_left != '0 && (walk_left & ~walk_done) == '0;
     if (fe_done) fe_busy = 1'b0;
+    walk_left = fe_start ? '1 : walk_left & ~walk_done;
     if (be_release) bank_busy[be_release_bank] = 1'b0;
-    slots_left = alloc_valid && slots_free != '0 ? slots_free - 1'b1 : slots_free;
+    slots_left = ev_open && slot_avail && slots_free != '0 ? slots_free - 1'b1 : slots_free;
     expect_busy = fe_busy || bank_busy == 2'b11 || slots_left < (SLOT_W + 1)'(ctrl.slot_thresh);
 
-    if (pretrigger) begin
-      last_valid_model = 1'b1;
-      last_evnum_model = pretrigger_evnum;
-    end
     pretrigger_last = pretrigger;
     expect_drop_last = expect_drop;
     pretrigger_evnum_last = pretrigger_evnum;
@@ -814,7 +780,7 @@ module tb_event_seq;
       @(negedge clk);
       close_valid = '0;
       close = '0;
-      fe_done = 1'b0;
+      walk_done = '0;
       dec_done = 1'b0;
       be_release = 1'b0;
       xin_close_valid = '0;
@@ -871,10 +837,13 @@ module tb_event_seq;
             xout_next[side]++;
           end
         end
-        if (fe_start) fe_done_due = cycle + $urandom_range(1, 10);
-        if (fe_done_due >= 0 && cycle >= fe_done_due) begin
-          fe_done = 1'b1;
-          fe_done_due = -1;
+        // Each finder ends its walk once, in its own cycle after the start
+        for (int channel = 0; channel < int'(CHANNELS); channel++) begin
+          if (fe_start) walk_due[channel] = cycle + $urandom_range(1, 10);
+          if (walk_due[channel] >= 0 && cycle >= walk_due[channel]) begin
+            walk_done[channel] = 1'b1;
+            walk_due[channel]  = -1;
+          end
         end
         if (decision_queue.size() != 0 && cycle >= decision_due[0]) begin
           dec_done = 1'b1;
@@ -986,6 +955,7 @@ module tb_event_seq;
     fe_serial = -1;
     fe_busy = 1'b0;
     fe_started = 1'b0;
+    walk_left = '0;
     bank_busy = '0;
     entered = 0;
     expect_busy = 1'b1;
@@ -995,7 +965,7 @@ module tb_event_seq;
     expect_drop_last = 1'b0;
     strobe_l1_valid = 1'b0;
     strobe_l2_valid = 1'b0;
-    fe_done_due = -1;
+    walk_due = '{default: -1};
     auto_close = 1'b1;
     hold_disabled = 1'b0;
     close_chance = 30;
@@ -1036,9 +1006,6 @@ module tb_event_seq;
     dec_done_qidx = '0;
     commit_at = '0;
     commit_late = '0;
-    last_valid_model = 1'b0;
-    last_evnum_model = '0;
-    due_seen = 0;
     late_seen = 0;
 
     rst_n = 1'b0;
@@ -1193,53 +1160,6 @@ module tb_event_seq;
       ctrl.queue_thresh = 7'd1;
       ctrl.slot_thresh = 6'd1;
       slots_free = 6'd16;
-
-      // Scheduled commit compare, modulo 2^24, with the number N = 0xFFFFF0
-      begin
-        logic [EVNUM_W-1:0] numbers[6];
-        numbers = '{24'hFFFFEF, 24'hFFFFF0, 24'h000005, 24'h7FFFEF, 24'h7FFFF0, 24'h800000};
-        commit_at.pending = 1'b1;
-        commit_at.evnum = 24'hFFFFF0;
-        foreach (numbers[n]) begin
-          send_pretrigger(numbers[n]);
-          step();
-          idle(2);
-        end
-        drain();
-
-        // The compare is off while no scheduled commit is pending, and on for every number after a
-        // late write
-        commit_at.pending = 1'b0;
-        send_pretrigger(24'hFFFFF8);
-        step();
-        idle(2);
-        commit_at.pending = 1'b1;
-        commit_at.any = 1'b1;
-        send_pretrigger(24'h123456);
-        step();
-        idle(2);
-        commit_at.any = 1'b0;
-        drain();
-      end
-
-      // Dropped pretriggers are compared as well
-      auto_close = 1'b0;
-      commit_at.pending = 1'b0;
-      for (int event_number = 0; event_number < int'(DEPTH); event_number++) begin
-        send_pretrigger(EVNUM_W'(900 + event_number));
-        step();
-      end
-      idle(2);
-      commit_at.pending = 1'b1;
-      commit_at.evnum = 24'd950;
-      send_pretrigger(24'd949, 1'b1);
-      step();
-      send_pretrigger(24'd950, 1'b1);
-      step();
-      commit_at.pending = 1'b0;
-      idle(2);
-      auto_close = 1'b1;
-      drain();
 
       // Events opened while the swap waits for the unlock take the late bit when processed
       commit_at.pending = 1'b1;
@@ -1526,8 +1446,7 @@ module tb_event_seq;
     check(next_request == events.size(), "decision requests missing");
     $display("event sequencer: %0d events, %0d lost L1, %0d lost L2, %0d stray L1, %0d stray L2",
              events.size(), model_count[3], model_count[4], model_count[5], model_count[6]);
-    $display("scheduled commit: %0d due pretriggers, %0d events flagged by a late write", due_seen,
-             late_seen);
+    $display("late commit: %0d events flagged by a late write", late_seen);
     $display("exchange: %0d requests with a status, %0d with a receiver close as the last input",
              xstatus_seen, xin_latest_seen);
     if (errors == 0) begin
