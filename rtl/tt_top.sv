@@ -180,7 +180,6 @@ module tt_top
   logic fe_be_bank;
   logic fe_cfg_bank;
   logic [CHANNELS-1:0] walk_done;
-  logic fe_done;
   logic [1:0] be_cfg_bank;
   logic be_release;
   logic be_release_bank;
@@ -468,7 +467,6 @@ module tt_top
   logic [LAYERS-1:0][CHANNELS-1:0][COUNT_W:0] layer_count;
   tt_entry_t [CHANNELS-1:0][LAYERS-1:0][DEPTH-1:0] channel_stream;
   logic [CHANNELS-1:0][LAYERS-1:0][COUNT_W:0] channel_count;
-  logic [CHANNELS-1:0] walk_pending;
   // Imports of each layer, lower side first, regrouped from the receivers
   logic [LAYERS-1:0][1:0] imp_valid;
   tt_import_t [LAYERS-1:0][1:0] imp;
@@ -539,19 +537,6 @@ module tt_top
         .event_done_bank_o(cand_done_bank[channel])
     );
   end
-
-  // The front end is free once every finder has ended its walk
-  always_ff @(posedge clk_i or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      walk_pending <= '0;
-    end else if (fe_start) begin
-      walk_pending <= '1;
-    end else begin
-      walk_pending <= walk_pending & ~walk_done;
-    end
-  end
-
-  assign fe_done = |walk_pending && ((walk_pending & ~walk_done) == '0);
 
   // DUPLICATE REMOVER
   logic [PORTS-1:0] fit_valid;
@@ -802,12 +787,16 @@ module tt_top
     else $error("candidate of bank %0d within %0d cycles of its ev_open", bank, FIRST_CAND_GAP);
   end
 
-  // Walk mask copies of the selectors
+  // Walk mask copies of the selectors and the sequencer
   for (genvar layer = 1; layer < LAYERS; layer++) begin : g_walk_copy
     assert property (@(posedge clk_i) disable iff (!rst_sync_n)
         g_layer[layer].u_zsel.walk_pending_q == g_layer[0].u_zsel.walk_pending_q)
     else $error("walk mask of selector %0d differs from that of selector 0", layer);
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+      u_event_seq.walk_pending_q == g_layer[0].u_zsel.walk_pending_q)
+  else $error("walk mask of the sequencer differs from that of selector 0");
 `endif
 
 endmodule
